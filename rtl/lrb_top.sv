@@ -1,0 +1,529 @@
+// ============================================================================
+// lrb_top.sv
+// Region-of-interest builder and event dispatcher top
+// ============================================================================
+
+module lrb_top
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FULL_D
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Level-1 links
+    input  logic [CFG.links-1:0][WORD_W-1:0] link_data_i,
+    input  logic [CFG.links-1:0]             link_ctrl_i,
+    input  logic [CFG.links-1:0]             link_valid_i,
+    output logic [CFG.links-1:0]             link_xoff_o,
+
+    // Decisions from the nodes
+    input  logic                  dec_in_tvalid_i,
+    output logic                  dec_in_tready_o,
+    input  logic [DEC_DATA_W-1:0] dec_in_tdata_i,
+
+    // Decisions to the event builder
+    output logic                  dec_out_tvalid_o,
+    input  logic                  dec_out_tready_i,
+    output logic [DEC_DATA_W-1:0] dec_out_tdata_o,
+
+    // Records to the nodes
+    output logic              rec_tvalid_o,
+    input  logic              rec_tready_i,
+    output logic [BEAT_W-1:0] rec_tdata_o,
+    output logic [KEEP_W-1:0] rec_tkeep_o,
+    output logic              rec_tlast_o,
+    output logic [NODE_W-1:0] rec_tdest_o,
+
+    // Monitor copies
+    output logic              mon_tvalid_o,
+    input  logic              mon_tready_i,
+    output logic [BEAT_W-1:0] mon_tdata_o,
+    output logic [KEEP_W-1:0] mon_tkeep_o,
+    output logic              mon_tlast_o,
+
+    // Data requests to the readout servers
+    output logic                req_tvalid_o,
+    input  logic                req_tready_i,
+    output logic [  BEAT_W-1:0] req_tdata_o,
+    output logic                req_tlast_o,
+    output logic [SERVER_W-1:0] req_tdest_o,
+
+    output logic busy_o,
+
+    // APB4 registers
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o
+);
+
+  localparam int unsigned LINKS = CFG.links;
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned NODES = CFG.nodes;
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  logic core_rst_n;
+  logic dp_rst_n;
+  logic dp_rst_req;
+  logic dp_active_q;
+
+  lrb_rst_sync u_core_rst (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .soft_rst_i(1'b0),
+      .rst_no    (core_rst_n)
+  );
+
+  lrb_rst_sync u_dp_rst (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .soft_rst_i(dp_rst_req),
+      .rst_no    (dp_rst_n)
+  );
+
+  // Ports are gated until the datapath has left reset for one cycle
+  always_ff @(posedge clk_i or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      dp_active_q <= 1'b0;
+    end else begin
+      dp_active_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  rx_cfg_t                                rx_cfg;
+  logic         [LINKS-1:0][WORD_W-1:0] src_id;
+  logic         [LINKS-1:0]             link_en;
+  logic         [STAMP_W-1:0]           timeout;
+  marks_t                                 marks;
+  reserve_t                               reserve;
+  dec_cfg_t                               dec_cfg;
+  node_cfg_t    [NODES-1:0]             node_cfg;
+  logic                                   node_wr;
+  logic         [NODE_W-1:0]            node_wr_idx;
+  logic                                   revive_valid;
+  logic         [NODE_W-1:0]            revive_node;
+  logic                                   quiesce;
+  logic                                   rec_quiet;
+  logic                                   dec_quiet;
+
+  // Status and events into the registers
+  logic         [PAGE_W:0]              free_pages;
+  logic         [SLOT_W:0]              slots_used;
+  logic         [HANDLE_W:0]            dec_used;
+  logic                                   credit_avail;
+  node_stat_t   [NODES-1:0]             node_stat;
+  rx_evt_t      [LINKS-1:0]             rx_evt;
+  asm_evt_t     [LINKS-1:0]             asm_evt;
+  rec_evt_t                               rec_evt;
+  rec_link_evt_t [LINKS-1:0]            rec_link_evt;
+  dec_evt_t                               dec_evt;
+  logic                                   busy;
+
+  lrb_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .rx_cfg_o      (rx_cfg),
+      .src_id_o      (src_id),
+      .link_en_o     (link_en),
+      .timeout_o     (timeout),
+      .marks_o       (marks),
+      .reserve_o     (reserve),
+      .dec_cfg_o     (dec_cfg),
+      .node_cfg_o    (node_cfg),
+      .node_wr_o     (node_wr),
+      .node_wr_idx_o (node_wr_idx),
+      .revive_valid_o(revive_valid),
+      .revive_node_o (revive_node),
+      .quiesce_o     (quiesce),
+      .rec_quiet_i   (rec_quiet),
+      .dec_quiet_i   (dec_quiet),
+      .dp_rst_req_o  (dp_rst_req),
+      .dp_active_i   (dp_active_q),
+      .free_pages_i  (free_pages),
+      .slots_used_i  (slots_used),
+      .dec_used_i    (dec_used),
+      .busy_i        (busy),
+      .node_stat_i   (node_stat),
+      .rx_evt_i      (rx_evt),
+      .asm_evt_i     (asm_evt),
+      .rec_evt_i     (rec_evt),
+      .rec_link_evt_i(rec_link_evt),
+      .dec_evt_i     (dec_evt)
+  );
+
+  // ==========================================================================
+  // Link receivers
+  // ==========================================================================
+
+  logic      [LINKS-1:0] skid_xoff;
+  logic      [LINKS-1:0] entry_valid;
+  logic      [LINKS-1:0] entry_ready;
+  rx_entry_t [LINKS-1:0] entry;
+
+  for (genvar k = 0; k < LINKS; k++) begin : g_link
+    lrb_link_rx #(
+        .CFG    (CFG),
+        .entry_t(rx_entry_t)
+    ) u_link_rx (
+        .clk_i        (clk_i),
+        .rst_ni       (dp_rst_n),
+        .link_data_i  (link_data_i[k]),
+        .link_ctrl_i  (link_ctrl_i[k]),
+        .link_valid_i (link_valid_i[k] & dp_active_q),
+        .cfg_i        (rx_cfg),
+        .src_id_i     (src_id[k]),
+        .link_en_i    (link_en[k]),
+        .skid_xoff_o  (skid_xoff[k]),
+        .entry_valid_o(entry_valid[k]),
+        .entry_ready_i(entry_ready[k]),
+        .entry_o      (entry[k]),
+        .evt_o        (rx_evt[k])
+    );
+  end
+
+  // ==========================================================================
+  // Page store
+  // ==========================================================================
+
+  logic         commit_valid;
+  logic         commit_ready;
+  frag_commit_t commit;
+  logic         chain_free_valid;
+  logic         chain_free_ready;
+  chain_t       chain_free;
+  logic         rd_cmd_valid;
+  logic         rd_cmd_ready;
+  rd_cmd_t      rd_cmd;
+  logic         rd_valid;
+  logic         rd_ready;
+  rd_beat_t     rd_beat;
+  logic [L1ID_W-1:0] oldest_l1id;
+  logic              oldest_valid;
+  logic [LINKS-1:0]  commit_block;
+
+  lrb_page_buf #(
+      .CFG     (CFG),
+      .entry_t (rx_entry_t),
+      .commit_t(frag_commit_t),
+      .chain_t (chain_t),
+      .cmd_t   (rd_cmd_t),
+      .beat_t  (rd_beat_t)
+  ) u_page_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_n),
+      .entry_valid_i (entry_valid),
+      .entry_ready_o (entry_ready),
+      .entry_i       (entry),
+      .commit_valid_o(commit_valid),
+      .commit_ready_i(commit_ready),
+      .commit_o      (commit),
+      .commit_block_i(commit_block),
+      .free_valid_i  (chain_free_valid),
+      .free_ready_o  (chain_free_ready),
+      .free_i        (chain_free),
+      .rd_cmd_valid_i(rd_cmd_valid),
+      .rd_cmd_ready_o(rd_cmd_ready),
+      .rd_cmd_i      (rd_cmd),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_beat_o     (rd_beat),
+      .reserve_i     (reserve),
+      .oldest_valid_i(oldest_valid),
+      .oldest_l1id_i (oldest_l1id),
+      .free_pages_o  (free_pages)
+  );
+
+  // ==========================================================================
+  // Event assembly and timeouts
+  // ==========================================================================
+
+  logic               open_valid;
+  logic [SLOT_W-1:0]  open_slot;
+  logic [SLOTS-1:0]   slot_open;
+  logic [SLOTS-1:0]   slot_cover;
+  logic               tclose_valid;
+  logic               tclose_ready;
+  tclose_t            tclose;
+  logic               close_valid;
+  logic               close_ready;
+  close_t             close_entry;
+  logic               desc_rd;
+  logic [SLOT_W-1:0]  desc_slot;
+  desc_t [LINKS-1:0]  desc;
+  logic               release_valid;
+  logic               release_ready;
+  logic [SLOT_W-1:0]  release_slot;
+  logic [SLOT_W-1:0]  oldest_slot;
+
+  lrb_assemble #(
+      .CFG     (CFG),
+      .commit_t(frag_commit_t),
+      .chain_t (chain_t),
+      .tclose_t(tclose_t),
+      .close_t (close_t),
+      .desc_t  (desc_t)
+  ) u_assemble (
+      .clk_i          (clk_i),
+      .rst_ni         (dp_rst_n),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit),
+      .commit_block_o (commit_block),
+      .free_valid_o   (chain_free_valid),
+      .free_ready_i   (chain_free_ready),
+      .free_o         (chain_free),
+      .tclose_valid_i (tclose_valid),
+      .tclose_ready_o (tclose_ready),
+      .tclose_i       (tclose),
+      .open_valid_o   (open_valid),
+      .open_slot_o    (open_slot),
+      .slot_open_o    (slot_open),
+      .slot_cover_o   (slot_cover),
+      .oldest_valid_o (oldest_valid),
+      .oldest_slot_o  (oldest_slot),
+      .oldest_l1id_o  (oldest_l1id),
+      .close_valid_o  (close_valid),
+      .close_ready_i  (close_ready),
+      .close_o        (close_entry),
+      .desc_rd_i      (desc_rd),
+      .desc_slot_i    (desc_slot),
+      .desc_o         (desc),
+      .release_valid_i(release_valid),
+      .release_ready_o(release_ready),
+      .release_slot_i (release_slot),
+      .link_en_i      (link_en),
+      .slots_used_o   (slots_used),
+      .evt_o          (asm_evt)
+  );
+
+  lrb_timeout #(
+      .CFG     (CFG),
+      .tclose_t(tclose_t)
+  ) u_timeout (
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_n),
+      .timeout_i     (timeout),
+      .open_valid_i  (open_valid),
+      .open_slot_i   (open_slot),
+      .slot_open_i   (slot_open),
+      .slot_cover_i  (slot_cover),
+      .oldest_valid_i(oldest_valid),
+      .oldest_slot_i (oldest_slot),
+      .tclose_valid_o(tclose_valid),
+      .tclose_ready_i(tclose_ready),
+      .tclose_o      (tclose)
+  );
+
+  // ==========================================================================
+  // Record builder
+  // ==========================================================================
+
+  logic              grant_valid;
+  logic              grant_ready;
+  logic [NODE_W-1:0] grant_node;
+  logic              alloc_valid;
+  logic              alloc_ready;
+  alloc_req_t        alloc_req;
+  alloc_rsp_t        alloc_rsp;
+  logic              notice_valid;
+  logic              notice_ready;
+  notice_t           notice;
+  logic              side_valid;
+  roi_side_t         side;
+  logic              rec_tvalid;
+  logic              mon_tvalid;
+
+  lrb_record #(
+      .CFG      (CFG),
+      .close_t  (close_t),
+      .desc_t   (desc_t),
+      .cmd_t    (rd_cmd_t),
+      .beat_t   (rd_beat_t),
+      .alloc_req_t(alloc_req_t),
+      .alloc_rsp_t(alloc_rsp_t),
+      .notice_t (notice_t),
+      .side_t   (roi_side_t)
+  ) u_record (
+      .clk_i          (clk_i),
+      .rst_ni         (dp_rst_n),
+      .close_valid_i  (close_valid),
+      .close_ready_o  (close_ready),
+      .close_i        (close_entry),
+      .desc_rd_o      (desc_rd),
+      .desc_slot_o    (desc_slot),
+      .desc_i         (desc),
+      .release_valid_o(release_valid),
+      .release_ready_i(release_ready),
+      .release_slot_o (release_slot),
+      .rd_cmd_valid_o (rd_cmd_valid),
+      .rd_cmd_ready_i (rd_cmd_ready),
+      .rd_cmd_o       (rd_cmd),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_beat_i      (rd_beat),
+      .grant_valid_i  (grant_valid),
+      .grant_ready_o  (grant_ready),
+      .grant_node_i   (grant_node),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_req_o    (alloc_req),
+      .alloc_rsp_i    (alloc_rsp),
+      .notice_valid_i (notice_valid),
+      .notice_ready_o (notice_ready),
+      .notice_i       (notice),
+      .epoch_i        (dec_cfg.epoch),
+      .quiesce_i      (quiesce),
+      .quiet_o        (rec_quiet),
+      .rec_tvalid_o   (rec_tvalid),
+      .rec_tready_i   (rec_tready_i),
+      .rec_tdata_o    (rec_tdata_o),
+      .rec_tkeep_o    (rec_tkeep_o),
+      .rec_tlast_o    (rec_tlast_o),
+      .rec_tdest_o    (rec_tdest_o),
+      .mon_tvalid_o   (mon_tvalid),
+      .mon_tready_i   (mon_tready_i),
+      .mon_tdata_o    (mon_tdata_o),
+      .mon_tkeep_o    (mon_tkeep_o),
+      .mon_tlast_o    (mon_tlast_o),
+      .side_valid_o   (side_valid),
+      .side_o         (side),
+      .evt_o          (rec_evt),
+      .link_evt_o     (rec_link_evt)
+  );
+
+  assign rec_tvalid_o = rec_tvalid & dp_active_q;
+  assign mon_tvalid_o = mon_tvalid & dp_active_q;
+
+  // ==========================================================================
+  // Dispatch and decisions
+  // ==========================================================================
+
+  logic              credit_ret_valid;
+  logic [NODE_W-1:0] credit_ret_node;
+  logic              dec_in_tready;
+  logic              dec_out_tvalid;
+
+  lrb_dispatch #(
+      .CFG       (CFG),
+      .node_cfg_t(node_cfg_t),
+      .node_stat_t(node_stat_t)
+  ) u_dispatch (
+      .clk_i             (clk_i),
+      .rst_ni            (dp_rst_n),
+      .node_cfg_i        (node_cfg),
+      .node_wr_i         (node_wr),
+      .node_wr_idx_i     (node_wr_idx),
+      .revive_valid_i    (revive_valid),
+      .revive_node_i     (revive_node),
+      .grant_valid_o     (grant_valid),
+      .grant_ready_i     (grant_ready),
+      .grant_node_o      (grant_node),
+      .credit_ret_valid_i(credit_ret_valid),
+      .credit_ret_node_i (credit_ret_node),
+      .credit_avail_o    (credit_avail),
+      .node_stat_o       (node_stat)
+  );
+
+  lrb_decide #(
+      .CFG        (CFG),
+      .alloc_req_t(alloc_req_t),
+      .alloc_rsp_t(alloc_rsp_t),
+      .dec_word_t (dec_word_t),
+      .notice_t   (notice_t)
+  ) u_decide (
+      .clk_i             (clk_i),
+      .rst_ni            (dp_rst_n),
+      .cfg_i             (dec_cfg),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_ready_o     (alloc_ready),
+      .alloc_req_i       (alloc_req),
+      .alloc_rsp_o       (alloc_rsp),
+      .dec_in_tvalid_i   (dec_in_tvalid_i & dp_active_q),
+      .dec_in_tready_o   (dec_in_tready),
+      .dec_in_tdata_i    (dec_in_tdata_i),
+      .dec_out_tvalid_o  (dec_out_tvalid),
+      .dec_out_tready_i  (dec_out_tready_i),
+      .dec_out_tdata_o   (dec_out_tdata_o),
+      .credit_ret_valid_o(credit_ret_valid),
+      .credit_ret_node_o (credit_ret_node),
+      .notice_valid_o    (notice_valid),
+      .notice_ready_i    (notice_ready),
+      .notice_o          (notice),
+      .quiesce_i         (quiesce),
+      .quiet_o           (dec_quiet),
+      .used_o            (dec_used),
+      .evt_o             (dec_evt)
+  );
+
+  assign dec_in_tready_o  = dec_in_tready & dp_active_q;
+  assign dec_out_tvalid_o = dec_out_tvalid & dp_active_q;
+
+  // ==========================================================================
+  // Throttle
+  // ==========================================================================
+
+  logic [LINKS-1:0] link_xoff;
+
+  lrb_throttle #(
+      .CFG(CFG)
+  ) u_throttle (
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_n),
+      .marks_i       (marks),
+      .skid_xoff_i   (skid_xoff),
+      .quiesce_i     (quiesce),
+      .slots_used_i  (slots_used),
+      .free_pages_i  (free_pages),
+      .dec_used_i    (dec_used),
+      .credit_avail_i(credit_avail),
+      .link_xoff_o   (link_xoff),
+      .busy_o        (busy)
+  );
+
+  assign link_xoff_o = link_xoff | {LINKS{~dp_active_q}};
+  assign busy_o      = busy | ~dp_active_q;
+
+  // ==========================================================================
+  // Data requests
+  // ==========================================================================
+
+  // The request builder of the RoIB-R build is not part of this release, so
+  // the request stream stays idle in both builds.
+  assign req_tvalid_o = 1'b0;
+  assign req_tdata_o  = '0;
+  assign req_tlast_o  = 1'b0;
+  assign req_tdest_o  = '0;
+
+  /* verilator lint_off UNUSED */
+  // Sideband and request ready are consumed by the request builder only
+  logic unused_req;
+  assign unused_req = req_tready_i ^ side_valid ^ (^side);
+  /* verilator lint_on UNUSED */
+
+endmodule
