@@ -50,6 +50,13 @@ package lrb_pkg;
 
   localparam cfg_t CFG_FULL = CFG_FULL_D;
 
+  // Build selected by the file list
+`ifdef LRB_ROIB_R
+  localparam cfg_t CFG_BUILD = CFG_FULL_R;
+`else
+  localparam cfg_t CFG_BUILD = CFG_FULL_D;
+`endif
+
   localparam cfg_t CFG_REDUCED = '{
       links: 4,
       slots: 64,

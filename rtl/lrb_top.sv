@@ -6,7 +6,7 @@
 module lrb_top
   import lrb_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_FULL_D
+    parameter cfg_t CFG = CFG_BUILD
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -1,0 +1,2 @@
++define+LRB_ROIB_R
+-f rtl/lrb_d.f
