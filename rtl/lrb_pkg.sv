@@ -51,7 +51,11 @@ package lrb_pkg;
   localparam cfg_t CFG_FULL = CFG_FULL_D;
 
   // Build selected by the file list
-`ifdef LRB_ROIB_R
+`ifdef LRB_CFG_FORMAL
+  localparam cfg_t CFG_BUILD = CFG_FORMAL;
+`elsif LRB_CFG_REDUCED
+  localparam cfg_t CFG_BUILD = CFG_REDUCED;
+`elsif LRB_ROIB_R
   localparam cfg_t CFG_BUILD = CFG_FULL_R;
 `else
   localparam cfg_t CFG_BUILD = CFG_FULL_D;
@@ -414,11 +418,11 @@ package lrb_pkg;
   } dec_mode_e;
 
   typedef struct packed {
-    dec_mode_e            mode;
-    logic [11:0]          overdue;
-    logic [3:0]           max_reassign;
-    logic [7:0]           dead_misses;
-    logic [EPOCH_W-1:0]   epoch;
+    dec_mode_e          mode;
+    logic [11:0]        overdue;
+    logic [3:0]         max_reassign;
+    logic [7:0]         dead_misses;
+    logic [EPOCH_W-1:0] epoch;
   } dec_cfg_t;
 
   // Coarse decision time unit, in cycles
@@ -433,12 +437,12 @@ package lrb_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [SLOT_W:0]     slot_hi;
-    logic [SLOT_W:0]     slot_lo;
-    logic [PAGE_W:0]     page_on;
-    logic [PAGE_W:0]     page_off;
-    logic [HANDLE_W:0]   dec_hi;
-    logic [HANDLE_W:0]   dec_lo;
+    logic [SLOT_W:0]   slot_hi;
+    logic [SLOT_W:0]   slot_lo;
+    logic [PAGE_W:0]   page_on;
+    logic [PAGE_W:0]   page_off;
+    logic [HANDLE_W:0] dec_hi;
+    logic [HANDLE_W:0] dec_lo;
   } marks_t;
 
   typedef struct packed {

@@ -104,34 +104,34 @@ module lrb_top
   // Registers
   // ==========================================================================
 
-  rx_cfg_t                                rx_cfg;
-  logic         [LINKS-1:0][WORD_W-1:0] src_id;
-  logic         [LINKS-1:0]             link_en;
-  logic         [STAMP_W-1:0]           timeout;
-  marks_t                                 marks;
-  reserve_t                               reserve;
-  dec_cfg_t                               dec_cfg;
-  node_cfg_t    [NODES-1:0]             node_cfg;
-  logic                                   node_wr;
-  logic         [NODE_W-1:0]            node_wr_idx;
-  logic                                   revive_valid;
-  logic         [NODE_W-1:0]            revive_node;
-  logic                                   quiesce;
-  logic                                   rec_quiet;
-  logic                                   dec_quiet;
+  rx_cfg_t                                 rx_cfg;
+  logic          [  LINKS-1:0][WORD_W-1:0] src_id;
+  logic          [  LINKS-1:0]             link_en;
+  logic          [STAMP_W-1:0]             timeout;
+  marks_t                                  marks;
+  reserve_t                                reserve;
+  dec_cfg_t                                dec_cfg;
+  node_cfg_t     [  NODES-1:0]             node_cfg;
+  logic                                    node_wr;
+  logic          [ NODE_W-1:0]             node_wr_idx;
+  logic                                    revive_valid;
+  logic          [ NODE_W-1:0]             revive_node;
+  logic                                    quiesce;
+  logic                                    rec_quiet;
+  logic                                    dec_quiet;
 
   // Status and events into the registers
-  logic         [PAGE_W:0]              free_pages;
-  logic         [SLOT_W:0]              slots_used;
-  logic         [HANDLE_W:0]            dec_used;
-  logic                                   credit_avail;
-  node_stat_t   [NODES-1:0]             node_stat;
-  rx_evt_t      [LINKS-1:0]             rx_evt;
-  asm_evt_t     [LINKS-1:0]             asm_evt;
-  rec_evt_t                               rec_evt;
-  rec_link_evt_t [LINKS-1:0]            rec_link_evt;
-  dec_evt_t                               dec_evt;
-  logic                                   busy;
+  logic          [   PAGE_W:0]             free_pages;
+  logic          [   SLOT_W:0]             slots_used;
+  logic          [ HANDLE_W:0]             dec_used;
+  logic                                    credit_avail;
+  node_stat_t    [  NODES-1:0]             node_stat;
+  rx_evt_t       [  LINKS-1:0]             rx_evt;
+  asm_evt_t      [  LINKS-1:0]             asm_evt;
+  rec_evt_t                                rec_evt;
+  rec_link_evt_t [  LINKS-1:0]             rec_link_evt;
+  dec_evt_t                                dec_evt;
+  logic                                    busy;
 
   lrb_csr #(
       .CFG(CFG)
@@ -211,21 +211,21 @@ module lrb_top
   // Page store
   // ==========================================================================
 
-  logic         commit_valid;
-  logic         commit_ready;
-  frag_commit_t commit;
-  logic         chain_free_valid;
-  logic         chain_free_ready;
-  chain_t       chain_free;
-  logic         rd_cmd_valid;
-  logic         rd_cmd_ready;
-  rd_cmd_t      rd_cmd;
-  logic         rd_valid;
-  logic         rd_ready;
-  rd_beat_t     rd_beat;
-  logic [L1ID_W-1:0] oldest_l1id;
-  logic              oldest_valid;
-  logic [LINKS-1:0]  commit_block;
+  logic                      commit_valid;
+  logic                      commit_ready;
+  frag_commit_t              commit;
+  logic                      chain_free_valid;
+  logic                      chain_free_ready;
+  chain_t                    chain_free;
+  logic                      rd_cmd_valid;
+  logic                      rd_cmd_ready;
+  rd_cmd_t                   rd_cmd;
+  logic                      rd_valid;
+  logic                      rd_ready;
+  rd_beat_t                  rd_beat;
+  logic         [L1ID_W-1:0] oldest_l1id;
+  logic                      oldest_valid;
+  logic         [ LINKS-1:0] commit_block;
 
   lrb_page_buf #(
       .CFG     (CFG),
@@ -263,23 +263,23 @@ module lrb_top
   // Event assembly and timeouts
   // ==========================================================================
 
-  logic               open_valid;
-  logic [SLOT_W-1:0]  open_slot;
-  logic [SLOTS-1:0]   slot_open;
-  logic [SLOTS-1:0]   slot_cover;
-  logic               tclose_valid;
-  logic               tclose_ready;
-  tclose_t            tclose;
-  logic               close_valid;
-  logic               close_ready;
-  close_t             close_entry;
-  logic               desc_rd;
-  logic [SLOT_W-1:0]  desc_slot;
-  desc_t [LINKS-1:0]  desc;
-  logic               release_valid;
-  logic               release_ready;
-  logic [SLOT_W-1:0]  release_slot;
-  logic [SLOT_W-1:0]  oldest_slot;
+  logic                 open_valid;
+  logic    [SLOT_W-1:0] open_slot;
+  logic    [ SLOTS-1:0] slot_open;
+  logic    [ SLOTS-1:0] slot_cover;
+  logic                 tclose_valid;
+  logic                 tclose_ready;
+  tclose_t              tclose;
+  logic                 close_valid;
+  logic                 close_ready;
+  close_t               close_entry;
+  logic                 desc_rd;
+  logic    [SLOT_W-1:0] desc_slot;
+  desc_t   [ LINKS-1:0] desc;
+  logic                 release_valid;
+  logic                 release_ready;
+  logic    [SLOT_W-1:0] release_slot;
+  logic    [SLOT_W-1:0] oldest_slot;
 
   lrb_assemble #(
       .CFG     (CFG),
@@ -344,31 +344,31 @@ module lrb_top
   // Record builder
   // ==========================================================================
 
-  logic              grant_valid;
-  logic              grant_ready;
-  logic [NODE_W-1:0] grant_node;
-  logic              alloc_valid;
-  logic              alloc_ready;
-  alloc_req_t        alloc_req;
-  alloc_rsp_t        alloc_rsp;
-  logic              notice_valid;
-  logic              notice_ready;
-  notice_t           notice;
-  logic              side_valid;
-  roi_side_t         side;
-  logic              rec_tvalid;
-  logic              mon_tvalid;
+  logic                    grant_valid;
+  logic                    grant_ready;
+  logic       [NODE_W-1:0] grant_node;
+  logic                    alloc_valid;
+  logic                    alloc_ready;
+  alloc_req_t              alloc_req;
+  alloc_rsp_t              alloc_rsp;
+  logic                    notice_valid;
+  logic                    notice_ready;
+  notice_t                 notice;
+  logic                    side_valid;
+  roi_side_t               side;
+  logic                    rec_tvalid;
+  logic                    mon_tvalid;
 
   lrb_record #(
-      .CFG      (CFG),
-      .close_t  (close_t),
-      .desc_t   (desc_t),
-      .cmd_t    (rd_cmd_t),
-      .beat_t   (rd_beat_t),
+      .CFG        (CFG),
+      .close_t    (close_t),
+      .desc_t     (desc_t),
+      .cmd_t      (rd_cmd_t),
+      .beat_t     (rd_beat_t),
       .alloc_req_t(alloc_req_t),
       .alloc_rsp_t(alloc_rsp_t),
-      .notice_t (notice_t),
-      .side_t   (roi_side_t)
+      .notice_t   (notice_t),
+      .side_t     (roi_side_t)
   ) u_record (
       .clk_i          (clk_i),
       .rst_ni         (dp_rst_n),
@@ -430,8 +430,8 @@ module lrb_top
   logic              dec_out_tvalid;
 
   lrb_dispatch #(
-      .CFG       (CFG),
-      .node_cfg_t(node_cfg_t),
+      .CFG        (CFG),
+      .node_cfg_t (node_cfg_t),
       .node_stat_t(node_stat_t)
   ) u_dispatch (
       .clk_i             (clk_i),
@@ -506,8 +506,8 @@ module lrb_top
       .busy_o        (busy)
   );
 
-  assign link_xoff_o = link_xoff | {LINKS{~dp_active_q}};
-  assign busy_o      = busy | ~dp_active_q;
+  assign link_xoff_o  = link_xoff | {LINKS{~dp_active_q}};
+  assign busy_o       = busy | ~dp_active_q;
 
   // ==========================================================================
   // Data requests
