@@ -1,0 +1,135 @@
+# =============================================================================
+# Makefile
+# Lint, tests, structural check and mutants of Lorgues-RoIB
+# =============================================================================
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+include $(ROOT)/tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+# -----------------------------------------------------------------------------
+# Builds: top module, file list, further files or defines
+# -----------------------------------------------------------------------------
+
+BUILD_d       := lrb_top rtl/lrb_d.f
+BUILD_r       := lrb_top rtl/lrb_r.f
+BUILD_reduced := lrb_top rtl/lrb_d.f +define+LRB_CFG_REDUCED
+BUILD_formal  := lrb_top rtl/lrb_d.f +define+LRB_CFG_FORMAL
+
+LINT_BUILDS := d r reduced formal
+ELAB_BUILDS := d r
+
+# -----------------------------------------------------------------------------
+# Options
+# -----------------------------------------------------------------------------
+
+# One test or a comma-separated list: make test T=wrappers
+T ?=
+# SIM=verilator runs the tests in Verilator instead of the default simulator
+SIM ?=
+JOBS ?= $(shell nproc)
+
+FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
+
+.PHONY: all ci lint test elab model mutants synth format format-check tool-versions clean \
+        print-tools
+
+all: ci
+
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+
+# Every step runs even after a failure, so one run reports them all.
+ci:
+	@failed=""; \
+	for step in lint test elab mutants; do \
+	  echo "=== make $$step"; \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "=== ci FAILED:$$failed"; exit 1; fi; \
+	echo "=== ci passed"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint:
+	@failed=""; \
+	for build in $(LINT_BUILDS); do \
+	  case $$build in \
+	    d) args="$(BUILD_d)" ;; \
+	    r) args="$(BUILD_r)" ;; \
+	    reduced) args="$(BUILD_reduced)" ;; \
+	    formal) args="$(BUILD_formal)" ;; \
+	  esac; \
+	  scripts/lint $$build $$args || failed="$$failed $$build"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "lint FAILED:$$failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+test:
+	SIM=$(SIM) scripts/run_tests --jobs $(JOBS) $(T)
+
+# -----------------------------------------------------------------------------
+# Structural check by synthesis
+# -----------------------------------------------------------------------------
+
+elab:
+	@failed=""; \
+	for build in $(ELAB_BUILDS); do \
+	  case $$build in \
+	    d) args="$(BUILD_d)" ;; \
+	    r) args="$(BUILD_r)" ;; \
+	  esac; \
+	  $(ELAB_CMD) $$build $$args || failed="$$failed $$build"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "elab FAILED:$$failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Protocol models, mutants, synthesis
+# -----------------------------------------------------------------------------
+
+model:
+	$(MAKE) -C model
+
+mutants:
+	scripts/run_mutants --jobs $(JOBS)
+
+synth:
+	@echo "make synth: full-size synthesis with timing is not provided yet"
+	@exit 1
+
+# -----------------------------------------------------------------------------
+# Formatting
+# -----------------------------------------------------------------------------
+
+format:
+	verible-verilog-format --inplace $(FORMAT_FILES)
+
+format-check:
+	@verible-verilog-format --verify --inplace $(FORMAT_FILES) || \
+	  { echo "format-check: files above need make format"; exit 1; }
+	@echo "format-check: clean"
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version
+	@slang --version
+	@sby --version
+	@verible-verilog-format --version | head -1
+
+clean:
+	rm -rf build
+
+print-tools:
+	@echo $(TOOLS_NEEDED)

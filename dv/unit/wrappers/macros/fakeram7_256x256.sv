@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_256x256.sv
+// Simulation model of the 256 x 256 one-port RAM
+// =============================================================================
+
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[256];
+
+  // Read data after a write is not specified for the macro, so it is unknown here.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
