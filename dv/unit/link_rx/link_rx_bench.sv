@@ -1,0 +1,699 @@
+// ============================================================================
+// link_rx_bench.sv
+// Link receiver stimulus and checks at one configuration
+// ============================================================================
+
+module link_rx_bench
+  import lrb_pkg::*;
+  import link_rx_tb_pkg::*;
+#(
+    parameter cfg_t  CFG   = CFG_FULL,
+    parameter string LABEL = "full"
+);
+
+  localparam int unsigned Entries = CFG.fifo_words / WORDS_PER_BEAT;
+  localparam int unsigned Watchdog = 400000;
+  // Cycles from a word on the link to its event pulse at the bench
+  localparam int unsigned EventLatency = 2;
+  // Cycles from the end word to the tail entry, receiver budget
+  localparam int unsigned LatencyBudget = 4;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b1;
+  logic      [WORD_W-1:0] link_data = '0;
+  logic                   link_ctrl = 1'b0;
+  logic                   link_valid = 1'b0;
+  rx_cfg_t                cfg;
+  logic      [WORD_W-1:0] src_id;
+  logic                   link_en = 1'b1;
+  logic                   skid_xoff;
+  logic                   entry_valid;
+  logic                   entry_ready = 1'b1;
+  rx_entry_t              entry;
+  rx_evt_t                evt;
+
+  lrb_link_rx #(
+      .CFG    (CFG),
+      .entry_t(rx_entry_t)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .link_data_i  (link_data),
+      .link_ctrl_i  (link_ctrl),
+      .link_valid_i (link_valid),
+      .cfg_i        (cfg),
+      .src_id_i     (src_id),
+      .link_en_i    (link_en),
+      .skid_xoff_o  (skid_xoff),
+      .entry_valid_o(entry_valid),
+      .entry_ready_i(entry_ready),
+      .entry_o      (entry),
+      .evt_o        (evt)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  string      test_name;
+  bit         active = 1'b0;
+  int         cycle = 0;
+
+  // Driver controls
+  int         gap_percent = 0;
+  int         ready_percent = 100;
+  bit         obey_xoff = 1'b0;
+  int         xoff_delay = 0;
+  bit         xoff_history        [$];
+  bit         check_xoff = 1'b0;
+
+  link_rx_env env;
+
+  // ==========================================================================
+  // Driver and monitor
+  // ==========================================================================
+
+  bit         entry_held_q = 1'b0;
+  rx_entry_t  entry_seen_q;
+
+  always @(posedge clk) begin
+    if (active) begin
+      cycle++;
+      env.cycle = cycle;
+      if (cycle > int'(Watchdog)) begin
+        $fatal(1, "link_rx %s: watchdog expired at cycle %0d", LABEL, cycle);
+      end
+    end
+    if (rst_n) begin
+      // XOFF lags the model by one cycle more than the events.
+      env.n_xoff_cycles += int'(skid_xoff);
+      if (check_xoff && env.xoff_expect_valid) begin
+        env.check(skid_xoff == env.xoff_expect, $sformatf(
+                  "XOFF %0b, model %0b", skid_xoff, env.xoff_expect));
+      end
+      xoff_history.push_back(skid_xoff);
+      if (xoff_history.size() > xoff_delay + 1) begin
+        void'(xoff_history.pop_front());
+      end
+
+      // Output handshake seen from the bench
+      if (entry_held_q) begin
+        env.check(entry_valid && entry === entry_seen_q, "entry changed before it was taken");
+      end
+      entry_held_q = entry_valid && !entry_ready;
+      entry_seen_q = entry;
+      if (entry_valid && entry_ready) begin
+        env.got_q.push_back(entry);
+        env.got_cycle_q.push_back(cycle);
+      end
+
+      // Words reach the model with their event pulses
+      if (link_valid) begin
+        seen_word_t w;
+        w.data   = link_data;
+        w.ctrl   = link_ctrl;
+        w.enable = link_en;
+        w.cycle  = cycle;
+        env.seen_q.push_back(w);
+      end
+      if (env.seen_q.size() > 0 && env.seen_q[0].cycle + int'(EventLatency) == cycle) begin
+        env.model_word(env.seen_q.pop_front(), evt.fifo_ovf, evt.garbage, evt.short_drop);
+      end else begin
+        env.check(!evt.fifo_ovf && !evt.garbage && !evt.short_drop, "event pulse without a word");
+      end
+      env.compare_entries();
+    end else begin
+      entry_held_q = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid <= 1'b0;
+    end else begin
+      automatic bit stop = obey_xoff && xoff_history.size() > 0 && xoff_history[0];
+      if (env.send_q.size() > 0 && !stop && ($urandom_range(99, 0) >= gap_percent)) begin
+        automatic link_word_t w = env.send_q.pop_front();
+        link_valid <= 1'b1;
+        link_data  <= w.data;
+        link_ctrl  <= w.ctrl;
+      end else begin
+        // Idle cycles carry junk that must be ignored
+        link_valid <= 1'b0;
+        link_data  <= cfg.start_word;
+        link_ctrl  <= $urandom_range(1, 0);
+      end
+      entry_ready <= ($urandom_range(99, 0) < ready_percent);
+    end
+  end
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (env.send_q.size() == 0 && env.seen_q.size() == 0 && !entry_valid && !link_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    env.check(env.expect_q.size() == 0 && env.got_q.size() == 0, $sformatf(
+              "after traffic: %0d entries expected but not seen, %0d seen but not expected",
+              env.expect_q.size(),
+              env.got_q.size()
+              ));
+  endtask
+
+  task automatic reset_dut();
+    #1 rst_n = 1'b0;
+    wait_cycles(3);
+    #1 rst_n = 1'b1;
+    env.m_in_frag = 1'b0;
+    env.m_mark = 1'b0;
+    env.m_entries_done = 0;
+    env.seen_q = {};
+    env.expect_q = {};
+    env.got_q = {};
+    env.got_cycle_q = {};
+  endtask
+
+  task automatic set_config(input bit programmed);
+    if (programmed) begin
+      cfg.start_word  = 32'hA55A_0001;
+      cfg.end_word    = 32'h5AA5_0002;
+      cfg.hdr_marker  = 32'hCAFE_0EE1;
+      cfg.hdr_size    = 32'h0000_0009;
+      cfg.fmt_version = 32'h0301_0000;
+      src_id          = 32'h0071_0013;
+    end else begin
+      cfg.start_word  = RST_START_WORD;
+      cfg.end_word    = RST_END_WORD;
+      cfg.hdr_marker  = RST_HDR_MARKER;
+      cfg.hdr_size    = RST_HDR_SIZE;
+      cfg.fmt_version = RST_FMT_VERSION;
+      src_id          = 32'h0000_0003;
+    end
+    cfg.skid_margin = RST_SKID_MARGIN;
+    sync_cfg();
+  endtask
+
+  // The model and the fragment builder read their own copy of the registers.
+  function automatic void sync_cfg();
+    env.cfg = cfg;
+    env.src_id = src_id;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_good();
+    env.measure_latency = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      env.send_random_good();
+      if ($urandom_range(3, 0) == 0) begin
+        repeat ($urandom_range(20, 1)) env.push_word(env.rnd32(), 1'b0);
+      end
+    end
+    gap_percent = 10;
+    drain();
+  endtask
+
+  task automatic test_header();
+    logic [WORD_W-1:0] words[$];
+    for (int field = 0; field < 4; field++) begin
+      for (int i = 0; i < 8; i++) begin
+        env.build_words(words, $urandom_range(20, 0), $urandom_range(4, 0), i % 2, env.rnd32());
+        words[field] = words[field] ^ (32'h1 << $urandom_range(31, 0));
+        env.send_words(words, 1'b1);
+        env.send_random_good();
+      end
+    end
+    // Every field wrong at once, and each register value moved
+    env.build_words(words, 5, 2, 1'b1, env.rnd32());
+    for (int field = 0; field < 4; field++) begin
+      words[field] = ~words[field];
+    end
+    env.send_words(words, 1'b1);
+    drain();
+    src_id = src_id ^ 32'h0000_0100;
+    sync_cfg();
+    env.send_random_good();
+    drain();
+    cfg.hdr_marker = ~cfg.hdr_marker;
+    cfg.hdr_size = cfg.hdr_size + 1;
+    cfg.fmt_version = cfg.fmt_version ^ 32'h8000_0000;
+    sync_cfg();
+    env.send_random_good();
+    drain();
+  endtask
+
+  task automatic test_oversize();
+    logic [WORD_W-1:0] words[$];
+    int lengths[$] = '{61, 62, 63, 64, 65, 70, 100, 61, 62};
+    foreach (lengths[i]) begin
+      env.build_words(words, 10, 2, i % 2, env.rnd32());
+      while (words.size() < lengths[i]) begin
+        words.insert(10, env.rnd32());
+      end
+      env.send_words(words, 1'b1);
+      env.send_random_good();
+    end
+    // A well-formed 61-word fragment with both orders
+    env.send_good(48, 2, 1'b1);
+    env.send_good(48, 2, 1'b0);
+    env.send_good(0, 50, 1'b1);
+    drain();
+  endtask
+
+  task automatic test_count();
+    logic [WORD_W-1:0] words[$];
+    for (int i = 0; i < 40; i++) begin
+      env.build_words(words, $urandom_range(30, 0), $urandom_range(8, 0), i % 2, env.rnd32());
+      case (i % 5)
+        0: words[words.size()-2] = words[words.size()-2] + 1;
+        1: words[words.size()-3] = words[words.size()-3] - 1;
+        2: words[words.size()-2] = words[words.size()-2] | 32'h40;
+        3: words[words.size()-3] = words[words.size()-3] | 32'h8000_0000;
+        default: words.delete(8);
+      endcase
+      env.send_words(words, 1'b1);
+    end
+    // Five to ten stored words always fail the count env.check.
+    for (int n = 5; n <= 12; n++) begin
+      env.build_words(words, 0, 0, 1'b0, env.rnd32());
+      words = words[0:n-1];
+      env.send_words(words, 1'b1);
+    end
+    // Eleven words that happen to satisfy the env.check with no header
+    words = {};
+    for (int i = 1; i <= 8; i++) begin
+      words.push_back(WORD_W'(i));
+    end
+    words.push_back('0);
+    words.push_back('0);
+    words.push_back(WORD_W'(1));
+    env.send_words(words, 1'b1);
+    drain();
+  endtask
+
+  task automatic test_truncated();
+    logic [WORD_W-1:0] words[$];
+    for (int i = 0; i < 30; i++) begin
+      env.build_words(words, $urandom_range(40, 0), $urandom_range(6, 0), i % 2, env.rnd32());
+      if (i % 3 == 0) begin
+        words = words[0:$urandom_range(words.size()-1, 0)];
+      end
+      env.send_words(words, 1'b0);
+    end
+    // Back-to-back start words and a cut oversize fragment
+    env.push_start();
+    env.push_start();
+    env.build_words(words, 58, 0, 1'b0, env.rnd32());
+    env.send_words(words, 1'b0);
+    env.send_random_good();
+    drain();
+  endtask
+
+  task automatic test_garbage();
+    repeat (5) env.push_word(env.rnd32(), 1'b0);
+    for (int i = 0; i < 40; i++) begin
+      env.send_random_good();
+      if (i % 2 == 0) begin
+        repeat ($urandom_range(
+            5, 1
+        )) begin
+          case ($urandom_range(
+              3, 0
+          ))
+            0: env.push_word(cfg.end_word, 1'b1);
+            1: env.push_word(env.rnd32(), 1'b1);
+            2: env.push_word(cfg.start_word, 1'b0);
+            default: env.push_word(env.rnd32(), 1'b0);
+          endcase
+        end
+      end
+    end
+    drain();
+  endtask
+
+  task automatic test_short();
+    logic [WORD_W-1:0] words[$];
+    for (int i = 0; i < 40; i++) begin
+      int n = i % 6;
+      env.build_words(words, 3, 1, 1'b0, env.rnd32());
+      if (n == 0) begin
+        words = {};
+      end else if (n < 5) begin
+        words = words[0:n-1];
+      end else begin
+        words = words[0:4];
+      end
+      // Short fragments ended by an end word or by the next start word
+      env.send_words(words, i % 4 != 3);
+      if (i % 3 == 0) begin
+        env.send_random_good();
+      end
+    end
+    env.send_random_good();
+    drain();
+  endtask
+
+  task automatic test_status();
+    // Every position of the status block in the FIFO entries, both orders
+    for (int data_count = 0; data_count < 8; data_count++) begin
+      for (int status_count = 0; status_count < 5; status_count++) begin
+        env.send_good(data_count, status_count, 1'b1);
+        env.send_good(data_count, status_count, 1'b0);
+      end
+    end
+    for (int i = 0; i < 60; i++) begin
+      int total = $urandom_range(50, 0);
+      int status_count = $urandom_range(total, 0);
+      env.send_good(total - status_count, status_count, 1'b1);
+    end
+    env.send_good(48, 2, 1'b1);
+    env.send_good(49, 1, 1'b1);
+    env.send_good(0, 50, 1'b1);
+    gap_percent = 0;
+    drain();
+    env.check(env.n_readback > 80, $sformatf("only %0d status read-backs", env.n_readback));
+  endtask
+
+  task automatic test_empty_max();
+    env.measure_latency = 1'b1;
+    gap_percent = 0;
+    for (int i = 0; i < 40; i++) begin
+      env.send_good(0, 0, i % 2);
+      env.send_good(50 - (i % 51), i % 51, (i / 2) % 2);
+    end
+    for (int i = 0; i < 20; i++) begin
+      env.send_good(48, 2, 1'b1);
+      env.send_good(0, 0, 1'b0);
+      env.send_good(0, 0, 1'b1);
+    end
+    drain();
+  endtask
+
+  // Fill to one and two entries short of full, then send more.
+  task automatic fill_exact();
+    env.drop_mode = DROPS_PREDICT;
+    ready_percent = 0;
+    for (int gap = 1; gap <= 2; gap++) begin
+      if (int'(Entries) - gap >= 3) begin
+        env.send_entries(int'(Entries) - gap);
+        env.send_good(48, 2, 1'b1);
+        env.send_random_good();
+        while (env.send_q.size() > 0 || env.seen_q.size() > 0) begin
+          @(posedge clk);
+        end
+        wait_cycles(4);
+        ready_percent = 100;
+        drain();
+        ready_percent = 0;
+        env.m_entries_done = 0;
+      end
+    end
+    ready_percent = 100;
+    env.drop_mode = DROPS_NONE;
+  endtask
+
+  task automatic test_overflow();
+    fill_exact();
+    env.n_drops = 0;
+    env.xoff_expect_valid = 1'b0;
+    // Tiny margin and no reader: words past the FIFO are dropped.
+    env.drop_mode = DROPS_PREDICT;
+    cfg.skid_margin = 10'd4;
+    sync_cfg();
+    check_xoff = 1'b1;
+    ready_percent = 0;
+    for (int i = 0; i < 2 * Entries / 8 + 4; i++) begin
+      env.send_random_good();
+      env.send_good(48, 2, i % 2);
+      // Oversize while words are being dropped
+      if (i % 4 == 3) begin
+        env.send_damaged(5);
+      end
+    end
+    while (env.send_q.size() > 0 || env.seen_q.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    env.check(env.n_drops > 0, "no word was dropped");
+    env.check(skid_xoff, "XOFF low with a full FIFO");
+    check_xoff = 1'b0;
+    env.drop_mode = DROPS_NONE;
+    ready_percent = 100;
+    drain();
+    env.check(!skid_xoff, "XOFF still high with the FIFO drained");
+    // The link recovers
+    for (int i = 0; i < 10; i++) begin
+      env.send_random_good();
+    end
+    drain();
+  endtask
+
+  task automatic test_xoff();
+    int rises = 0;
+    // Exact XOFF against the model's fill level with no reader
+    env.drop_mode = DROPS_PREDICT;
+    check_xoff = 1'b1;
+    cfg.skid_margin = 10'(4 * Entries / 2 + 4);
+    sync_cfg();
+    ready_percent = 0;
+    for (int i = 0; i < (Entries + 7) / 8 + 1; i++) begin
+      env.send_random_good();
+    end
+    while (env.send_q.size() > 0 || env.seen_q.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    env.check(skid_xoff, "XOFF not raised past the margin");
+    ready_percent = 100;
+    check_xoff = 1'b0;
+    env.drop_mode = DROPS_NONE;
+    drain();
+    env.check(!skid_xoff, "XOFF high with an empty FIFO");
+
+    // A source that stops within the margin never loses a word.
+    env.n_drops = 0;
+    cfg.skid_margin = 10'(32);
+    sync_cfg();
+    obey_xoff = 1'b1;
+    xoff_delay = 6;
+    ready_percent = 0;
+    fork
+      begin
+        for (int i = 0; i < Entries / 4 + 4; i++) begin
+          env.send_good(48, 2, i % 2);
+        end
+      end
+      begin
+        repeat (8) begin
+          wait_cycles(4 * int'(Entries) + 200);
+          ready_percent = 100;
+          wait_cycles(40);
+          ready_percent = 0;
+        end
+        ready_percent = 100;
+      end
+      begin
+        bit prev = 1'b0;
+        repeat (8 * (4 * int'(Entries) + 240)) begin
+          @(posedge clk);
+          rises += int'(skid_xoff && !prev);
+          prev = skid_xoff;
+        end
+      end
+    join
+    drain();
+    env.check(rises >= 4, $sformatf("XOFF rose only %0d times", rises));
+    env.check(env.n_drops == 0, "a source obeying XOFF lost words");
+  endtask
+
+  task automatic test_disable();
+    logic [WORD_W-1:0] words[$];
+    for (int i = 0; i < 12; i++) begin
+      env.send_random_good();
+      env.build_words(words, 30, 2, i % 2, env.rnd32());
+      env.send_words(words, 1'b1);
+      // Disable while the long fragment is in flight
+      while (env.send_q.size() > 20) begin
+        @(posedge clk);
+      end
+      link_en <= 1'b0;
+      // Garbage and whole fragments while disabled are ignored
+      repeat (5) env.push_word(env.rnd32(), 1'b0);
+      env.send_random_good();
+      env.push_word(cfg.end_word, 1'b1);
+      while (env.send_q.size() > 0) begin
+        @(posedge clk);
+      end
+      wait_cycles($urandom_range(3, 0));
+      link_en <= 1'b1;
+      // Re-enabled in the middle of a fragment: its tail is garbage.
+      if (i % 2 == 0) begin
+        env.build_words(words, 4, 1, 1'b0, env.rnd32());
+        foreach (words[j]) env.push_word(words[j], 1'b0);
+        env.push_end();
+      end
+      env.send_random_good();
+      drain();
+    end
+    // A start word arriving while disabled cuts the open fragment
+    env.build_words(words, 30, 2, 1'b0, env.rnd32());
+    env.send_words(words, 1'b0);
+    while (env.send_q.size() > 10) begin
+      @(posedge clk);
+    end
+    link_en <= 1'b0;
+    env.send_random_good();
+    while (env.send_q.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(2);
+    link_en <= 1'b1;
+    env.send_random_good();
+    drain();
+  endtask
+
+  task automatic test_random(input bit tiny);
+    int total = tiny ? 300 : 1200;
+    gap_percent   = 15;
+    ready_percent = 60;
+    if (tiny) begin
+      env.drop_mode = DROPS_ACCEPT;
+      obey_xoff = 1'b1;
+      xoff_delay = 0;
+      // The margin may not exceed the FIFO less three entries, or XOFF can
+      // wait on words of the open fragment.
+      cfg.skid_margin = 10'(4 * Entries - 12);
+      sync_cfg();
+    end
+    for (int i = 0; i < total; i++) begin
+      if ($urandom_range(3, 0) == 0) begin
+        env.send_damaged($urandom_range(10, 0));
+      end else begin
+        env.send_random_good();
+      end
+      if (i % 200 == 199) begin
+        fork
+          begin
+            ready_percent = 0;
+            wait_cycles($urandom_range(300, 50));
+            ready_percent = 60;
+          end
+        join_none
+      end
+    end
+    drain();
+    env.check(env.n_tails > total / 2, $sformatf("only %0d tails", env.n_tails));
+  endtask
+
+  task automatic test_reset();
+    logic [WORD_W-1:0] words[$];
+    for (int i = 0; i < 10; i++) begin
+      for (int j = 0; j < 6; j++) begin
+        env.send_random_good();
+      end
+      wait_cycles($urandom_range(200, 10));
+      // Reset in mid-traffic, then a fragment from the first cycle after it
+      env.send_q = {};
+      #1 rst_n = 1'b0;
+      wait_cycles($urandom_range(3, 1));
+      reset_dut();
+      env.send_random_good();
+      drain();
+    end
+    // Garbage seen before the reset does not mark the next fragment
+    repeat (3) env.push_word(env.rnd32(), 1'b0);
+    while (env.send_q.size() > 0) @(posedge clk);
+    wait_cycles(3);
+    reset_dut();
+    env.send_random_good();
+    drain();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string cfg_name;
+    if (!$value$plusargs("cfg=%s", cfg_name)) begin
+      cfg_name = "full";
+    end
+    if (!$value$plusargs("LRB_TEST=%s", test_name) && !$value$plusargs("test=%s", test_name)) begin
+      test_name = "link_rx_good";
+    end
+    active = (cfg_name == LABEL);
+    if (active) begin
+      env = new(LABEL, int'(Entries), int'(LatencyBudget));
+      set_config(1'b1);
+      fork
+        forever #5 clk = !clk;
+      join_none
+      reset_dut();
+      case (test_name)
+        "link_rx_good": test_good();
+        "link_rx_reset_values": begin
+          set_config(1'b0);
+          test_good();
+        end
+        "link_rx_header": test_header();
+        "link_rx_oversize": test_oversize();
+        "link_rx_count": test_count();
+        "link_rx_truncated": test_truncated();
+        "link_rx_garbage": test_garbage();
+        "link_rx_short": test_short();
+        "link_rx_status": test_status();
+        "link_rx_empty_max": test_empty_max();
+        "link_rx_overflow", "link_rx_overflow_formal": test_overflow();
+        "link_rx_xoff", "link_rx_xoff_formal": test_xoff();
+        "link_rx_disable": test_disable();
+        "link_rx_random", "link_rx_random2", "link_rx_random3": test_random(1'b0);
+        "link_rx_random_formal": test_random(1'b1);
+        "link_rx_reset": test_reset();
+        default: begin
+          $error("link_rx: unknown test %s", test_name);
+          env.errors++;
+        end
+      endcase
+      $display(
+          "link_rx %s %s: %0d fragments, %0d tails, %0d short, %0d garbage words, %0d drops, %0d read-backs, %0d XOFF cycles",
+          LABEL, test_name, env.n_frags, env.n_tails, env.n_short, env.n_garbage, env.n_drops,
+          env.n_readback, env.n_xoff_cycles);
+      if (env.lat_count > 0) begin
+        $display("link_rx %s %s: end word to tail entry, min %0d max %0d cycles over %0d tails",
+                 LABEL, test_name, env.lat_min, env.lat_max, env.lat_count);
+        for (int i = 0; i < 8; i++) begin
+          if (env.lat_hist[i] > 0) begin
+            $display("link_rx %s %s:   %0d cycles: %0d tails", LABEL, test_name, i,
+                     env.lat_hist[i]);
+          end
+        end
+      end
+      env.check(env.n_frags > 0 || test_name == "link_rx_short", "no fragment was received");
+      if (env.errors == 0) begin
+        $display("LRB-TEST PASS %s checks=%0d", test_name, env.checks);
+      end else begin
+        $display("LRB-TEST FAIL %s errors=%0d checks=%0d", test_name, env.errors, env.checks);
+      end
+      $finish;
+    end
+  end
+
+endmodule
