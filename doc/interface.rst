@@ -200,16 +200,25 @@ word and ``link_ctrl_i`` marks it as a control word. There is no ready. Each
 link has a 512-word FIFO. ``link_xoff_o[k]`` is asserted while the free space
 in link k's FIFO is below the skid margin (register ``SKID_MARGIN``, 64 words
 at reset) or while a global water mark is crossed (section 10). A link source
-must stop within the skid margin of words after it sees XOFF. A word that
-arrives with the FIFO full is dropped and its fragment is flagged DOFL.
+must stop within the skid margin of words after it sees XOFF. XOFF reflects
+the words presented up to three cycles earlier, so the margin must cover that
+lag as well as the source's own reaction. The margin must not exceed the FIFO
+size less 12 words (500), or XOFF can be held on an open fragment for ever.
+
+The FIFO holds 128 entries of four words. A fragment takes one entry per four
+stored words, rounded up, plus a tail entry that is reserved when its first
+word is stored. A word that needs an entry when none is free is dropped and
+its fragment is flagged DOFL.
 
 4.2 Fragment format
 -------------------
 
 A fragment starts with the start control word and ends with the end control
 word. Their values are registers (``START_WORD``, ``END_WORD``) and a word is
-taken as either only when ``link_ctrl_i`` is set. Between them the fragment
-holds the stored words listed below. Stored words are kept exactly as they
+taken as either only when ``link_ctrl_i`` is set. A control word of any other
+value inside a fragment, and a data word that carries the start or end value
+without the control flag, are stored as data. Between the start and end words
+the fragment holds the stored words listed below. Stored words are kept exactly as they
 arrived, and the control words are not stored.
 
 .. list-table:: Stored fragment words
@@ -316,8 +325,12 @@ of the record (section 6.4). A link's counters are described in section 13.
      -
      - ``SHORT``
 
-A fragment of at least five but fewer than eleven stored words always fails
-the count check. Missing header words read as zero. For an oversize fragment,
+The 63-word cap counts the words received, dropped ones included. Header
+positions, the count check and the status positions use the words actually
+stored. The count check also fails when S or D has any bit above bit 5 set.
+Garbage marks the next fragment that starts, even if that fragment is then
+dropped as short. A fragment of at least five but fewer than eleven stored
+words always fails the count check. Missing header words read as zero. For an oversize fragment,
 a truncated one and one that fails the count check, the status words are not
 extracted: both are taken as zero, and the status count and data-first flag
 of its descriptor are zero. The stored words of every placed fragment,
@@ -491,7 +504,8 @@ once the record builder has read its descriptors.
 5.5 Mask change during a fragment
 ---------------------------------
 
-A link's enable is sampled when its start word arrives. A fragment already
+A link's enable is sampled with its start word, in the cycle the word is
+presented. A fragment already
 started when its link is disabled is received whole and placed by the normal
 rules. While a link is disabled its words are discarded without being counted,
 and after it is enabled again it hunts for a start word.
@@ -770,8 +784,12 @@ undamaged fragment.
 
 When the free pages fall to the reserve (``RESERVE_PAGES``, links times four
 at reset), a new page is granted only to a fragment whose L1ID lies within the
-oldest ``RESERVE_EVENTS`` open events. A fragment refused a page keeps the
-pages it has, discards the rest of its words and is placed with DOFL. A
+oldest ``RESERVE_EVENTS`` open events. A page is granted when the free pages
+exceed ``RESERVE_PAGES``, or when ``(L1ID - oldest open L1ID) mod 2^32`` is
+below ``RESERVE_EVENTS``, or when no event is open. A fragment refused a page
+keeps the pages it has, discards the rest of its words and is placed with
+DOFL. Like an oversize fragment it loses its status words (status count,
+data-first flag and status bits read as zero). A
 fragment that got no page at all is placed with zero stored words and DOFL.
 Pages are never overwritten.
 
@@ -995,7 +1013,11 @@ below.
 A register marked datapath completes with PSLVERR while the datapath is in
 reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,
 ``DUP``, ``LATE``, ``EVMM``, ``BCMM``, ``MISSING``, ``WINDOW``) or words
-(``GARBAGE``, ``FIFO_OVF``). ``SHORT`` counts dropped short fragments.
+(``GARBAGE``, ``FIFO_OVF``). ``FRAGS`` counts fragments placed in a slot, so
+duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
+``IDTE`` and ``DOFL`` count placed fragments whose error summary carries the
+bit, whether the block found the fault or the fragment's first status word
+reported it. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
 The monitor selector, the error log and the per-node counters are not part
 of this release.
