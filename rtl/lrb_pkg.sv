@@ -50,17 +50,6 @@ package lrb_pkg;
 
   localparam cfg_t CFG_FULL = CFG_FULL_D;
 
-  // Build selected by the file list
-`ifdef LRB_CFG_FORMAL
-  localparam cfg_t CFG_BUILD = CFG_FORMAL;
-`elsif LRB_CFG_REDUCED
-  localparam cfg_t CFG_BUILD = CFG_REDUCED;
-`elsif LRB_ROIB_R
-  localparam cfg_t CFG_BUILD = CFG_FULL_R;
-`else
-  localparam cfg_t CFG_BUILD = CFG_FULL_D;
-`endif
-
   localparam cfg_t CFG_REDUCED = '{
       links: 4,
       slots: 64,
@@ -84,6 +73,17 @@ package lrb_pkg;
       rob_space: 0,
       robreq: 1'b0
   };
+
+  // Build selected by the file list
+`ifdef LRB_CFG_FORMAL
+  localparam cfg_t CFG_BUILD = CFG_FORMAL;
+`elsif LRB_CFG_REDUCED
+  localparam cfg_t CFG_BUILD = CFG_REDUCED;
+`elsif LRB_ROIB_R
+  localparam cfg_t CFG_BUILD = CFG_FULL_R;
+`else
+  localparam cfg_t CFG_BUILD = CFG_FULL_D;
+`endif
 
   // ==========================================================================
   // Field widths

@@ -10,7 +10,11 @@ module lrb_rst_sync (
     output logic rst_no
 );
 
+  // The last flop drives asynchronous resets downstream by design, so the
+  // synchronizer chain is both flopped data and a reset net.
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------------------
   // Synchronizer
