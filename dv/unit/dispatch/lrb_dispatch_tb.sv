@@ -1,0 +1,680 @@
+// =============================================================================
+// lrb_dispatch_tb.sv
+// Reference model and tests for lrb_dispatch
+// =============================================================================
+
+module lrb_dispatch_tb
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FULL
+);
+
+  localparam int unsigned Nodes = CFG.nodes;
+  localparam int unsigned WatchdogCycles = 100000;
+
+  // Selection latency: ceil(log2(nodes) / 2) cycles, at least one
+  localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
+  localparam int Latency = (Levels + 1) / 2;
+
+  // Cycles within which a weight change reaches the load, plus four for each
+  // other change still pending
+  localparam int WeightSettle = Latency + 8;
+  localparam int History = 64;
+
+  // ===========================================================================
+  // Clock, reset and unit
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = !clk;
+  always @(negedge clk) cycle++;
+
+  node_cfg_t  [Nodes-1:0] node_cfg;
+  logic                   node_wr = 1'b0;
+  logic       [      7:0] node_wr_idx = '0;
+  logic                   grant_valid;
+  logic                   grant_ready = 1'b0;
+  logic       [      7:0] grant_node;
+  logic                   ret_valid = 1'b0;
+  logic       [      7:0] ret_node = '0;
+  logic                   credit_avail;
+  node_stat_t [Nodes-1:0] node_stat;
+
+  lrb_dispatch #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .node_cfg_i        (node_cfg),
+      .node_wr_i         (node_wr),
+      .node_wr_idx_i     (node_wr_idx),
+      .revive_valid_i    (1'b0),
+      .revive_node_i     (8'd0),
+      .grant_valid_o     (grant_valid),
+      .grant_ready_i     (grant_ready),
+      .grant_node_o      (grant_node),
+      .credit_ret_valid_i(ret_valid),
+      .credit_ret_node_i (ret_node),
+      .credit_avail_o    (credit_avail),
+      .node_stat_o       (node_stat)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int    checks = 0;
+  int    errors = 0;
+  string name;
+  string test;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("lrb_dispatch_tb %s cycle %0d: %s", test, cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > int'(WatchdogCycles)) begin
+      $fatal(1, "lrb_dispatch_tb %s: watchdog expired at cycle %0d", test, cycle);
+    end
+  end
+
+  function automatic int cost(input int weight);
+    return 4096 / ((weight == 0) ? 1 : weight);
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  // State seen in each cycle, kept for the last History cycles
+  int outstanding            [  Nodes];
+  bit view_enable            [History] [Nodes];
+  int view_credit            [History] [Nodes];
+  int view_weight            [History] [Nodes];
+  int view_old_weight        [History] [Nodes];
+  int view_outstanding       [History] [Nodes];
+  int view_settle            [History] [Nodes];
+  bit view_wild              [History] [Nodes];
+
+  int old_weight             [  Nodes];
+  int settle_at              [  Nodes];
+  int wild_until             [  Nodes];
+  int last_change = 0;
+  int last_pick = -1000;
+  int picks = 0;
+  int exact_picks = 0;
+  int loose_picks = 0;
+  int picks_of               [  Nodes];
+
+  bit in_reset_before = 1'b1;
+  int ready_pct = 50;
+  int return_pct = 40;
+  int config_pct = 0;
+  bit stimulus = 1'b0;
+
+  function automatic void model_reset();
+    for (int n = 0; n < int'(Nodes); n++) begin
+      outstanding[n] = 0;
+    end
+    last_pick   = -1000;
+    last_change = cycle + 1;
+  endfunction
+
+  function automatic bit eligible_in(input int slot, input int n);
+    return view_enable[slot][n] && (view_outstanding[slot][n] < view_credit[slot][n]);
+  endfunction
+
+  function automatic bit eligible_now(input int n);
+    return node_cfg[n].enable && (outstanding[n] < int'(node_cfg[n].credit));
+  endfunction
+
+  // Eligible node of lowest load in a view, ties to the lowest number. Bit k
+  // of choice takes the old weight for the k-th node still settling.
+  function automatic int lowest(input int slot, input int choice, input int settle_from);
+    int best = -1;
+    int best_load = 0;
+    int unsettled = 0;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      int weight;
+      int load;
+      weight = view_weight[slot][n];
+      if (view_settle[slot][n] > settle_from) begin
+        if (choice[unsettled]) begin
+          weight = view_old_weight[slot][n];
+        end
+        unsettled++;
+      end
+      load = view_outstanding[slot][n] * cost(weight);
+      if (eligible_in(slot, n) && ((best < 0) || (load < best_load))) begin
+        best = n;
+        best_load = load;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int unsettled_in(input int slot, input int settle_from);
+    int count = 0;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      if (view_settle[slot][n] > settle_from) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // A pick in cycle now must be the lowest of some view no older than the
+  // selection latency, with each settling weight taken old or new.
+  function automatic bit acceptable(input int node, input int now);
+    for (int age = 0; age <= Latency; age++) begin
+      int slot;
+      int unsettled;
+      slot = (now - age) % History;
+      unsettled = unsettled_in(slot, now - age);
+      if (unsettled > 4) begin
+        return 1'b1;
+      end
+      for (int n = 0; n < int'(Nodes); n++) begin
+        if (view_wild[slot][n]) begin
+          return 1'b1;
+        end
+      end
+      for (int choice = 0; choice < (1 << unsettled); choice++) begin
+        if (lowest(slot, choice, now - age) == node) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void record_view(input int now);
+    int slot;
+    slot = now % History;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      view_enable[slot][n]      = node_cfg[n].enable;
+      view_credit[slot][n]      = int'(node_cfg[n].credit);
+      view_weight[slot][n]      = int'(node_cfg[n].weight);
+      view_old_weight[slot][n]  = old_weight[n];
+      view_outstanding[slot][n] = outstanding[n];
+      view_settle[slot][n]      = settle_at[n];
+      view_wild[slot][n]        = wild_until[n] > now;
+    end
+  endfunction
+
+  // Model, checks and random stimulus, in that order at every edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      record_view(cycle);
+      in_reset_before = 1'b1;
+      ret_valid <= 1'b0;
+    end else begin
+      int slot;
+      bit stable;
+      int expected;
+      bit any_now;
+      bit any_before;
+
+      record_view(cycle);
+      slot = cycle % History;
+
+      // Grant offered
+      if (grant_valid) begin
+        check(32'(grant_node) < Nodes, $sformatf("grant of node %0d", grant_node));
+        if (32'(grant_node) < Nodes) begin
+          check(eligible_now(int'(grant_node)), $sformatf(
+                "grant of node %0d, enable %0b, outstanding %0d, credit %0d",
+                grant_node,
+                node_cfg[grant_node].enable,
+                outstanding[grant_node],
+                node_cfg[grant_node].credit
+                ));
+        end
+        check(cycle - last_pick > Latency, $sformatf(
+              "grant %0d cycles after a pick, inside the selection latency", cycle - last_pick));
+      end
+
+      // With a view stable for the whole latency the choice is exact
+      stable = (last_change <= cycle - Latency) && (cycle - last_pick > Latency) &&
+          (unsettled_in(slot, cycle) == 0);
+      if (stable) begin
+        expected = lowest(slot, 0, cycle);
+        check(grant_valid == (expected >= 0), $sformatf(
+              "grant_valid %0b with a stable view, expected node %0d", grant_valid, expected));
+        if (grant_valid && (expected >= 0)) begin
+          check(int'(grant_node) == expected, $sformatf(
+                "grant of node %0d, expected %0d", grant_node, expected));
+        end
+      end
+
+      // Pick
+      if (grant_valid && grant_ready && (32'(grant_node) < Nodes)) begin
+        if (!acceptable(int'(grant_node), cycle)) begin
+          for (int age = 0; age <= Latency; age++) begin
+            int old_slot;
+            old_slot = (cycle - age) % History;
+            for (int n = 0; n < int'(Nodes) && n < 8; n++) begin
+              $display("  age %0d node %0d en %0b out %0d credit %0d weight %0d old %0d settle %0d",
+                       age, n, view_enable[old_slot][n], view_outstanding[old_slot][n],
+                       view_credit[old_slot][n], view_weight[old_slot][n],
+                       view_old_weight[old_slot][n], view_settle[old_slot][n]);
+            end
+          end
+        end
+        check(acceptable(int'(grant_node), cycle), $sformatf(
+              "node %0d picked, not the lowest of any view in the last %0d cycles",
+              grant_node,
+              Latency
+              ));
+        if (stable) begin
+          exact_picks++;
+        end else begin
+          loose_picks++;
+        end
+        outstanding[grant_node]++;
+        picks_of[grant_node]++;
+        picks++;
+        last_pick   = cycle;
+        last_change = cycle + 1;
+      end
+
+      // Credit return
+      if (ret_valid) begin
+        outstanding[ret_node]--;
+        last_change = cycle + 1;
+      end
+
+      // Status, availability and the load behind each node
+      any_now = 1'b0;
+      any_before = 1'b0;
+      for (int n = 0; n < int'(Nodes); n++) begin
+        int previous;
+        previous = (cycle - 1) % History;
+        any_now |= eligible_in(slot, n);
+        any_before |= eligible_in(previous, n);
+        check(int'(node_stat[n].outstanding) == view_outstanding[slot][n], $sformatf(
+              "node %0d outstanding %0d, expected %0d",
+              n,
+              node_stat[n].outstanding,
+              view_outstanding[slot][n]
+              ));
+        check(node_stat[n].alive && (node_stat[n].misses == '0), $sformatf(
+              "node %0d health %0b %0d", n, node_stat[n].alive, node_stat[n].misses));
+        if (settle_at[n] <= cycle) begin
+          check(int'(u_dut.load_q[n]) == view_outstanding[slot][n] * cost(view_weight[slot][n]),
+                $sformatf(
+                "node %0d load %0d, expected %0d x %0d",
+                n,
+                u_dut.load_q[n],
+                view_outstanding[slot][n],
+                cost(
+                    view_weight[slot][n]
+                )
+                ));
+        end
+      end
+      check((credit_avail == any_now) || (credit_avail == any_before) || in_reset_before, $sformatf(
+            "credit_avail %0b, eligible now %0b, previous %0b", credit_avail, any_now, any_before));
+
+      in_reset_before = 1'b0;
+
+      // Inputs for the next cycle
+      drive_inputs();
+    end
+  end
+
+  // ===========================================================================
+  // Inputs
+  // ===========================================================================
+
+  typedef struct {
+    int n;
+    bit enable;
+    int credit;
+    int weight;
+  } node_req_t;
+
+  // Tests act between edges and leave requests here, so every input changes
+  // at an edge, from this one process.
+  node_req_t node_reqs      [$];
+  int        return_reqs    [$];
+  int        ready_mode = 0;
+
+  function automatic int settling();
+    int count = 0;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      if (settle_at[n] > cycle) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void apply_node(input node_req_t req);
+    // A node changed again while settling may show any of its recent
+    // weights until it settles.
+    if (int'(node_cfg[req.n].weight) != req.weight) begin
+      if (settle_at[req.n] > cycle) begin
+        wild_until[req.n] = cycle + 1 + WeightSettle + 4 * settling();
+      end
+      old_weight[req.n] = int'(node_cfg[req.n].weight);
+      settle_at[req.n]  = cycle + 1 + WeightSettle + 4 * settling();
+    end
+    node_cfg[req.n].enable <= req.enable;
+    node_cfg[req.n].credit <= 8'(req.credit);
+    node_cfg[req.n].weight <= 4'(req.weight);
+    node_wr_idx            <= 8'(req.n);
+    last_change = cycle + 1;
+  endfunction
+
+  function automatic node_req_t random_change();
+    node_req_t req;
+    req.n      = $urandom_range(Nodes - 1);
+    req.enable = node_cfg[req.n].enable;
+    req.credit = int'(node_cfg[req.n].credit);
+    req.weight = int'(node_cfg[req.n].weight);
+    case ($urandom_range(
+        2
+    ))
+      0: req.enable = !req.enable;
+      1: req.credit = $urandom_range(8);
+      default: req.weight = $urandom_range(15);
+    endcase
+    return req;
+  endfunction
+
+  task automatic drive_inputs();
+    node_wr <= 1'b0;
+    while (node_reqs.size() > 0) begin
+      apply_node(node_reqs.pop_front());
+      node_wr <= 1'b1;
+    end
+    if (stimulus && ($urandom_range(999) < config_pct)) begin
+      apply_node(random_change());
+      node_wr <= 1'b1;
+    end
+
+    case (ready_mode)
+      0: grant_ready <= 1'b0;
+      1: grant_ready <= 1'b1;
+      default: grant_ready <= ($urandom_range(99) < ready_pct);
+    endcase
+
+    ret_valid <= 1'b0;
+    if (return_reqs.size() > 0) begin
+      int n;
+      n = return_reqs.pop_front();
+      if (outstanding[n] > 0) begin
+        ret_valid <= 1'b1;
+        ret_node  <= 8'(n);
+      end
+    end else if (stimulus && ($urandom_range(99) < return_pct)) begin
+      int start;
+      start = $urandom_range(Nodes - 1);
+      for (int i = 0; i < int'(Nodes); i++) begin
+        int n;
+        n = (start + i) % Nodes;
+        if (outstanding[n] > 0) begin
+          ret_valid <= 1'b1;
+          ret_node  <= 8'(n);
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic set_node(input int n, input bit enable, input int credit, input int weight);
+    node_reqs.push_back('{n, enable, credit, weight});
+  endtask
+
+  task automatic random_nodes(input int enable_pct, input int max_credit);
+    for (int n = 0; n < int'(Nodes); n++) begin
+      set_node(n, $urandom_range(99) < enable_pct, $urandom_range(max_credit), $urandom_range(15));
+    end
+  endtask
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Return every credit of one node, once no pick can be in flight
+  task automatic drain_node(input int n);
+    wait_cycles(2);
+    for (int i = 0; i < outstanding[n]; i++) begin
+      return_reqs.push_back(n);
+    end
+    wait_cycles(outstanding[n] + 2);
+    check(outstanding[n] == 0, "node not drained");
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_random(input int cycles);
+    random_nodes(70, 8);
+    stimulus   = 1'b1;
+    config_pct = 20;
+    ready_mode = 2;
+    wait_cycles(cycles / 2);
+
+    // Reset under traffic, configuration kept
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(cycles / 2);
+    stimulus   = 1'b0;
+    ready_mode = 0;
+    wait_cycles(4);
+    check(picks > cycles / (4 * (Latency + 1)), $sformatf("only %0d picks", picks));
+    check(exact_picks > 10, $sformatf("only %0d picks on a stable view", exact_picks));
+  endtask
+
+  // A node with three outstanding at weight 4 goes to weight 1
+  task automatic test_weight_change();
+    int k;
+    int j;
+    k = 5 % Nodes;
+    j = (k + 1) % Nodes;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      set_node(n, 1'b0, 3, 1);
+    end
+    set_node(k, 1'b1, 3, 4);
+    wait_cycles(2);
+    ready_mode = 1;
+    while (outstanding[k] < 3) begin
+      wait_cycles(1);
+    end
+    ready_mode = 0;
+    wait_cycles(Latency + 2);
+    check(int'(u_dut.load_q[k]) == 3 * 1024, "load at weight 4");
+
+    set_node(k, 1'b1, 3, 1);
+    wait_cycles(WeightSettle + 1);
+    check(int'(u_dut.load_q[k]) == 3 * 4096, $sformatf(
+          "load %0d after weight 4 to 1, expected %0d", u_dut.load_q[k], 3 * 4096));
+
+    // It keeps being picked correctly against a node at weight 2
+    set_node(k, 1'b1, 8, 1);
+    set_node(j, 1'b1, 8, 2);
+    wait_cycles(1);
+    ready_mode = 1;
+    wait_cycles(120);
+    ready_mode = 0;
+    wait_cycles(Latency + 2);
+    check(picks_of[k] > 3, "node k not picked after its weight change");
+    check(outstanding[k] == 8, "node k not filled to its limit");
+    drain_node(k);
+    wait_cycles(3);
+    check(u_dut.load_q[k] == '0, $sformatf("load %0d with no credit outstanding", u_dut.load_q[k]));
+
+    // Deep credit, so the whole outstanding count goes through the multiplier
+    for (int n = 0; n < int'(Nodes); n++) begin
+      set_node(n, n == k, 255, 3);
+    end
+    wait_cycles(2);
+    ready_mode = 1;
+    return_pct = 5;
+    stimulus   = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      while (outstanding[k] < 40 + 17 * round) begin
+        wait_cycles(1);
+      end
+      set_node(k, 1'b1, 255, $urandom_range(15));
+      wait_cycles(WeightSettle + 2);
+      check(settle_at[k] > cycle || (int'(u_dut.load_q[k]) == outstanding[k] * cost(
+            node_cfg[k].weight)), "load after a weight change at a deep count");
+    end
+    ready_mode = 0;
+    stimulus   = 1'b0;
+    drain_node(k);
+    wait_cycles(3);
+    check(u_dut.load_q[k] == '0, "load after draining a deep count");
+
+    // Weight changes under traffic, single and in bursts on consecutive cycles
+    random_nodes(80, (Nodes < 8) ? 40 : 6);
+    stimulus   = 1'b1;
+    return_pct = 45;
+    ready_pct  = 60;
+    ready_mode = 2;
+    for (int round = 0; round < 40; round++) begin
+      wait_cycles(40);
+      for (int b = 0; b < 1 + (round % 4); b++) begin
+        int n;
+        n = $urandom_range(Nodes - 1);
+        set_node(n, 1'b1, node_cfg[n].credit, $urandom_range(15));
+        wait_cycles(1);
+      end
+    end
+    stimulus   = 1'b0;
+    ready_mode = 0;
+    wait_cycles(100);
+  endtask
+
+  // A credit limit lowered below the outstanding count takes nothing back
+  task automatic test_credit_lower();
+    int a;
+    int b;
+    a = 0;
+    b = Nodes - 1;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      set_node(n, 1'b0, 3, 1);
+    end
+    set_node(a, 1'b1, 6, 1);
+    wait_cycles(2);
+    ready_mode = 1;
+    while (outstanding[a] < 6) begin
+      wait_cycles(1);
+    end
+    set_node(a, 1'b1, 2, 1);
+    set_node(b, 1'b1, 200, 15);
+    wait_cycles(2);
+    check(node_stat[a].outstanding == 8'd6, "outstanding changed by the lower limit");
+    wait_cycles(100);
+    check(outstanding[a] == 6, "node picked above its lowered limit");
+    for (int i = 0; i < 4; i++) begin
+      return_reqs.push_back(a);
+    end
+    wait_cycles(50);
+    check(outstanding[a] == 2, "node picked at its lowered limit");
+    return_reqs.push_back(a);
+    wait_cycles(200);
+    check(outstanding[a] == 2, "node not picked again below its lowered limit");
+    ready_mode = 0;
+    wait_cycles(4);
+  endtask
+
+  // The best node loses its enable or credit between the tree and the pick
+  task automatic test_disable();
+    int best;
+    int lost = 0;
+    random_nodes(90, 5);
+    return_pct = 60;
+    ready_pct  = 50;
+    for (int round = 0; round < 80; round++) begin
+      ready_mode = 0;
+      stimulus   = 1'b0;
+      wait_cycles(Latency + 3);
+      while (!grant_valid) begin
+        for (int n = 0; n < int'(Nodes); n++) begin
+          if (!node_cfg[n].enable || (outstanding[n] >= int'(node_cfg[n].credit))) begin
+            set_node(n, 1'b1, outstanding[n] + 1 + $urandom_range(3), node_cfg[n].weight);
+            break;
+          end
+        end
+        wait_cycles(1);
+      end
+
+      // Taken out in the cycle the pick would happen
+      best = int'(grant_node);
+      if (round % 2 == 0) begin
+        set_node(best, 1'b0, node_cfg[best].credit, node_cfg[best].weight);
+      end else begin
+        set_node(best, 1'b1, outstanding[best], node_cfg[best].weight);
+      end
+      ready_mode = 1;
+      wait_cycles(1);
+      check(!grant_valid || (int'(grant_node) != best), "grant of a node just made ineligible");
+      if (!grant_valid) begin
+        lost++;
+      end
+      ready_mode = 2;
+      stimulus   = 1'b1;
+      wait_cycles(20);
+    end
+    stimulus   = 1'b0;
+    ready_mode = 0;
+    check(lost > 0, "the ineligible best node was never seen at the root");
+    wait_cycles(4);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "dispatch_random";
+    end
+    if (!$value$plusargs("LRB_TEST=%s", name)) begin
+      name = test;
+    end
+    for (int n = 0; n < int'(Nodes); n++) begin
+      node_cfg[n]   = '{enable: 1'b0, weight: RST_WEIGHT, credit: RST_CREDIT};
+      old_weight[n] = int'(RST_WEIGHT);
+      settle_at[n]  = 0;
+      wild_until[n] = 0;
+      picks_of[n]   = 0;
+    end
+    model_reset();
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(1);
+
+    case (test)
+      "dispatch_random", "dispatch_random_formal", "dispatch_random_five": test_random(8000);
+      "dispatch_weight_change", "dispatch_weight_change_formal", "dispatch_weight_change_five":
+      test_weight_change();
+      "dispatch_credit_lower": test_credit_lower();
+      "dispatch_disable", "dispatch_disable_formal": test_disable();
+      default: check(1'b0, $sformatf("no test named %s", test));
+    endcase
+
+    $display("lrb_dispatch_tb: %0d picks, %0d on a stable view", picks, exact_picks);
+    if ((errors == 0) && (checks > 0)) begin
+      $display("LRB-TEST PASS %s checks=%0d", name, checks);
+    end else begin
+      $display("LRB-TEST FAIL %s checks=%0d errors=%0d", name, checks, errors);
+    end
+    $finish;
+  end
+
+endmodule
