@@ -639,13 +639,18 @@ Each node has an enable, a weight (1 to 15, zero read as one), a credit limit
 eligible when it is enabled, alive and below its credit limit. Every node is
 disabled at reset. The load of a node is its outstanding count times the cost
 ``floor(4096 / weight)``. Each record goes to an eligible node of lowest
-load, ties to the lowest node number, as seen by a selection pipeline that is
-a few cycles deep. The selection never uses a view that misses an earlier
-pick, and a node at its credit limit never receives a record. When no node is
-eligible, records wait.
+load, ties to the lowest node number, as seen by a selection pipeline of
+``ceil(log2(nodes) / 2)`` cycles (four at 256 nodes). After a pick the next
+pick waits for that latency, so picks come at most once every five cycles at
+full size. The selection never uses a view that misses an earlier pick, and a
+node at its credit limit, or disabled, in the cycle of the pick never receives
+the record. When no node is eligible, records wait.
 
-A weight change recomputes the node's load from its outstanding count, so the
-load never drifts. A credit limit lowered below the outstanding count takes no
+A weight change recomputes the node's load from its outstanding count with
+one shared multiplier, so the load never drifts. An idle node takes the new
+weight at once. A busy node's load is recomputed within about ten cycles,
+plus about four for each other busy node whose weight changed at the same
+time. A credit limit lowered below the outstanding count takes no
 credit back. The node receives no record until its outstanding count falls
 below the new limit. Configuration written during dispatch takes effect for
 the picks that follow, within the selection latency.
@@ -714,8 +719,9 @@ ignored.
      - ``DEC_WRONG_NODE``
 
 One decision is accepted per cycle. Decisions leave in the order they were
-accepted, with forced accepts merged between them. The decision output has a
-FIFO and backpressures the input when it fills.
+accepted, with forced accepts merged between them. The decision output has an
+eight-entry FIFO, and TREADY on the decision input falls when the FIFO and the
+decisions still in the table pipeline would exceed it.
 
 The epoch is the ``EPOCH`` register when the record is dispatched. Each flush
 increments it, so a decision from a run that ended in a flush never matches an
