@@ -33,7 +33,7 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test elab model mutants synth format format-check tool-versions clean \
+.PHONY: all ci lint test test-long elab model mutants synth format format-check tool-versions clean \
         print-tools
 
 all: ci
@@ -75,6 +75,11 @@ lint:
 
 test:
 	SIM=$(SIM) scripts/run_tests --jobs $(JOBS) $(T)
+
+# Long runs, outside continuous integration
+test-long:
+	SIM=$(SIM) scripts/run_tests --manifest long_tests.txt --timeout 3600 \
+	  --build-dir build/test-long --jobs $(JOBS) $(T)
 
 # -----------------------------------------------------------------------------
 # Structural check by synthesis
