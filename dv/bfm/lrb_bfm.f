@@ -1,0 +1,5 @@
+dv/bfm/lrb_frag_pkg.sv
+dv/bfm/lrb_link_bfm.sv
+dv/bfm/lrb_apb_bfm.sv
+dv/bfm/lrb_axis_sink.sv
+dv/bfm/lrb_node_farm.sv
