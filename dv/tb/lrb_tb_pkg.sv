@@ -1,0 +1,1460 @@
+// ============================================================================
+// lrb_tb_pkg.sv
+// Top-level reference model and scoreboard
+// ============================================================================
+
+package lrb_tb_pkg;
+
+  import lrb_pkg::*;
+  import lrb_frag_pkg::*;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_CTRL = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_LINK_EN = 16'h0010;
+  localparam logic [15:0] REG_EPOCH = 16'h0014;
+  localparam logic [15:0] REG_START_WORD = 16'h0018;
+  localparam logic [15:0] REG_END_WORD = 16'h001C;
+  localparam logic [15:0] REG_HDR_MARKER = 16'h0020;
+  localparam logic [15:0] REG_HDR_SIZE = 16'h0024;
+  localparam logic [15:0] REG_FMT_VERSION = 16'h0028;
+  localparam logic [15:0] REG_SKID_MARGIN = 16'h002C;
+  localparam logic [15:0] REG_TIMEOUT = 16'h0030;
+  localparam logic [15:0] REG_SLOT_MARKS = 16'h0034;
+  localparam logic [15:0] REG_PAGE_MARKS = 16'h0038;
+  localparam logic [15:0] REG_DEC_MARKS = 16'h003C;
+  localparam logic [15:0] REG_RESERVE = 16'h0040;
+  localparam logic [15:0] REG_DEC_CTRL = 16'h0044;
+  localparam logic [15:0] REG_NODE_REVIVE = 16'h0048;
+  localparam logic [15:0] REG_SLOTS_USED = 16'h0050;
+  localparam logic [15:0] REG_FREE_PAGES = 16'h0054;
+  localparam logic [15:0] REG_DEC_USED = 16'h0058;
+  localparam logic [15:0] REG_SRC_ID = 16'h0100;
+  localparam logic [15:0] REG_NODE_CFG = 16'h0400;
+  localparam logic [15:0] REG_NODE_STAT = 16'h0800;
+  localparam logic [15:0] REG_LINK_CNT = 16'h1000;
+  localparam logic [15:0] REG_BLOCK_CNT = 16'h2000;
+
+  localparam logic [31:0] ID_VALUE = 32'h4C52_4201;
+
+  localparam int unsigned CTRL_FLUSH = 0;
+  localparam int unsigned CTRL_MODE = 1;
+  localparam int unsigned STATUS_FLUSH_DONE = 0;
+  localparam int unsigned STATUS_DP_RESET = 1;
+  localparam int unsigned STATUS_BUSY = 2;
+
+  // Link counters, by word within the link's block
+  localparam int unsigned LC_FRAGS = 0;
+  localparam int unsigned LC_GARBAGE = 1;
+  localparam int unsigned LC_SHORT = 2;
+  localparam int unsigned LC_IDTE = 3;
+  localparam int unsigned LC_DOFL = 4;
+  localparam int unsigned LC_DUP = 5;
+  localparam int unsigned LC_LATE = 6;
+  localparam int unsigned LC_EVMM = 7;
+  localparam int unsigned LC_BCMM = 8;
+  localparam int unsigned LC_MISSING = 9;
+  localparam int unsigned LC_WINDOW = 10;
+  localparam int unsigned LC_FIFO_OVF = 11;
+  localparam int unsigned LINK_COUNTERS = 12;
+
+  // Block counters
+  localparam int unsigned BC_RECORDS = 0;
+  localparam int unsigned BC_TOUT_RECORDS = 1;
+  localparam int unsigned BC_NOTICES = 2;
+  localparam int unsigned BC_DEC_IN = 3;
+  localparam int unsigned BC_DEC_FORWARDED = 4;
+  localparam int unsigned BC_DEC_FORCED = 5;
+  localparam int unsigned BC_DEC_REASSIGNED = 6;
+  localparam int unsigned BC_DEC_UNKNOWN = 7;
+  localparam int unsigned BC_DEC_STALE = 8;
+  localparam int unsigned BC_DEC_DUPLICATE = 9;
+  localparam int unsigned BC_DEC_WRONG_NODE = 10;
+  localparam int unsigned BC_MON_COPIES = 11;
+  localparam int unsigned BC_MON_SKIPS = 12;
+  localparam int unsigned BLOCK_COUNTERS = 13;
+
+  // Error summary bits
+  localparam int unsigned ES_BCMM = 0;
+  localparam int unsigned ES_EVMM = 1;
+  localparam int unsigned ES_TOUT = 2;
+  localparam int unsigned ES_IDTE = 3;
+  localparam int unsigned ES_DOFL = 4;
+  localparam int unsigned ES_LRS = 5;
+
+  function automatic string link_counter_name(int unsigned index);
+    case (index)
+      LC_FRAGS:    return "FRAGS";
+      LC_GARBAGE:  return "GARBAGE";
+      LC_SHORT:    return "SHORT";
+      LC_IDTE:     return "IDTE";
+      LC_DOFL:     return "DOFL";
+      LC_DUP:      return "DUP";
+      LC_LATE:     return "LATE";
+      LC_EVMM:     return "EVMM";
+      LC_BCMM:     return "BCMM";
+      LC_MISSING:  return "MISSING";
+      LC_WINDOW:   return "WINDOW";
+      LC_FIFO_OVF: return "FIFO_OVF";
+      default:     return "?";
+    endcase
+  endfunction
+
+  function automatic string block_counter_name(int unsigned index);
+    case (index)
+      BC_RECORDS:        return "RECORDS";
+      BC_TOUT_RECORDS:   return "TOUT_RECORDS";
+      BC_NOTICES:        return "NOTICES";
+      BC_DEC_IN:         return "DEC_IN";
+      BC_DEC_FORWARDED:  return "DEC_FORWARDED";
+      BC_DEC_FORCED:     return "DEC_FORCED";
+      BC_DEC_REASSIGNED: return "DEC_REASSIGNED";
+      BC_DEC_UNKNOWN:    return "DEC_UNKNOWN";
+      BC_DEC_STALE:      return "DEC_STALE";
+      BC_DEC_DUPLICATE:  return "DEC_DUPLICATE";
+      BC_DEC_WRONG_NODE: return "DEC_WRONG_NODE";
+      BC_MON_COPIES:     return "MON_COPIES";
+      BC_MON_SKIPS:      return "MON_SKIPS";
+      default:           return "?";
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Timing tolerances
+  // ==========================================================================
+
+  // The model sees a fragment when its end word is on the link, some tens of
+  // cycles before the block places it. Fragments placed this close to a
+  // slot's timeout may join or be late, and the record decides.
+  localparam longint unsigned EARLY_MARGIN = 96;
+  localparam longint unsigned LATE_MARGIN = 160;
+  localparam longint unsigned RELEASE_MARGIN = 0;
+  localparam longint unsigned ORDER_MARGIN = 96;
+
+  // ==========================================================================
+  // Transactions
+  // ==========================================================================
+
+  typedef struct {
+    logic [BEAT_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic [NODE_W-1:0] dest;
+    longint unsigned   cycle;
+  } beat_t;
+
+  typedef beat_t beat_q_t[$];
+
+  typedef struct {
+    logic [L1ID_W-1:0]    l1id;
+    int unsigned          handle;
+    int unsigned          node;
+    int unsigned          gen;
+    int unsigned          epoch;
+    bit                   tout;
+    logic [MAX_LINKS-1:0] present;
+    logic [MAX_LINKS-1:0] missing;
+    logic [7:0]           summary[MAX_LINKS];
+    longint unsigned      cycle;
+  } rec_info_t;
+
+  typedef struct {
+    bit                 valid;
+    logic [L1ID_W-1:0]  l1id;
+    logic [NODE_W-1:0]  node;
+    logic [GEN_W-1:0]   gen;
+    logic [EPOCH_W-1:0] epoch;
+  } dec_entry_t;
+
+  // Serial-number arithmetic on 32 bits
+  function automatic bit serial_newer(logic [31:0] x, logic [31:0] y);
+    logic [31:0] diff;
+    diff = x - y;
+    return diff != 0 && diff < 32'h8000_0000;
+  endfunction
+
+  function automatic int unsigned ceil4(int unsigned n);
+    return (n + 3) / 4;
+  endfunction
+
+  // ==========================================================================
+  // Link source jobs
+  // ==========================================================================
+
+  typedef enum int {
+    JOB_SEND,
+    JOB_GAP,
+    JOB_BAD_HEADER,
+    JOB_TRUNCATED,
+    JOB_OVERSIZE,
+    JOB_NO_END,
+    JOB_GARBAGE,
+    JOB_DUPLICATE
+  } job_kind_e;
+
+  class tb_link_job;
+    job_kind_e               kind;
+    link_word_t              words[$];
+    int                      arg;
+    logic       [WORD_W-1:0] mask;
+  endclass
+
+  // ==========================================================================
+  // Received fragment
+  // ==========================================================================
+
+  class tb_frag;
+    int unsigned                   link;
+    logic            [ WORD_W-1:0] words        [$];
+    bit                            truncated;
+    bit                            oversize;
+    bit                            garbage;
+    bit                            header_error;
+    bit                            count_error;
+    logic            [ WORD_W-1:0] status0;
+    logic            [ WORD_W-1:0] status1;
+    int unsigned                   status_count;
+    bit                            data_first;
+    logic            [ L1ID_W-1:0] l1id;
+    logic            [ BCID_W-1:0] bcid;
+    logic            [TTYPE_W-1:0] ttype;
+    bit                            evmm;
+    bit                            loose;
+    longint unsigned               t_end;
+
+    function bit idte();
+      return truncated || garbage || header_error || count_error;
+    endfunction
+
+    function bit dofl();
+      return oversize;
+    endfunction
+
+    function logic [WORD_W-1:0] word(int unsigned index);
+      return (index < words.size()) ? words[index] : '0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Event in assembly
+  // ==========================================================================
+
+  class tb_event;
+    logic            [   L1ID_W-1:0] l1id;
+    longint unsigned                 t_open;
+    logic            [MAX_LINKS-1:0] expected;
+    logic            [MAX_LINKS-1:0] present;
+    logic            [MAX_LINKS-1:0] maybe;
+    tb_frag                          frag      [MAX_LINKS];
+    bit                              closed;
+    bit                              tout;
+    bit                              held_join;
+    longint unsigned                 t_close;
+  endclass
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_AHEAD,
+    HOLD_CANDIDATE
+  } hold_e;
+
+  class lrb_model;
+
+    // Configuration
+    cfg_t cfg;
+    int unsigned links;
+    int unsigned slots;
+    bit verbose = 1'b0;
+
+    // Checks and failures
+    longint unsigned checks = 0;
+    longint unsigned errors = 0;
+
+    // Registers
+    logic [31:0] regs[logic [15:0]];
+    bit flush_pending = 1'b0;
+    bit in_reset = 1'b1;
+
+    // Link receivers
+    bit in_frag[MAX_LINKS];
+    bit garbage_pending[MAX_LINKS];
+    bit frag_garbage[MAX_LINKS];
+    bit frag_oversize[MAX_LINKS];
+    logic [WORD_W-1:0] frag_words[MAX_LINKS][$];
+    logic [MAX_LINKS-1:0] loose_links = '0;
+
+    // Set while words may be lost to a full FIFO: records of unknown L1IDs
+    // and events that never leave are then accepted
+    bit loose_mode = 1'b0;
+    longint unsigned loose_records = 0;
+
+    // Sequence tracking
+    bit last_valid[MAX_LINKS];
+    logic [L1ID_W-1:0] last_l1id[MAX_LINKS];
+    bit ref_valid;
+    logic [L1ID_W-1:0] ref_l1id;
+    hold_e hold_kind[MAX_LINKS];
+    tb_frag held[MAX_LINKS];
+
+    // Slots and events
+    bit slot_used[];
+    logic [L1ID_W-1:0] slot_tag[];
+    bit newest_valid;
+    logic [L1ID_W-1:0] newest;
+    tb_event events[bit [L1ID_W-1:0]];
+    longint unsigned opened = 0;
+    longint unsigned emitted = 0;
+    bit xoff_seen = 1'b0;
+    longint unsigned last_xoff = 0;
+
+    // Counters
+    longint unsigned link_count[MAX_LINKS][LINK_COUNTERS];
+    longint unsigned block_count[BLOCK_COUNTERS];
+
+    // Decision table
+    dec_entry_t entries[int unsigned];
+    int unsigned issued;
+    int unsigned outstanding[MAX_NODES];
+    logic [DEC_DATA_W-1:0] dec_expect[$];
+    rec_info_t records[$];
+    bit allow_loss = 1'b0;
+
+    function new(cfg_t cfg);
+      this.cfg   = cfg;
+      this.links = cfg.links;
+      this.slots = cfg.slots;
+      slot_used  = new[cfg.slots];
+      slot_tag   = new[cfg.slots];
+      pin_reset();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Reports
+    // ------------------------------------------------------------------------
+
+    function void fail(string text);
+      errors++;
+      $error("model: %s", text);
+    endfunction
+
+    function void check(bit ok, string text);
+      checks++;
+      if (!ok) fail(text);
+    endfunction
+
+    function void note(string text);
+      if (verbose) $display("model: %s", text);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Reset and flush
+    // ------------------------------------------------------------------------
+
+    function void clear_datapath();
+      for (int k = 0; k < MAX_LINKS; k++) begin
+        in_frag[k]         = 1'b0;
+        garbage_pending[k] = 1'b0;
+        frag_garbage[k]    = 1'b0;
+        frag_oversize[k]   = 1'b0;
+        frag_words[k].delete();
+        last_valid[k] = 1'b0;
+        last_l1id[k]  = '0;
+        hold_kind[k]  = HOLD_NONE;
+        held[k]       = null;
+      end
+      ref_valid = 1'b0;
+      ref_l1id  = '0;
+      foreach (slot_used[s]) begin
+        slot_used[s] = 1'b0;
+        slot_tag[s]  = '0;
+      end
+      newest_valid = 1'b0;
+      newest       = '0;
+      events.delete();
+      entries.delete();
+      issued = 0;
+      foreach (outstanding[n]) outstanding[n] = 0;
+      dec_expect.delete();
+    endfunction
+
+    function void pin_reset();
+      regs.delete();
+      regs[REG_CTRL] = '0;
+      regs[REG_LINK_EN] = 32'((64'd1 << links) - 1);
+      regs[REG_EPOCH] = '0;
+      regs[REG_START_WORD] = RST_START_WORD;
+      regs[REG_END_WORD] = RST_END_WORD;
+      regs[REG_HDR_MARKER] = RST_HDR_MARKER;
+      regs[REG_HDR_SIZE] = RST_HDR_SIZE;
+      regs[REG_FMT_VERSION] = RST_FMT_VERSION;
+      regs[REG_SKID_MARGIN] = 32'(RST_SKID_MARGIN);
+      regs[REG_TIMEOUT] = 32'(RST_TIMEOUT);
+      regs[REG_SLOT_MARKS] = ((cfg.slots * 3 / 4) << 16) | (cfg.slots * 7 / 8);
+      regs[REG_PAGE_MARKS] = ((cfg.pages / 4) << 16) | (cfg.pages / 8);
+      regs[REG_DEC_MARKS] = dec_marks_reset();
+      regs[REG_RESERVE] = (32'd8 << 16) | (4 * links);
+      regs[REG_DEC_CTRL]    = (32'(RST_DEAD_MISSES) << 16) | (32'(RST_MAX_REASSIGN) << 12) |
+                              32'(RST_OVERDUE);
+      for (int k = 0; k < links; k++) regs[REG_SRC_ID+16'(4*k)] = k;
+      for (int n = 0; n < cfg.nodes; n++) begin
+        regs[REG_NODE_CFG+16'(4*n)] = (32'(RST_WEIGHT) << 8) | 32'(RST_CREDIT);
+      end
+      foreach (link_count[k, c]) link_count[k][c] = 0;
+      foreach (block_count[c]) block_count[c] = 0;
+      flush_pending = 1'b0;
+      loose_links   = '0;
+      records.delete();
+      clear_datapath();
+    endfunction
+
+    function logic [31:0] dec_marks_reset();
+      int unsigned hi;
+      int unsigned lo;
+      hi = (cfg.handles > 64) ? cfg.handles - 64 : 0;
+      lo = (cfg.handles > 256) ? cfg.handles - 256 : 0;
+      if (lo >= hi && hi > 0) lo = hi - 1;
+      return (lo << 16) | hi;
+    endfunction
+
+    // Datapath reset of a flush: registers and counters stay
+    function void flush_done();
+      flush_pending = 1'b0;
+      regs[REG_EPOCH] = (regs[REG_EPOCH] + 1) & 32'h3;
+      regs[REG_CTRL][CTRL_FLUSH] = 1'b0;
+      if (events.size() > 0) note($sformatf("flush drops %0d events", events.size()));
+      clear_datapath();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+
+    function bit is_node_reg(logic [15:0] addr, logic [15:0] base);
+      return addr >= base && addr < base + 16'(4 * cfg.nodes) && addr[1:0] == 0;
+    endfunction
+
+    function bit is_src_reg(logic [15:0] addr);
+      return addr >= REG_SRC_ID && addr < REG_SRC_ID + 16'(4 * links) && addr[1:0] == 0;
+    endfunction
+
+    // Writable bits of a read-write register, or zero
+    function logic [31:0] rw_mask(logic [15:0] addr);
+      case (addr)
+        REG_CTRL: return 32'h0000_0003;
+        REG_LINK_EN: return 32'((64'd1 << links) - 1);
+        REG_EPOCH: return 32'h0000_0003;
+        REG_START_WORD, REG_END_WORD, REG_HDR_MARKER, REG_HDR_SIZE, REG_FMT_VERSION:
+        return 32'hFFFF_FFFF;
+        REG_SKID_MARGIN: return 32'h0000_03FF;
+        REG_TIMEOUT: return 32'h0001_FFFF;
+        REG_SLOT_MARKS: return 32'h01FF_01FF;
+        REG_PAGE_MARKS: return 32'h3FFF_3FFF;
+        REG_DEC_MARKS: return 32'h7FFF_7FFF;
+        REG_RESERVE: return 32'h01FF_3FFF;
+        REG_DEC_CTRL: return 32'h00FF_FFFF;
+        default: begin
+          if (is_src_reg(addr)) return 32'hFFFF_FFFF;
+          if (is_node_reg(addr, REG_NODE_CFG)) return 32'h0001_0FFF;
+          return '0;
+        end
+      endcase
+    endfunction
+
+    function bit is_mapped(logic [15:0] addr);
+      if (addr[1:0] != 0) return 1'b0;
+      if (addr <= REG_NODE_REVIVE) return 1'b1;
+      if (addr >= REG_SLOTS_USED && addr <= REG_DEC_USED) return 1'b1;
+      if (is_src_reg(addr) || is_node_reg(addr, REG_NODE_CFG)) return 1'b1;
+      if (is_node_reg(addr, REG_NODE_STAT)) return 1'b1;
+      if (addr >= REG_LINK_CNT && addr < REG_LINK_CNT + 16'(64 * links) &&
+          addr[5:0] < 6'(4 * LINK_COUNTERS))
+        return 1'b1;
+      if (addr >= REG_BLOCK_CNT && addr < REG_BLOCK_CNT + 16'(4 * BLOCK_COUNTERS)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit is_datapath_reg(logic [15:0] addr);
+      return (addr >= REG_SLOTS_USED && addr <= REG_DEC_USED) || is_node_reg(addr, REG_NODE_STAT);
+    endfunction
+
+    function logic [31:0] reg_value(logic [15:0] addr);
+      return regs.exists(addr) ? regs[addr] : '0;
+    endfunction
+
+    function logic [31:0] build_value();
+      return (32'(cfg.robreq) << 24) | (32'($clog2(cfg.pages)) << 16) |
+          (32'($clog2(cfg.slots)) << 8) | 32'(links);
+    endfunction
+
+    // Values that are fixed between accesses: identification and settings
+    function bit predict_config(logic [15:0] addr, output logic [31:0] value,
+                                output logic [31:0] care);
+      care = 32'hFFFF_FFFF;
+      if (addr == REG_ID) begin
+        value = ID_VALUE;
+        return 1'b1;
+      end
+      if (addr == REG_BUILD) begin
+        value = build_value();
+        return 1'b1;
+      end
+      if (addr == REG_CTRL) begin
+        value = reg_value(addr);
+        care  = 32'hFFFF_FFFE;
+        return 1'b1;
+      end
+      if (rw_mask(addr) != 0) begin
+        value = reg_value(addr);
+        return 1'b1;
+      end
+      value = '0;
+      return 1'b0;
+    endfunction
+
+    // Every completed APB access, as seen on the ports
+    function void apb_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                             logic [31:0] rdata, bit slverr, longint unsigned now);
+      logic [31:0] value;
+      logic [31:0] care;
+      logic [31:0] bytes;
+      logic [31:0] mask;
+      if (!is_mapped(addr)) begin
+        check(slverr, $sformatf("access to unmapped 0x%04h completed without PSLVERR", addr));
+        return;
+      end
+      if (!write) begin
+        if (is_datapath_reg(addr) && (in_reset || flush_pending)) return;
+        check(!slverr, $sformatf("read of 0x%04h completed with PSLVERR", addr));
+        if (predict_config(addr, value, care)) begin
+          check((rdata & care) === (value & care), $sformatf(
+                "read of 0x%04h gave 0x%08h, expected 0x%08h", addr, rdata, value));
+        end
+        return;
+      end
+      if (slverr) begin
+        if (!(is_datapath_reg(addr) && (in_reset || flush_pending))) begin
+          fail($sformatf("write of 0x%08h to 0x%04h completed with PSLVERR", wdata, addr));
+        end
+        return;
+      end
+      mask = rw_mask(addr);
+      if (mask == 0) begin
+        if (addr == REG_STATUS || addr == REG_NODE_REVIVE) return;
+        return;
+      end
+      bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      value = (reg_value(addr) & ~bytes) | (wdata & bytes);
+      value &= mask;
+      if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
+      if (addr == REG_LINK_EN) link_enable_change(reg_value(addr), value, now);
+      if (addr == REG_CTRL && value[CTRL_FLUSH]) begin
+        flush_pending = 1'b1;
+        note($sformatf("flush written at %0d", now));
+      end
+      regs[addr] = value;
+      if (addr == REG_LINK_EN) completion_sweep(now);
+    endfunction
+
+    function logic [MAX_LINKS-1:0] link_en();
+      return MAX_LINKS'(regs[REG_LINK_EN]);
+    endfunction
+
+    function longint unsigned timeout();
+      return longint'(regs[REG_TIMEOUT]);
+    endfunction
+
+    function int unsigned enabled_count();
+      return $countones(link_en());
+    endfunction
+
+    function void link_enable_change(logic [31:0] old_value, logic [31:0] new_value,
+                                     longint unsigned now);
+      for (int k = 0; k < links; k++) begin
+        if (!old_value[k] && new_value[k]) last_valid[k] = 1'b0;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Link receiver, interface.rst 4.2 and 4.3
+    // ------------------------------------------------------------------------
+
+    function void start_fragment(int k);
+      in_frag[k] = 1'b1;
+      frag_words[k].delete();
+      frag_oversize[k]   = 1'b0;
+      frag_garbage[k]    = garbage_pending[k];
+      garbage_pending[k] = 1'b0;
+    endfunction
+
+    function void link_word(int k, logic [WORD_W-1:0] data, bit ctrl, longint unsigned now);
+      bit is_start;
+      bit is_end;
+      if (in_reset || flush_pending) return;
+      is_start = ctrl && data == regs[REG_START_WORD];
+      is_end   = ctrl && data == regs[REG_END_WORD];
+      if (!in_frag[k]) begin
+        if (!link_en() [k]) return;
+        if (is_start) begin
+          start_fragment(k);
+        end else begin
+          link_count[k][LC_GARBAGE]++;
+          garbage_pending[k] = 1'b1;
+        end
+        return;
+      end
+      if (is_start) begin
+        end_fragment(k, 1'b1, now);
+        if (link_en() [k]) start_fragment(k);
+      end else if (is_end) begin
+        end_fragment(k, 1'b0, now);
+      end else if (frag_words[k].size() < FRAG_MAX_STORED) begin
+        frag_words[k].push_back(data);
+      end else begin
+        frag_oversize[k] = 1'b1;
+      end
+    endfunction
+
+    function void end_fragment(int k, bit truncated, longint unsigned now);
+      tb_frag             frag;
+      int unsigned        n;
+      logic        [63:0] s_count;
+      logic        [63:0] d_count;
+      int unsigned        status_at;
+      in_frag[k] = 1'b0;
+      n = frag_words[k].size();
+      if (n < FRAG_MIN_STORED) begin
+        link_count[k][LC_SHORT]++;
+        note($sformatf("link %0d short fragment of %0d words", k, n));
+        return;
+      end
+      frag = new();
+      frag.link = k;
+      frag.words = frag_words[k];
+      frag.truncated = truncated;
+      frag.oversize = frag_oversize[k];
+      frag.garbage = frag_garbage[k];
+      frag.loose = loose_links[k];
+      frag.t_end = now;
+      frag.header_error = frag.word(HDR_POS_MARKER) != regs[REG_HDR_MARKER] ||
+          frag.word(HDR_POS_SIZE) != regs[REG_HDR_SIZE] || frag.word(HDR_POS_VERSION) !=
+          regs[REG_FMT_VERSION] || frag.word(HDR_POS_SRC_ID) != regs[REG_SRC_ID+16'(4*k)];
+      if (n < FRAG_HDR_WORDS + FRAG_TRL_WORDS) begin
+        frag.count_error = 1'b1;
+      end else begin
+        s_count = 64'(frag.words[n-3]);
+        d_count = 64'(frag.words[n-2]);
+        frag.count_error = 64'(n) != 64'(FRAG_HDR_WORDS + FRAG_TRL_WORDS) + s_count + d_count;
+      end
+      frag.l1id  = frag.word(HDR_POS_L1ID);
+      frag.bcid  = frag.word(HDR_POS_BCID) [BCID_W-1:0];
+      frag.ttype = frag.word(HDR_POS_TTYPE) [TTYPE_W-1:0];
+      if (frag.oversize || frag.truncated || frag.count_error) begin
+        frag.status0      = '0;
+        frag.status1      = '0;
+        frag.status_count = 0;
+        frag.data_first   = 1'b0;
+      end else begin
+        frag.status_count = frag.words[n-3];
+        frag.data_first = frag.words[n-1][0];
+        status_at = frag.data_first ? FRAG_HDR_WORDS + frag.words[n-2] : FRAG_HDR_WORDS;
+        frag.status0 = (frag.status_count >= 1) ? frag.words[status_at] : '0;
+        frag.status1 = (frag.status_count >= 2) ? frag.words[status_at+1] : '0;
+      end
+      link_count[k][LC_FRAGS]++;
+      if (frag.idte()) link_count[k][LC_IDTE]++;
+      if (frag.dofl()) link_count[k][LC_DOFL]++;
+      note($sformatf(
+           "link %0d fragment L1ID 0x%08h, %0d words, idte %0b dofl %0b at %0d",
+           k,
+           frag.l1id,
+           n,
+           frag.idte(),
+           frag.dofl(),
+           now
+           ));
+      judge(frag, now);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Sequence rules, interface.rst 5.3
+    // ------------------------------------------------------------------------
+
+    function bit in_window(logic [L1ID_W-1:0] l1id);
+      if (!ref_valid) return 1'b0;
+      return (l1id - ref_l1id) < slots || (ref_l1id - l1id) < slots;
+    endfunction
+
+    function logic [L1ID_W-1:0] after_ecr(logic [L1ID_W-1:0] l1id);
+      return {l1id[31:24] + 8'd1, 24'h0};
+    endfunction
+
+    function void place_in_sequence(tb_frag frag, longint unsigned now);
+      int k;
+      k             = frag.link;
+      last_valid[k] = 1'b1;
+      last_l1id[k]  = frag.l1id;
+      ref_valid     = 1'b1;
+      ref_l1id      = frag.l1id;
+      place(frag, frag.l1id, 1'b0, now);
+    endfunction
+
+    // Held fragment of link k, resolved by the next fragment at l1id
+    function void resolve_ahead(int k, logic [L1ID_W-1:0] next_l1id, longint unsigned now);
+      tb_frag h;
+      h = held[k];
+      hold_kind[k] = HOLD_NONE;
+      held[k] = null;
+      if (next_l1id == h.l1id + 1) begin
+        last_l1id[k] = h.l1id;
+        place(h, h.l1id, 1'b0, now, 1'b1);
+      end else if (next_l1id == last_l1id[k] + 2) begin
+        last_l1id[k] = last_l1id[k] + 1;
+        place(h, last_l1id[k], 1'b1, now, 1'b1);
+      end else begin
+        last_l1id[k] = h.l1id;
+        place(h, h.l1id, 1'b1, now, 1'b1);
+      end
+    endfunction
+
+    // Fragment outside the window that no acquisition took
+    function void resolve_candidate(int k, longint unsigned now);
+      tb_frag h;
+      h = held[k];
+      hold_kind[k] = HOLD_NONE;
+      held[k] = null;
+      if (last_valid[k] && in_window(last_l1id[k] + 1)) begin
+        last_l1id[k] = last_l1id[k] + 1;
+        place(h, last_l1id[k], 1'b1, now, 1'b1);
+      end else begin
+        link_count[k][LC_WINDOW]++;
+        note($sformatf("link %0d fragment 0x%08h dropped outside the window", k, h.l1id));
+      end
+    endfunction
+
+    // Agreeing fragments outside the window from more than half the links
+    function void try_acquire(logic [L1ID_W-1:0] l1id, longint unsigned now);
+      int unsigned agree;
+      agree = 0;
+      for (int k = 0; k < links; k++) begin
+        if (link_en() [k] && hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) agree++;
+      end
+      if (2 * agree <= enabled_count()) return;
+      note($sformatf("reference acquired at 0x%08h by %0d links", l1id, agree));
+      ref_valid = 1'b1;
+      ref_l1id  = l1id;
+      for (int k = 0; k < links; k++) begin
+        if (hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) begin
+          tb_frag h;
+          h             = held[k];
+          hold_kind[k]  = HOLD_NONE;
+          held[k]       = null;
+          last_valid[k] = 1'b1;
+          last_l1id[k]  = l1id;
+          place(h, l1id, 1'b0, now, 1'b1);
+        end
+      end
+    endfunction
+
+    function void judge(tb_frag frag, longint unsigned now);
+      int k;
+      logic [L1ID_W-1:0] x;
+      k = frag.link;
+      x = frag.l1id;
+      if (hold_kind[k] == HOLD_AHEAD) resolve_ahead(k, x, now);
+      else if (hold_kind[k] == HOLD_CANDIDATE) resolve_candidate(k, now);
+
+      if (!last_valid[k]) begin
+        if (!ref_valid || in_window(x)) begin
+          place_in_sequence(frag, now);
+        end else begin
+          hold_kind[k] = HOLD_CANDIDATE;
+          held[k] = frag;
+          try_acquire(x, now);
+        end
+      end else if (x == last_l1id[k] + 1 || x == after_ecr(last_l1id[k])) begin
+        place_in_sequence(frag, now);
+      end else if (serial_newer(x, last_l1id[k] + 1) && in_window(x)) begin
+        note($sformatf("link %0d holds 0x%08h after 0x%08h", k, x, last_l1id[k]));
+        hold_kind[k] = HOLD_AHEAD;
+        held[k] = frag;
+      end else if (!in_window(x)) begin
+        note($sformatf("link %0d 0x%08h outside the window of 0x%08h", k, x, ref_l1id));
+        hold_kind[k] = HOLD_CANDIDATE;
+        held[k] = frag;
+        try_acquire(x, now);
+      end else begin
+        place(frag, x, 1'b0, now);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Slots, interface.rst 5.1 and 5.4
+    // ------------------------------------------------------------------------
+
+    function int unsigned slot_of(logic [L1ID_W-1:0] l1id);
+      return l1id % slots;
+    endfunction
+
+    function logic [MAX_LINKS-1:0] required(tb_event ev);
+      return ev.expected & link_en();
+    endfunction
+
+    // Released tags more than 64 ECRs behind the newest are freed after an ECR
+    function void note_newest(logic [L1ID_W-1:0] l1id);
+      bit new_ecr;
+      if (newest_valid && !serial_newer(l1id, newest)) return;
+      new_ecr = !newest_valid || l1id[31:24] != newest[31:24];
+      newest_valid = 1'b1;
+      newest = l1id;
+      if (!new_ecr) return;
+      foreach (slot_used[s]) begin
+        if (slot_used[s] && !events.exists(
+                slot_tag[s]
+            ) && 8'(newest[31:24] - slot_tag[s][31:24]) > 8'd64) begin
+          slot_used[s] = 1'b0;
+        end
+      end
+    endfunction
+
+    function void place(tb_frag frag, logic [L1ID_W-1:0] x, bit evmm, longint unsigned now,
+                        bit from_hold = 1'b0);
+      int k;
+      int unsigned s;
+      tb_event ev;
+      k = frag.link;
+      frag.evmm = evmm;
+      if (evmm) link_count[k][LC_EVMM]++;
+      note_newest(x);
+      if (events.exists(x) && !events[x].closed) begin
+        ev = events[x];
+        if (ev.present[k] || ev.maybe[k]) begin
+          link_count[k][LC_DUP]++;
+          note($sformatf("link %0d duplicate for 0x%08h", k, x));
+          return;
+        end
+        ev.frag[k] = frag;
+        ev.held_join |= from_hold;
+        if (now < ev.t_open + timeout() - EARLY_MARGIN) ev.present[k] = 1'b1;
+        else ev.maybe[k] = 1'b1;
+        note($sformatf("link %0d joins 0x%08h%s", k, x, ev.maybe[k] ? " (maybe)" : ""));
+        completion_test(ev, now);
+        return;
+      end
+      s = slot_of(x);
+      if (slot_used[s] && (slot_tag[s] == x || serial_newer(slot_tag[s], x))) begin
+        link_count[k][LC_LATE]++;
+        note($sformatf("link %0d late for 0x%08h (slot tag 0x%08h)", k, x, slot_tag[s]));
+        return;
+      end
+      ev            = new();
+      ev.l1id       = x;
+      ev.t_open     = now;
+      ev.expected   = link_en();
+      ev.present    = '0;
+      ev.maybe      = '0;
+      ev.frag[k]    = frag;
+      ev.present[k] = 1'b1;
+      ev.held_join  = from_hold;
+      events[x]     = ev;
+      slot_used[s]  = 1'b1;
+      slot_tag[s]   = x;
+      opened++;
+      note($sformatf("link %0d opens 0x%08h at %0d", k, x, now));
+      completion_test(ev, now);
+    endfunction
+
+    function void completion_test(tb_event ev, longint unsigned now);
+      if (ev.closed) return;
+      if ((ev.present & required(ev)) == required(ev)) begin
+        ev.closed  = 1'b1;
+        ev.tout    = 1'b0;
+        ev.t_close = now;
+        note($sformatf("0x%08h complete at %0d", ev.l1id, now));
+      end
+    endfunction
+
+    function void completion_sweep(longint unsigned now);
+      foreach (events[x]) completion_test(events[x], now);
+    endfunction
+
+    // Held fragments released at three quarters of the slot's timeout, and
+    // slots closed on their timeout
+    function void tick(longint unsigned now);
+      if (in_reset || flush_pending) return;
+      for (int k = 0; k < links; k++) begin
+        if (hold_kind[k] == HOLD_AHEAD) begin
+          logic [L1ID_W-1:0] x;
+          x = held[k].l1id;
+          if (events.exists(
+                  x
+              ) && !events[x].closed &&
+                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
+            tb_frag h;
+            h = held[k];
+            hold_kind[k] = HOLD_NONE;
+            held[k] = null;
+            last_l1id[k] = x;
+            note($sformatf("link %0d hold of 0x%08h released at %0d", k, x, now));
+            place(h, x, 1'b0, now, 1'b1);
+          end
+        end else if (hold_kind[k] == HOLD_CANDIDATE && last_valid[k]) begin
+          logic [L1ID_W-1:0] x;
+          x = last_l1id[k] + 1;
+          if (events.exists(
+                  x
+              ) && !events[x].closed &&
+                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
+            resolve_candidate(k, now);
+          end
+        end
+      end
+      foreach (events[x]) begin
+        tb_event ev;
+        ev = events[x];
+        if (!ev.closed && now > ev.t_open + timeout() + slots + 16 + LATE_MARGIN) begin
+          ev.closed  = 1'b1;
+          ev.tout    = 1'b1;
+          ev.t_close = now;
+          note($sformatf("0x%08h timed out at %0d", ev.l1id, now));
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Records, interface.rst 6
+    // ------------------------------------------------------------------------
+
+    function void check_record(beat_q_t beats, longint unsigned now);
+      rec_hdr0_t hdr;
+      hdr = rec_hdr0_t'(beats[0].data);
+      if (hdr.kind == KIND_NOTICE) begin
+        fail($sformatf(
+             "reassignment notice for L1ID 0x%08h, handle %0d: none expected", hdr.l1id, hdr.handle
+             ));
+        block_count[BC_NOTICES]++;
+        return;
+      end
+      check(hdr.kind == KIND_RECORD, $sformatf("header kind %0d, L1ID 0x%08h", hdr.kind, hdr.l1id));
+      if (!events.exists(hdr.l1id)) begin
+        if (loose_mode) begin
+          loose_record(beats, now);
+          return;
+        end
+        fail($sformatf(
+             "record for L1ID 0x%08h that no slot holds (never opened, or left twice)", hdr.l1id));
+        return;
+      end
+      compare_record(events[hdr.l1id], beats, now);
+    endfunction
+
+    function void loose_record(beat_q_t beats, longint unsigned now);
+      rec_hdr0_t   hdr;
+      rec_info_t   info;
+      int unsigned length;
+      hdr = rec_hdr0_t'(beats[0].data);
+      length = REC_HDR_BEATS;
+      for (int k = 0; k < links; k++) begin
+        if (hdr.present[k] && beats.size() > 1) length += ceil4(beats[1].data[8*k+:8]);
+      end
+      check(hdr.beats == beats.size() && length == beats.size(), $sformatf(
+            "record L1ID 0x%08h: %0d beats, length field %0d, word counts give %0d",
+            hdr.l1id,
+            beats.size(),
+            hdr.beats,
+            length
+            ));
+      check((hdr.present & ~loose_links) == 0, $sformatf(
+            "record L1ID 0x%08h of unknown event with links 0x%04h", hdr.l1id, hdr.present));
+      block_count[BC_RECORDS]++;
+      if (hdr.tout) block_count[BC_TOUT_RECORDS]++;
+      loose_records++;
+      info.l1id    = hdr.l1id;
+      info.handle  = hdr.handle;
+      info.node    = beats[0].dest;
+      info.gen     = hdr.gen;
+      info.epoch   = hdr.epoch;
+      info.tout    = hdr.tout;
+      info.present = hdr.present;
+      info.missing = hdr.missing;
+      for (int k = 0; k < MAX_LINKS; k++)
+      info.summary[k] = beats.size() > 2 ? beats[2].data[8*k+:8] : '0;
+      info.cycle = now;
+      records.push_back(info);
+      note($sformatf("record L1ID 0x%08h of an event lost to a full FIFO", hdr.l1id));
+    endfunction
+
+    function bit has_loose(tb_event ev);
+      for (int k = 0; k < links; k++) begin
+        if ((ev.present[k] || ev.maybe[k]) && ev.frag[k] != null && ev.frag[k].loose) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void compare_record(tb_event ev, beat_q_t beats, longint unsigned now);
+      rec_hdr0_t hdr;
+      rec_hdr0_t want;
+      logic [MAX_LINKS-1:0] present;
+      logic [MAX_LINKS-1:0] missing;
+      logic [BCID_W-1:0] event_bcid;
+      logic [TTYPE_W-1:0] event_ttype;
+      logic [7:0] summary[MAX_LINKS];
+      logic [BEAT_W-1:0] counts;
+      logic [BEAT_W-1:0] summaries;
+      int unsigned length;
+      int unsigned index;
+      bit tout;
+      bit found;
+      string where;
+      rec_info_t info;
+
+      hdr = rec_hdr0_t'(beats[0].data);
+      where = $sformatf("record L1ID 0x%08h", ev.l1id);
+
+      // Links present, the open ones decided by the record
+      present = ev.present | (hdr.present & ev.maybe);
+      check((hdr.present & ~present) == 0, $sformatf(
+            "%s: links 0x%04h present that never joined (model 0x%04h, maybe 0x%04h)",
+            where,
+            hdr.present,
+            ev.present,
+            ev.maybe
+            ));
+      for (int k = 0; k < links; k++) begin
+        if (ev.maybe[k] && !hdr.present[k]) link_count[k][LC_LATE]++;
+      end
+      tout = (present & required(ev)) != required(ev);
+      if (tout && !ev.closed) begin
+        check(now + EARLY_MARGIN >= ev.t_open + timeout(), $sformatf(
+              "%s: closed with TOUT %0d cycles after opening, timeout %0d",
+              where,
+              now - ev.t_open,
+              timeout()
+              ));
+      end
+      missing = tout ? (required(ev) & ~present) : '0;
+
+      // Event BCID by majority, ties to the lowest link
+      found = 1'b0;
+      event_bcid = '0;
+      event_ttype = '0;
+      begin
+        int unsigned best;
+        best = 0;
+        for (int k = 0; k < links; k++) begin
+          int unsigned votes;
+          if (!present[k]) continue;
+          votes = 0;
+          for (int j = 0; j < links; j++) begin
+            if (present[j] && ev.frag[j].bcid == ev.frag[k].bcid) votes++;
+          end
+          if (votes > best) begin
+            best = votes;
+            event_bcid = ev.frag[k].bcid;
+            event_ttype = ev.frag[k].ttype;
+          end
+        end
+      end
+
+      // Link fields
+      counts = '0;
+      summaries = '0;
+      length = REC_HDR_BEATS;
+      for (int k = 0; k < MAX_LINKS; k++) begin
+        summary[k] = '0;
+        if (k >= links || !present[k]) continue;
+        begin
+          tb_frag f;
+          f = ev.frag[k];
+          summary[k][ES_BCMM] = (f.bcid != event_bcid) || f.status0[0];
+          summary[k][ES_EVMM] = f.evmm || f.status0[1];
+          summary[k][ES_TOUT] = f.status0[2];
+          summary[k][ES_IDTE] = f.idte() || f.status0[3];
+          summary[k][ES_DOFL] = f.dofl() || f.status0[4];
+          summary[k][ES_LRS] = f.status1[STATUS1_LRS_BIT];
+          counts[8*k+:8] = 8'(f.words.size());
+          summaries[8*k+:8] = summary[k];
+          length += ceil4(f.words.size());
+        end
+      end
+
+      // Loose links take their word counts from the record
+      for (int k = 0; k < links; k++) begin
+        if (present[k] && ev.frag[k].loose) begin
+          length -= ceil4(ev.frag[k].words.size());
+          length += ceil4(beats.size() > 1 ? beats[1].data[8*k+:8] : 0);
+          counts[8*k+:8] = beats[1].data[8*k+:8];
+          summaries[8*k+:8] = beats[2].data[8*k+:8];
+        end
+      end
+
+      want         = '0;
+      want.l1id    = ev.l1id;
+      want.bcid    = event_bcid;
+      want.ttype   = event_ttype;
+      want.handle  = hdr.handle;
+      want.gen     = '0;
+      want.epoch   = EPOCH_W'(regs[REG_EPOCH]);
+      want.tout    = tout;
+      want.node    = beats[0].dest;
+      want.present = present;
+      want.missing = missing;
+      want.kind    = KIND_RECORD;
+      want.beats   = REC_BEATS_W'(length);
+      if (has_loose(ev)) begin
+        want.bcid    = hdr.bcid;
+        want.ttype   = hdr.ttype;
+        want.tout    = hdr.tout;
+        want.missing = hdr.missing;
+        tout         = hdr.tout;
+      end
+      check(hdr === want, $sformatf(
+            "%s: header beat 0\n  seen %s\n  want %s", where, hdr0_text(hdr), hdr0_text(want)));
+      check(beats.size() == length, $sformatf(
+            "%s: %0d beats, expected %0d", where, beats.size(), length));
+      if (beats.size() < REC_HDR_BEATS) return;
+      check(
+          beats[1].data === counts, $sformatf(
+          "%s: header beat 1 (word counts) 0x%032h, expected 0x%032h", where, beats[1].data, counts
+          ));
+      check(beats[2].data === summaries, $sformatf(
+            "%s: header beat 2 (error summaries) 0x%032h, expected 0x%032h",
+            where,
+            beats[2].data,
+            summaries
+            ));
+      foreach (beats[b]) begin
+        if (beats[b].dest != beats[0].dest) begin
+          fail($sformatf(
+               "%s: TDEST %0d on beat %0d, %0d on beat 0", where, beats[b].dest, b, beats[0].dest));
+          break;
+        end
+      end
+      for (int b = 0; b < REC_HDR_BEATS; b++) begin
+        check(beats[b].keep == '1, $sformatf(
+              "%s: TKEEP 0x%04h on header beat %0d", where, beats[b].keep, b));
+      end
+
+      // Fragments in link order
+      index = REC_HDR_BEATS;
+      for (int k = 0; k < links; k++) begin
+        tb_frag f;
+        if (!present[k]) continue;
+        f = ev.frag[k];
+        if (f.loose) begin
+          index = compare_loose(f, beats, index, where);
+        end else begin
+          index = compare_fragment(f, beats, index, where);
+        end
+      end
+
+      // Counters
+      block_count[BC_RECORDS]++;
+      if (tout) block_count[BC_TOUT_RECORDS]++;
+      for (int k = 0; k < links; k++) begin
+        if (present[k] && ev.frag[k].bcid != event_bcid) link_count[k][LC_BCMM]++;
+        if (missing[k]) link_count[k][LC_MISSING]++;
+      end
+
+      // Order of records whose events completed well apart
+      if (ev.closed && !ev.tout && !tout) begin
+        foreach (events[x]) begin
+          tb_event other;
+          other = events[x];
+          if (other != ev && other.closed && !other.tout && !other.held_join && !ev.held_join &&
+              !has_loose(
+                  other
+              ) && !has_loose(
+                  ev
+              ) && other.t_close + ORDER_MARGIN < ev.t_close &&
+                  (!xoff_seen || last_xoff + 1024 < other.t_close)) begin
+            fail($sformatf(
+                 "%s (complete at %0d) left before 0x%08h (complete at %0d)",
+                 where,
+                 ev.t_close,
+                 other.l1id,
+                 other.t_close
+                 ));
+          end
+        end
+      end
+
+      info.l1id    = ev.l1id;
+      info.handle  = hdr.handle;
+      info.node    = beats[0].dest;
+      info.gen     = hdr.gen;
+      info.epoch   = hdr.epoch;
+      info.tout    = hdr.tout;
+      info.present = hdr.present;
+      info.missing = hdr.missing;
+      foreach (summary[k]) info.summary[k] = beats[2].data[8*k+:8];
+      info.cycle = now;
+      records.push_back(info);
+      events.delete(ev.l1id);
+      emitted++;
+      note($sformatf(
+           "%s checked, %0d beats, node %0d, handle %0d",
+           where,
+           beats.size(),
+           beats[0].dest,
+           hdr.handle
+           ));
+    endfunction
+
+    function int unsigned compare_fragment(tb_frag f, beat_q_t beats, int unsigned index,
+                                           string where);
+      int unsigned n;
+      n = f.words.size();
+      for (int b = 0; b < ceil4(n); b++) begin
+        logic [BEAT_W-1:0] data;
+        logic [KEEP_W-1:0] keep;
+        data = '0;
+        keep = '0;
+        for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+          if (4 * b + w < n) begin
+            data[32*w+:32] = f.words[4*b+w];
+            keep[4*w+:4]   = 4'hF;
+          end
+        end
+        if (index >= beats.size()) return index;
+        check(beats[index].data === data && beats[index].keep === keep, $sformatf(
+              "%s: link %0d beat %0d of its fragment\n  seen 0x%032h keep 0x%04h\n  want 0x%032h keep 0x%04h",
+              where,
+              f.link,
+              b,
+              beats[index].data,
+              beats[index].keep,
+              data,
+              keep
+              ));
+        index++;
+      end
+      return index;
+    endfunction
+
+    // Fragment that a full FIFO may have cut: its words must be a subsequence
+    // of those sent, and a shortened one must carry DOFL.
+    function int unsigned compare_loose(tb_frag f, beat_q_t beats, int unsigned index,
+                                        string where);
+      int unsigned n;
+      int unsigned pos;
+      logic [WORD_W-1:0] seen[$];
+      n = beats[1].data[8*f.link+:8];
+      for (int b = 0; b < ceil4(n) && index < beats.size(); b++) begin
+        for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+          if (4 * b + w < n) seen.push_back(beats[index].data[32*w+:32]);
+        end
+        index++;
+      end
+      pos = 0;
+      foreach (seen[i]) begin
+        while (pos < f.words.size() && f.words[pos] != seen[i]) pos++;
+        if (pos >= f.words.size()) break;
+        pos++;
+      end
+      check(pos <= f.words.size() && (seen.size() == 0 || pos > 0), $sformatf(
+            "%s: link %0d words are not a subsequence of those sent", where, f.link));
+      if (n < f.words.size()) begin
+        check(beats[2].data[8*f.link+ES_DOFL], $sformatf(
+              "%s: link %0d lost %0d words without DOFL", where, f.link, f.words.size() - n));
+      end
+      return index;
+    endfunction
+
+    function string hdr0_text(rec_hdr0_t h);
+      return $sformatf(
+          "l1id %08h bcid %03h ttype %02h handle %0d gen %0d epoch %0d tout %0b node %0d present %04h missing %04h kind %0d beats %0d rsvd %0d",
+          h.l1id,
+          h.bcid,
+          h.ttype,
+          h.handle,
+          h.gen,
+          h.epoch,
+          h.tout,
+          h.node,
+          h.present,
+          h.missing,
+          h.kind,
+          h.beats,
+          h.rsvd
+      );
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Dispatch and decisions, interface.rst 7 and 8
+    // ------------------------------------------------------------------------
+
+    // First beat of a record, taken as its dispatch: a node can answer
+    // before the record's last beat.
+    function void record_header(beat_t beat, longint unsigned now);
+      rec_hdr0_t hdr;
+      hdr = rec_hdr0_t'(beat.data);
+      if (hdr.kind != KIND_RECORD) return;
+      dispatched(hdr.l1id, hdr, beat.dest, now);
+    endfunction
+
+    function void dispatched(logic [L1ID_W-1:0] l1id, rec_hdr0_t hdr, logic [NODE_W-1:0] node,
+                             longint unsigned now);
+      int unsigned h;
+      logic [31:0] node_cfg;
+      h = hdr.handle;
+      node_cfg = reg_value(REG_NODE_CFG + 16'(4 * node));
+      check(node < cfg.nodes, $sformatf("record 0x%08h to node %0d", l1id, node));
+      check(node_cfg[16], $sformatf("record 0x%08h to disabled node %0d", l1id, node));
+      check(outstanding[node] < node_cfg[7:0], $sformatf(
+            "record 0x%08h to node %0d with %0d outstanding, credit limit %0d",
+            l1id,
+            node,
+            outstanding[node],
+            node_cfg[7:0]
+            ));
+      check(h < cfg.handles, $sformatf("record 0x%08h handle %0d beyond the table", l1id, h));
+      if (entries.exists(h) && entries[h].valid) begin
+        fail($sformatf(
+             "record 0x%08h takes handle %0d, still held by 0x%08h", l1id, h, entries[h].l1id));
+      end
+      if (h >= issued) begin
+        check(h == issued, $sformatf(
+              "record 0x%08h takes fresh handle %0d, expected %0d", l1id, h, issued));
+        issued = h + 1;
+      end
+      entries[h] = '{
+          valid: 1'b1,
+          l1id: l1id,
+          node: node,
+          gen: '0,
+          epoch: EPOCH_W'(regs[REG_EPOCH])
+      };
+      outstanding[node]++;
+    endfunction
+
+    function void decision_in(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
+      dec_word_t   word;
+      dec_word_t   out;
+      int unsigned h;
+      word = dec_word_t'(raw);
+      h = word.handle;
+      block_count[BC_DEC_IN]++;
+      if (h >= issued) begin
+        block_count[BC_DEC_UNKNOWN]++;
+        note($sformatf("decision handle %0d: unknown", h));
+      end else if (!entries.exists(h) || !entries[h].valid) begin
+        block_count[BC_DEC_DUPLICATE]++;
+        note($sformatf("decision handle %0d: duplicate", h));
+      end else if (word.l1id != entries[h].l1id || word.gen != entries[h].gen ||
+                   word.epoch != entries[h].epoch) begin
+        block_count[BC_DEC_STALE]++;
+        note($sformatf("decision handle %0d: stale", h));
+      end else if (word.node != entries[h].node) begin
+        block_count[BC_DEC_WRONG_NODE]++;
+        note($sformatf("decision handle %0d: wrong node", h));
+      end else begin
+        out        = word;
+        out.forced = 1'b0;
+        out.l1id   = entries[h].l1id;
+        out.node   = entries[h].node;
+        out.gen    = entries[h].gen;
+        out.epoch  = entries[h].epoch;
+        dec_expect.push_back(out);
+        entries[h].valid = 1'b0;
+        if (outstanding[entries[h].node] > 0) outstanding[entries[h].node]--;
+        block_count[BC_DEC_FORWARDED]++;
+        note($sformatf("decision handle %0d forwarded", h));
+      end
+    endfunction
+
+    function void decision_out(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
+      dec_word_t word;
+      word = dec_word_t'(raw);
+      if (word.forced) begin
+        fail($sformatf(
+             "forced accept for L1ID 0x%08h handle %0d: none expected", word.l1id, word.handle));
+        return;
+      end
+      if (dec_expect.size() == 0) begin
+        fail($sformatf("decision 0x%016h forwarded, none expected", raw));
+        return;
+      end
+      check(raw === dec_expect[0], $sformatf(
+            "decision out 0x%016h, expected 0x%016h", raw, dec_expect[0]));
+      void'(dec_expect.pop_front());
+    endfunction
+
+    function int unsigned entries_in_use();
+      int unsigned used;
+      used = 0;
+      foreach (entries[h]) if (entries[h].valid) used++;
+      return used;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // End of test
+    // ------------------------------------------------------------------------
+
+    function bit idle();
+      foreach (events[x]) if (!(loose_mode && has_loose(events[x]))) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit holds_any();
+      for (int k = 0; k < links; k++) if (hold_kind[k] != HOLD_NONE) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Datapath registers once the block is quiet
+    function bit predict_quiet(logic [15:0] addr, output logic [31:0] value);
+      if (addr == REG_SLOTS_USED) begin
+        value = 0;
+        return 1'b1;
+      end
+      if (addr == REG_FREE_PAGES) begin
+        value = cfg.pages;
+        return 1'b1;
+      end
+      if (addr == REG_DEC_USED) begin
+        value = entries_in_use();
+        return 1'b1;
+      end
+      if (is_node_reg(addr, REG_NODE_STAT)) begin
+        value = (32'd1 << 16) | outstanding[(addr-REG_NODE_STAT)/4];
+        return 1'b1;
+      end
+      if (addr >= REG_LINK_CNT && addr < REG_LINK_CNT + 16'(64 * links)) begin
+        value = 32'(link_count[(addr-REG_LINK_CNT)/64][((addr-REG_LINK_CNT)%64)/4]);
+        return 1'b1;
+      end
+      if (addr >= REG_BLOCK_CNT && addr < REG_BLOCK_CNT + 16'(4 * BLOCK_COUNTERS)) begin
+        value = 32'(block_count[(addr-REG_BLOCK_CNT)/4]);
+        return 1'b1;
+      end
+      value = '0;
+      return 1'b0;
+    endfunction
+
+    function void final_checks();
+      foreach (events[x]) begin
+        if (loose_mode && has_loose(events[x])) continue;
+        fail($sformatf(
+             "L1ID 0x%08h opened a slot (present 0x%04h) and never left", x, events[x].present));
+      end
+      check(!holds_any(), "fragments still held at the end");
+      if (!allow_loss) begin
+        check(dec_expect.size() == 0, $sformatf(
+              "%0d forwarded decisions never left", dec_expect.size()));
+      end
+      for (int k = 0; k < links; k++) begin
+        check(!in_frag[k], $sformatf("link %0d ends inside a fragment", k));
+      end
+    endfunction
+
+  endclass
+
+endpackage

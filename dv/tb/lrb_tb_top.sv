@@ -1,0 +1,889 @@
+// ============================================================================
+// lrb_tb_top.sv
+// Top-level testbench with reference model and scoreboard
+// ============================================================================
+
+module lrb_tb_top;
+
+  import lrb_pkg::*;
+  import lrb_frag_pkg::*;
+  import lrb_tb_pkg::*;
+
+`ifdef LRB_TB_REDUCED
+  localparam cfg_t CFG = CFG_REDUCED;
+`else
+  localparam cfg_t CFG = CFG_BUILD;
+`endif
+  localparam int unsigned LINKS = CFG.links;
+  localparam int unsigned NODES = CFG.nodes;
+  localparam logic [LINKS-1:0] ALL_LINKS = '1;
+
+  // Cycles the block may take to react to a register write
+  localparam longint unsigned GRACE = 4;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  // The reset falls at time zero, so asynchronous resets see an edge before
+  // the first clock
+  initial rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  logic [LINKS-1:0][WORD_W-1:0] bfm_data;
+  logic [LINKS-1:0]             bfm_ctrl;
+  logic [LINKS-1:0]             bfm_valid;
+  logic [LINKS-1:0][WORD_W-1:0] link_data;
+  logic [LINKS-1:0]             link_ctrl;
+  logic [LINKS-1:0]             link_valid;
+  logic [LINKS-1:0]             link_xoff;
+
+  // Words driven straight from the testbench, for the first cycle after a reset
+  logic [LINKS-1:0]             direct_sel = '0;
+  logic [LINKS-1:0][WORD_W-1:0] direct_data = '0;
+  logic [LINKS-1:0]             direct_ctrl = '0;
+  logic [LINKS-1:0]             direct_valid = '0;
+
+  always_comb begin
+    for (int k = 0; k < LINKS; k++) begin
+      link_data[k]  = direct_sel[k] ? direct_data[k] : bfm_data[k];
+      link_ctrl[k]  = direct_sel[k] ? direct_ctrl[k] : bfm_ctrl[k];
+      link_valid[k] = direct_sel[k] ? direct_valid[k] : bfm_valid[k];
+    end
+  end
+
+  logic                  dec_in_tvalid;
+  logic                  dec_in_tready;
+  logic [DEC_DATA_W-1:0] dec_in_tdata;
+  logic                  dec_out_tvalid;
+  logic                  dec_out_tready;
+  logic [DEC_DATA_W-1:0] dec_out_tdata;
+
+  logic                  rec_tvalid;
+  logic                  rec_tready;
+  logic [    BEAT_W-1:0] rec_tdata;
+  logic [    KEEP_W-1:0] rec_tkeep;
+  logic                  rec_tlast;
+  logic [    NODE_W-1:0] rec_tdest;
+
+  logic                  mon_tvalid;
+  logic                  mon_tready;
+  logic [    BEAT_W-1:0] mon_tdata;
+  logic [    KEEP_W-1:0] mon_tkeep;
+  logic                  mon_tlast;
+
+  logic                  req_tvalid;
+  logic                  req_tready;
+  logic [    BEAT_W-1:0] req_tdata;
+  logic                  req_tlast;
+  logic [  SERVER_W-1:0] req_tdest;
+
+  logic                  busy;
+
+  logic                  bfm_psel;
+  logic                  bfm_penable;
+  logic                  bfm_pwrite;
+  logic [APB_ADDR_W-1:0] bfm_paddr;
+  logic [APB_DATA_W-1:0] bfm_pwdata;
+  logic [           3:0] bfm_pstrb;
+  logic [           2:0] bfm_pprot;
+
+  // Access driven straight from the testbench
+  logic                  direct_apb = 1'b0;
+  logic                  direct_psel = 1'b0;
+  logic                  direct_penable = 1'b0;
+  logic                  direct_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] direct_paddr = '0;
+  logic [APB_DATA_W-1:0] direct_pwdata = '0;
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+
+  assign psel    = direct_apb ? direct_psel : bfm_psel;
+  assign penable = direct_apb ? direct_penable : bfm_penable;
+  assign pwrite  = direct_apb ? direct_pwrite : bfm_pwrite;
+  assign paddr   = direct_apb ? direct_paddr : bfm_paddr;
+  assign pwdata  = direct_apb ? direct_pwdata : bfm_pwdata;
+  assign pstrb   = direct_apb ? 4'hF : bfm_pstrb;
+  assign pprot   = direct_apb ? 3'd0 : bfm_pprot;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  lrb_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_data_i     (link_data),
+      .link_ctrl_i     (link_ctrl),
+      .link_valid_i    (link_valid),
+      .link_xoff_o     (link_xoff),
+      .dec_in_tvalid_i (dec_in_tvalid),
+      .dec_in_tready_o (dec_in_tready),
+      .dec_in_tdata_i  (dec_in_tdata),
+      .dec_out_tvalid_o(dec_out_tvalid),
+      .dec_out_tready_i(dec_out_tready),
+      .dec_out_tdata_o (dec_out_tdata),
+      .rec_tvalid_o    (rec_tvalid),
+      .rec_tready_i    (rec_tready),
+      .rec_tdata_o     (rec_tdata),
+      .rec_tkeep_o     (rec_tkeep),
+      .rec_tlast_o     (rec_tlast),
+      .rec_tdest_o     (rec_tdest),
+      .mon_tvalid_o    (mon_tvalid),
+      .mon_tready_i    (mon_tready),
+      .mon_tdata_o     (mon_tdata),
+      .mon_tkeep_o     (mon_tkeep),
+      .mon_tlast_o     (mon_tlast),
+      .req_tvalid_o    (req_tvalid),
+      .req_tready_i    (req_tready),
+      .req_tdata_o     (req_tdata),
+      .req_tlast_o     (req_tlast),
+      .req_tdest_o     (req_tdest),
+      .busy_o          (busy),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr)
+  );
+
+  // ==========================================================================
+  // Bus-functional models
+  // ==========================================================================
+
+  tb_link_job job_q[LINKS][$];
+  bit link_active[LINKS];
+
+  for (genvar k = 0; k < LINKS; k++) begin : g_link
+    lrb_link_bfm #(
+        .LINK(k)
+    ) u_bfm (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .data_o (bfm_data[k]),
+        .ctrl_o (bfm_ctrl[k]),
+        .valid_o(bfm_valid[k]),
+        .xoff_i (link_xoff[k])
+    );
+
+    initial begin
+      link_active[k] = 1'b0;
+      forever begin
+        tb_link_job job;
+        while (job_q[k].size() == 0) @(posedge clk);
+        job = job_q[k][0];
+        link_active[k] = 1'b1;
+        case (job.kind)
+          JOB_SEND:       u_bfm.send(job.words);
+          JOB_GAP:        u_bfm.gap(job.arg);
+          JOB_BAD_HEADER: u_bfm.send_bad_header(job.words, job.arg, job.mask);
+          JOB_TRUNCATED:  u_bfm.send_truncated(job.words, job.arg);
+          JOB_OVERSIZE:   u_bfm.send_oversize(job.words, job.arg);
+          JOB_NO_END:     u_bfm.send_no_end(job.words);
+          JOB_GARBAGE:    u_bfm.send_garbage(job.arg);
+          JOB_DUPLICATE:  u_bfm.send_duplicate(job.words);
+          default:        $fatal(1, "tb: link job kind %0d", job.kind);
+        endcase
+        if (job_q[k].size() > 0) void'(job_q[k].pop_front());
+        link_active[k] = 1'b0;
+      end
+    end
+  end
+
+  lrb_apb_bfm u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_o   (bfm_psel),
+      .penable_o(bfm_penable),
+      .pwrite_o (bfm_pwrite),
+      .paddr_o  (bfm_paddr),
+      .pwdata_o (bfm_pwdata),
+      .pstrb_o  (bfm_pstrb),
+      .pprot_o  (bfm_pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  lrb_axis_sink #(
+      .DATA_W(BEAT_W),
+      .DEST_W(NODE_W)
+  ) u_rec_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(rec_tvalid),
+      .tready_o(rec_tready),
+      .tdata_i (rec_tdata),
+      .tkeep_i (rec_tkeep),
+      .tlast_i (rec_tlast),
+      .tdest_i (rec_tdest)
+  );
+
+  lrb_axis_sink #(
+      .DATA_W(BEAT_W),
+      .DEST_W(NODE_W)
+  ) u_mon_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(mon_tvalid),
+      .tready_o(mon_tready),
+      .tdata_i (mon_tdata),
+      .tkeep_i (mon_tkeep),
+      .tlast_i (mon_tlast),
+      .tdest_i (NODE_W'(0))
+  );
+
+  lrb_axis_sink #(
+      .DATA_W(BEAT_W),
+      .DEST_W(SERVER_W)
+  ) u_req_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(req_tvalid),
+      .tready_o(req_tready),
+      .tdata_i (req_tdata),
+      .tkeep_i ({KEEP_W{1'b1}}),
+      .tlast_i (req_tlast),
+      .tdest_i (req_tdest)
+  );
+
+  lrb_axis_sink #(
+      .DATA_W(DEC_DATA_W),
+      .DEST_W(8)
+  ) u_dec_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(dec_out_tvalid),
+      .tready_o(dec_out_tready),
+      .tdata_i (dec_out_tdata),
+      .tkeep_i ({(DEC_DATA_W / 8) {1'b1}}),
+      .tlast_i (1'b1),
+      .tdest_i (8'd0)
+  );
+
+  lrb_node_farm #(
+      .NODES(NODES)
+  ) u_farm (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rec_fire_i  (rec_tvalid && rec_tready),
+      .rec_tdata_i (rec_tdata),
+      .rec_tdest_i (rec_tdest),
+      .rec_tlast_i (rec_tlast),
+      .dec_tvalid_o(dec_in_tvalid),
+      .dec_tready_i(dec_in_tready),
+      .dec_tdata_o (dec_in_tdata)
+  );
+
+  initial begin
+    u_rec_sink.capture = 1'b0;
+    u_mon_sink.capture = 1'b0;
+    u_req_sink.capture = 1'b0;
+    u_dec_sink.capture = 1'b0;
+  end
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+
+  lrb_model model;
+
+  // Datapath reset tracking, pin or flush
+  bit dp_wait = 1'b1;
+  longint unsigned reset_cycles = 0;
+  longint unsigned dp_release_cycle = 0;
+  longint unsigned reset_release_cycle = 0;
+  event dp_released;
+  bit flush_active = 1'b0;
+  bit flush_xoff_seen = 1'b0;
+  longint unsigned flush_write_cycle = 0;
+  longint unsigned flush_release_cycle = 0;
+  int unsigned flushes = 0;
+  event flush_released;
+
+  // Stream state for the protocol checks
+  beat_q_t rec_packet;
+  bit rec_in_packet = 1'b0;
+  bit rec_prev_valid = 1'b0;
+  bit rec_prev_ready = 1'b0;
+  logic [BEAT_W+KEEP_W+NODE_W:0] rec_prev_payload;
+  bit dec_prev_valid = 1'b0;
+  bit dec_prev_ready = 1'b0;
+  logic [DEC_DATA_W-1:0] dec_prev_data;
+  bit mon_reported = 1'b0;
+  bit req_reported = 1'b0;
+  longint unsigned rec_beats = 0;
+  longint unsigned rec_stalls = 0;
+  longint unsigned apb_wait_max = 0;
+  longint unsigned apb_setup_cycle = 0;
+  bit apb_in_access = 1'b0;
+
+  function automatic bit xoff_all(logic value);
+    for (int k = 0; k < LINKS; k++) if (link_xoff[k] !== value) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void tb_check(bit ok, string text);
+    model.check(ok, text);
+  endfunction
+
+  function automatic void monitor_reset();
+    if (!model.in_reset) begin
+      model.pin_reset();
+      model.in_reset = 1'b1;
+    end
+    dp_wait = 1'b1;
+    flush_active = 1'b0;
+    rec_packet.delete();
+    rec_in_packet  = 1'b0;
+    rec_prev_valid = 1'b0;
+    dec_prev_valid = 1'b0;
+    apb_in_access  = 1'b0;
+    reset_cycles++;
+
+    // The pin reset is asynchronous, so outputs settle within a cycle
+    if (reset_cycles > 2) begin
+      if (rec_tvalid !== 1'b0 || mon_tvalid !== 1'b0 || req_tvalid !== 1'b0 ||
+          dec_out_tvalid !== 1'b0) begin
+        model.fail("an output stream has TVALID high in reset");
+      end
+      if (!xoff_all(1'b1)) model.fail("XOFF not asserted on every link in reset");
+      if (dec_in_tready !== 1'b0) model.fail("decision input TREADY high in reset");
+      if (busy !== 1'b1) model.fail("BUSY not asserted in reset");
+    end
+  endfunction
+
+  function automatic void monitor_release();
+    if (dp_wait && model.in_reset && xoff_all(1'b0)) begin
+      dp_wait = 1'b0;
+      model.in_reset = 1'b0;
+      dp_release_cycle = cycle;
+      ->dp_released;
+    end
+    if (flush_active) begin
+      if (!flush_xoff_seen) begin
+        if (xoff_all(1'b1)) flush_xoff_seen = 1'b1;
+        else if (cycle > flush_write_cycle + GRACE) begin
+          model.fail(
+              $sformatf(
+              "XOFF not raised on every link %0d cycles after CTRL.FLUSH", cycle - flush_write_cycle
+              ));
+          flush_xoff_seen = 1'b1;
+        end
+      end else if (xoff_all(1'b0)) begin
+        flush_active = 1'b0;
+        flush_release_cycle = cycle;
+        model.flush_done();
+        ->flush_released;
+      end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE) begin
+        model.fail("decision input TREADY high during a flush");
+      end
+    end
+  endfunction
+
+  function automatic void monitor_apb();
+    if (psel === 1'b1 && penable !== 1'b1) begin
+      apb_setup_cycle = cycle;
+      apb_in_access   = 1'b1;
+    end
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+      if (apb_in_access && cycle - apb_setup_cycle - 1 > apb_wait_max) begin
+        apb_wait_max = cycle - apb_setup_cycle - 1;
+      end
+      apb_in_access = 1'b0;
+      model.apb_access(pwrite, paddr, pwdata, pstrb, prdata, pslverr === 1'b1, cycle);
+      if (pwrite && paddr == REG_CTRL && pstrb[0] && pwdata[CTRL_FLUSH] && pslverr !== 1'b1 &&
+          !flush_active) begin
+        flush_active = 1'b1;
+        flush_xoff_seen = 1'b0;
+        flush_write_cycle = cycle;
+        flushes++;
+      end
+    end
+  endfunction
+
+  function automatic void monitor_records();
+    logic [BEAT_W+KEEP_W+NODE_W:0] payload;
+    payload = {rec_tdata, rec_tkeep, rec_tdest, rec_tlast};
+    if (rec_prev_valid && !rec_prev_ready) begin
+      tb_check(rec_tvalid === 1'b1, "record stream dropped TVALID before TREADY");
+      tb_check(payload === rec_prev_payload, "record stream payload changed while stalled");
+    end
+    if (rec_tvalid === 1'b1 && !rec_in_packet && !(rec_prev_valid && !rec_prev_ready) &&
+        flush_active && cycle > flush_write_cycle + GRACE) begin
+      model.fail($sformatf(
+                 "record L1ID 0x%08h started %0d cycles after CTRL.FLUSH",
+                 rec_tdata[31:0],
+                 cycle - flush_write_cycle
+                 ));
+    end
+    if (rec_tvalid === 1'b1 && rec_tready === 1'b1) begin
+      beat_t beat;
+      beat.data  = rec_tdata;
+      beat.keep  = rec_tkeep;
+      beat.last  = rec_tlast;
+      beat.dest  = rec_tdest;
+      beat.cycle = cycle;
+      if (rec_packet.size() == 0) model.record_header(beat, cycle);
+      rec_packet.push_back(beat);
+      rec_beats++;
+      rec_in_packet = !rec_tlast;
+      if (rec_tlast) begin
+        model.check_record(rec_packet, cycle);
+        rec_packet.delete();
+      end else if (rec_packet.size() > 300) begin
+        model.fail("record stream packet of more than 300 beats without TLAST");
+        rec_packet.delete();
+      end
+    end else if (rec_tvalid === 1'b1) begin
+      rec_stalls++;
+    end
+    rec_prev_valid   = rec_tvalid === 1'b1;
+    rec_prev_ready   = rec_tready === 1'b1;
+    rec_prev_payload = payload;
+  endfunction
+
+  function automatic void monitor_decisions();
+    if (dec_prev_valid && !dec_prev_ready) begin
+      tb_check(dec_out_tvalid === 1'b1 && dec_out_tdata === dec_prev_data,
+               "decision output dropped TVALID or changed data before TREADY");
+    end
+    if (dec_out_tvalid === 1'b1 && !(dec_prev_valid && !dec_prev_ready) && flush_active &&
+        cycle > flush_write_cycle + GRACE) begin
+      model.fail($sformatf(
+                 "decision 0x%016h presented %0d cycles after CTRL.FLUSH",
+                 dec_out_tdata,
+                 cycle - flush_write_cycle
+                 ));
+    end
+    if (dec_out_tvalid === 1'b1 && dec_out_tready === 1'b1) begin
+      model.decision_out(dec_out_tdata, cycle);
+    end
+    dec_prev_valid = dec_out_tvalid === 1'b1;
+    dec_prev_ready = dec_out_tready === 1'b1;
+    dec_prev_data  = dec_out_tdata;
+    if (dec_in_tvalid === 1'b1 && dec_in_tready === 1'b1) begin
+      model.decision_in(dec_in_tdata, cycle);
+    end
+  endfunction
+
+  // The monitor selector copies nothing in this release, and RoIB-R does not
+  // build requests yet, so both streams stay idle.
+  function automatic void monitor_idle_streams();
+    if (mon_tvalid !== 1'b0 && !mon_reported) begin
+      model.fail("monitor stream presented a beat; the selector copies nothing");
+      mon_reported = 1'b1;
+    end
+    if (req_tvalid !== 1'b0 && !req_reported) begin
+      model.fail("request stream presented a beat; it stays idle in this release");
+      req_reported = 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (model != null) begin
+      if (rst_n !== 1'b1) begin
+        monitor_reset();
+      end else begin
+        monitor_release();
+        monitor_apb();
+        for (int k = 0; k < LINKS; k++) begin
+          if (link_valid[k] === 1'b1) model.link_word(k, link_data[k], link_ctrl[k], cycle);
+        end
+        monitor_decisions();
+        monitor_records();
+        monitor_idle_streams();
+        if (link_xoff != '0) begin
+          model.xoff_seen = 1'b1;
+          model.last_xoff = cycle;
+        end
+        if (cycle % 8 == 0) model.tick(cycle);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data);
+    u_apb.write_ok(addr, data);
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data);
+    u_apb.read_ok(addr, data);
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value,
+                            input logic [31:0] care = '1, input string what = "");
+    logic [31:0] data;
+    apb_read(addr, data);
+    tb_check((data & care) === (value & care), $sformatf(
+             "register 0x%04h %s reads 0x%08h, expected 0x%08h", addr, what, data, value));
+  endtask
+
+  // One access driven from the falling edge, so its setup phase is in the
+  // cycle that the caller is in
+  task automatic direct_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                               output logic [31:0] rdata, output bit err);
+    int unsigned waited;
+    direct_apb     = 1'b1;
+    direct_psel    = 1'b1;
+    direct_penable = 1'b0;
+    direct_pwrite  = write;
+    direct_paddr   = addr;
+    direct_pwdata  = write ? data : '0;
+    @(negedge clk);
+    direct_penable = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (pready !== 1'b1 && waited < 64);
+    rdata = prdata;
+    err   = pslverr === 1'b1 || pready !== 1'b1;
+    @(negedge clk);
+    direct_psel    = 1'b0;
+    direct_penable = 1'b0;
+    direct_apb     = 1'b0;
+    tb_check(waited < 64, $sformatf("no PREADY for the access to 0x%04h", addr));
+  endtask
+
+  // ==========================================================================
+  // Link traffic
+  // ==========================================================================
+
+  function automatic void push_job(int k, job_kind_e kind, link_word_t words[$], int arg = 0,
+                                   logic [WORD_W-1:0] mask = '0);
+    tb_link_job job;
+    job       = new();
+    job.kind  = kind;
+    job.words = words;
+    job.arg   = arg;
+    job.mask  = mask;
+    job_q[k].push_back(job);
+  endfunction
+
+  // Job that carries no words
+  function automatic void push_plain(int k, job_kind_e kind, int arg);
+    link_word_t none[$];
+    push_job(k, kind, none, arg);
+  endfunction
+
+  function automatic void push_gap(int k, int n);
+    if (n > 0) push_plain(k, JOB_GAP, n);
+  endfunction
+
+  function automatic lrb_frag new_frag(int k, logic [L1ID_W-1:0] l1id, logic [BCID_W-1:0] bcid,
+                                       logic [TTYPE_W-1:0] ttype, int data_words, int status_words,
+                                       bit data_first);
+    lrb_frag frag;
+    frag            = new(k, l1id);
+    frag.bcid       = bcid;
+    frag.ttype      = ttype;
+    frag.evtype     = $urandom;
+    frag.data_first = data_first;
+    frag.src_id     = model.reg_value(REG_SRC_ID + 16'(4 * k));
+    frag.start_word = model.reg_value(REG_START_WORD);
+    frag.end_word   = model.reg_value(REG_END_WORD);
+    frag.marker     = model.reg_value(REG_HDR_MARKER);
+    frag.size       = model.reg_value(REG_HDR_SIZE);
+    frag.version    = model.reg_value(REG_FMT_VERSION);
+    frag.fill(data_words, status_words);
+    return frag;
+  endfunction
+
+  // Settings of one event's fragments; a negative size is drawn per link
+  typedef struct {
+    int data_words;
+    int status_words;
+    int data_first;
+    int max_data;
+    int max_status;
+    int skew;
+    int status_error_pct;
+  } event_opts_t;
+
+  function automatic event_opts_t default_opts();
+    event_opts_t opts;
+    opts.data_words       = -1;
+    opts.status_words     = -1;
+    opts.data_first       = -1;
+    opts.max_data         = 48;
+    opts.max_status       = 4;
+    opts.skew             = 0;
+    opts.status_error_pct = 0;
+    return opts;
+  endfunction
+
+  function automatic event_opts_t fixed_opts(int data_words, int status_words, int data_first);
+    event_opts_t opts;
+    opts              = default_opts();
+    opts.data_words   = data_words;
+    opts.status_words = status_words;
+    opts.data_first   = data_first;
+    return opts;
+  endfunction
+
+  function automatic lrb_frag event_frag(int k, logic [L1ID_W-1:0] l1id, logic [BCID_W-1:0] bcid,
+                                         logic [TTYPE_W-1:0] ttype, event_opts_t opts);
+    lrb_frag frag;
+    int data_words;
+    int status_words;
+    bit data_first;
+    data_words = opts.data_words >= 0 ? opts.data_words : $urandom_range(opts.max_data);
+    status_words = opts.status_words >= 0 ? opts.status_words : $urandom_range(opts.max_status);
+    data_first = opts.data_first >= 0 ? opts.data_first[0] : 1'($urandom);
+    frag = new_frag(k, l1id, bcid, ttype, data_words, status_words, data_first);
+    if (opts.status_error_pct > 0 && frag.status.size() > 0 && $urandom_range(
+            99
+        ) < opts.status_error_pct) begin
+      frag.status[0][STATUS0_ERR_W-1:0] = STATUS0_ERR_W'($urandom);
+      if (frag.status.size() > 1) frag.status[1][STATUS1_LRS_BIT] = 1'($urandom);
+    end
+    return frag;
+  endfunction
+
+  // One event on the links of mask
+  function automatic void send_event(logic [L1ID_W-1:0] l1id, event_opts_t opts,
+                                     logic [LINKS-1:0] mask = ALL_LINKS);
+    logic [ BCID_W-1:0] bcid;
+    logic [TTYPE_W-1:0] ttype;
+    bcid  = BCID_W'($urandom);
+    ttype = TTYPE_W'($urandom);
+    for (int k = 0; k < LINKS; k++) begin
+      lrb_frag frag;
+      if (!mask[k]) continue;
+      frag = event_frag(k, l1id, bcid, ttype, opts);
+      if (opts.skew > 0) push_gap(k, $urandom_range(opts.skew));
+      push_job(k, JOB_SEND, frag.build());
+    end
+  endfunction
+
+  function automatic bit links_busy();
+    for (int k = 0; k < LINKS; k++) begin
+      if (job_q[k].size() > 0 || link_active[k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned max_queue();
+    int unsigned depth;
+    depth = 0;
+    for (int k = 0; k < LINKS; k++) if (job_q[k].size() > depth) depth = job_q[k].size();
+    return depth;
+  endfunction
+
+  task automatic wait_links();
+    while (links_busy()) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_queue_below(int unsigned depth);
+    while (max_queue() > depth) @(posedge clk);
+  endtask
+
+  function automatic void clear_jobs();
+    for (int k = 0; k < LINKS; k++) begin
+      while (job_q[k].size() > 1) void'(job_q[k].pop_back());
+      if (!link_active[k]) job_q[k].delete();
+    end
+  endfunction
+
+  // Whole event driven straight onto every link of mask, starting in the
+  // current cycle's second half, so the first words are sampled at the next
+  // edge
+  task automatic direct_event(logic [L1ID_W-1:0] l1id, event_opts_t opts,
+                              logic [LINKS-1:0] mask = ALL_LINKS);
+    link_word_t words[LINKS][$];
+    logic [BCID_W-1:0] bcid;
+    logic [TTYPE_W-1:0] ttype;
+    int unsigned longest;
+    bcid    = BCID_W'($urandom);
+    ttype   = TTYPE_W'($urandom);
+    longest = 0;
+    for (int k = 0; k < LINKS; k++) begin
+      lrb_frag frag;
+      if (!mask[k]) continue;
+      frag = event_frag(k, l1id, bcid, ttype, opts);
+      words[k] = frag.build();
+      if (words[k].size() > longest) longest = words[k].size();
+    end
+    direct_sel = mask;
+    for (int i = 0; i < longest; i++) begin
+      for (int k = 0; k < LINKS; k++) begin
+        if (i < words[k].size()) begin
+          direct_data[k]  = words[k][i][WORD_W-1:0];
+          direct_ctrl[k]  = words[k][i][WORD_W];
+          direct_valid[k] = 1'b1;
+        end else begin
+          direct_valid[k] = 1'b0;
+          direct_ctrl[k]  = 1'b0;
+        end
+      end
+      @(negedge clk);
+    end
+    direct_valid = '0;
+    direct_ctrl  = '0;
+    direct_sel   = '0;
+  endtask
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+
+  task automatic reset_block(int unsigned cycles = 20);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(dp_released);
+    @(posedge clk);
+  endtask
+
+  task automatic enable_nodes(int unsigned count, int unsigned credit = 3, int unsigned first = 0,
+                              int unsigned weight = 1);
+    for (int unsigned n = first; n < first + count && n < NODES; n++) begin
+      apb_write(REG_NODE_CFG + 16'(4 * n), (32'd1 << 16) | (32'(weight) << 8) | 32'(credit));
+    end
+  endtask
+
+  task automatic set_links(logic [LINKS-1:0] mask);
+    apb_write(REG_LINK_EN, 32'(mask));
+  endtask
+
+  // Waits until every event has left and every decision is through
+  task automatic drain(longint unsigned limit = 400000);
+    longint unsigned start;
+    wait_links();
+    start = cycle;
+    while (!(model.idle() && !model.holds_any() && model.dec_expect.size() == 0 &&
+             u_farm.pending_count() == 0 && dec_in_tvalid !== 1'b1 && !rec_in_packet)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        model.fail($sformatf(
+                   "drain: not quiet after %0d cycles (%0d events open, %0d decisions due, %0d answers pending)",
+                   limit,
+                   model.events.size(),
+                   model.dec_expect.size(),
+                   u_farm.pending_count()
+                   ));
+        break;
+      end
+    end
+    repeat (64) @(posedge clk);
+  endtask
+
+  // Counters and datapath registers against the model, once quiet
+  bit skip_counter[LINKS][LINK_COUNTERS];
+
+  task automatic check_quiet_registers(bit all_nodes = 1'b1);
+    logic [31:0] value;
+    logic [31:0] want;
+    for (int k = 0; k < LINKS; k++) begin
+      for (int c = 0; c < LINK_COUNTERS; c++) begin
+        logic [15:0] addr;
+        addr = REG_LINK_CNT + 16'(64 * k + 4 * c);
+        if (skip_counter[k][c]) continue;
+        apb_read(addr, value);
+        void'(model.predict_quiet(addr, want));
+        tb_check(value === want, $sformatf(
+                 "link %0d counter %s reads %0d, model %0d", k, link_counter_name(c), value, want));
+      end
+    end
+    for (int c = 0; c < BLOCK_COUNTERS; c++) begin
+      logic [15:0] addr;
+      addr = REG_BLOCK_CNT + 16'(4 * c);
+      apb_read(addr, value);
+      void'(model.predict_quiet(addr, want));
+      tb_check(value === want, $sformatf(
+               "block counter %s reads %0d, model %0d", block_counter_name(c), value, want));
+    end
+    for (int i = 0; i < 3; i++) begin
+      logic [15:0] addr;
+      addr = (i == 0) ? REG_SLOTS_USED : (i == 1) ? REG_FREE_PAGES : REG_DEC_USED;
+      apb_read(addr, value);
+      void'(model.predict_quiet(addr, want));
+      tb_check(value === want, $sformatf("register 0x%04h reads %0d, model %0d", addr, value, want
+               ));
+    end
+    for (int n = 0; n < (all_nodes ? NODES : 32); n++) begin
+      logic [15:0] addr;
+      addr = REG_NODE_STAT + 16'(4 * n);
+      apb_read(addr, value);
+      void'(model.predict_quiet(addr, want));
+      tb_check(value[16] === want[16] && value[7:0] === want[7:0], $sformatf(
+               "node %0d NODE_STAT reads 0x%08h, model 0x%08h", n, value, want));
+    end
+  endtask
+
+  task automatic finish_test(string name);
+    model.final_checks();
+    $display("tb: %0d cycles, %0d records (%0d beats, %0d stalled cycles), %0d decisions in",
+             cycle, model.emitted, rec_beats, rec_stalls, model.block_count[BC_DEC_IN]);
+    $display("tb: longest APB wait %0d cycles, %0d flushes", apb_wait_max, flushes);
+    if (model.errors == 0) begin
+      $display("LRB-TEST PASS %s checks=%0d", name, model.checks);
+    end else begin
+      $display("LRB-TEST FAIL %s errors=%0d checks=%0d", name, model.errors, model.checks);
+    end
+    $finish;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "lrb_tb_tests.svh"
+
+  string test_name;
+  longint unsigned max_cycles = 1_000_000;
+
+  initial begin
+    model = new(CFG);
+    if (!$value$plusargs("test=%s", test_name)) begin
+      if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "top_single_event";
+    end
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($test$plusargs("verbose")) model.verbose = 1'b1;
+    $display("tb: test %s, %0d links, %0d slots, %0d pages, %0d handles, RoIB-%s", test_name,
+             LINKS, CFG.slots, CFG.pages, CFG.handles, CFG.robreq ? "R" : "D");
+    run_test(test_name);
+    finish_test(test_name);
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cycle >= max_cycles) begin
+        $fatal(1, "tb: watchdog, test %s still running after %0d cycles", test_name, cycle);
+      end
+    end
+  end
+
+endmodule
