@@ -1,0 +1,209 @@
+/* ==========================================================================
+ * lrb_regs.h
+ * Lorgues-RoIB register map for software
+ * ========================================================================== */
+
+#ifndef LRB_REGS_H
+#define LRB_REGS_H
+
+#include <stdint.h>
+
+/* ==========================================================================
+ * Sizes of the full builds
+ * ========================================================================== */
+
+#define LRB_LINKS              16u
+#define LRB_NODES              256u
+#define LRB_SLOTS              256u
+#define LRB_PAGES              8192u
+#define LRB_HANDLES            16384u
+
+/* ==========================================================================
+ * Offsets
+ * ========================================================================== */
+
+#define LRB_ID                 0x0000u
+#define LRB_BUILD              0x0004u
+#define LRB_CTRL               0x0008u
+#define LRB_STATUS             0x000Cu
+#define LRB_LINK_EN            0x0010u
+#define LRB_EPOCH              0x0014u
+#define LRB_START_WORD         0x0018u
+#define LRB_END_WORD           0x001Cu
+#define LRB_HDR_MARKER         0x0020u
+#define LRB_HDR_SIZE           0x0024u
+#define LRB_FMT_VERSION        0x0028u
+#define LRB_SKID_MARGIN        0x002Cu
+#define LRB_TIMEOUT            0x0030u
+#define LRB_SLOT_MARKS         0x0034u
+#define LRB_PAGE_MARKS         0x0038u
+#define LRB_DEC_MARKS          0x003Cu
+#define LRB_RESERVE            0x0040u
+#define LRB_DEC_CTRL           0x0044u
+#define LRB_NODE_REVIVE        0x0048u
+#define LRB_SLOTS_USED         0x0050u
+#define LRB_FREE_PAGES         0x0054u
+#define LRB_DEC_USED           0x0058u
+
+#define LRB_SRC_ID(k)          (0x0100u + 4u * (uint32_t)(k))
+#define LRB_NODE_CFG(n)        (0x0400u + 4u * (uint32_t)(n))
+#define LRB_NODE_STAT(n)       (0x0800u + 4u * (uint32_t)(n))
+#define LRB_LINK_COUNT(k, c)   (0x1000u + 64u * (uint32_t)(k) + 4u * (uint32_t)(c))
+#define LRB_BLOCK_COUNT(c)     (0x2000u + 4u * (uint32_t)(c))
+
+/* Link counters, index c of LRB_LINK_COUNT */
+#define LRB_LC_FRAGS           0u
+#define LRB_LC_GARBAGE         1u
+#define LRB_LC_SHORT           2u
+#define LRB_LC_IDTE            3u
+#define LRB_LC_DOFL            4u
+#define LRB_LC_DUP             5u
+#define LRB_LC_LATE            6u
+#define LRB_LC_EVMM            7u
+#define LRB_LC_BCMM            8u
+#define LRB_LC_MISSING         9u
+#define LRB_LC_WINDOW          10u
+#define LRB_LC_FIFO_OVF        11u
+#define LRB_LINK_COUNTERS      12u
+
+/* Block counters, index c of LRB_BLOCK_COUNT */
+#define LRB_BC_RECORDS         0u
+#define LRB_BC_TOUT_RECORDS    1u
+#define LRB_BC_NOTICES         2u
+#define LRB_BC_DEC_IN          3u
+#define LRB_BC_DEC_FORWARDED   4u
+#define LRB_BC_DEC_FORCED      5u
+#define LRB_BC_DEC_REASSIGNED  6u
+#define LRB_BC_DEC_UNKNOWN     7u
+#define LRB_BC_DEC_STALE       8u
+#define LRB_BC_DEC_DUPLICATE   9u
+#define LRB_BC_DEC_WRONG_NODE  10u
+#define LRB_BC_MON_COPIES      11u
+#define LRB_BC_MON_SKIPS       12u
+#define LRB_BLOCK_COUNTERS     13u
+
+/* ==========================================================================
+ * Fields
+ * ========================================================================== */
+
+/* BUILD */
+#define LRB_BUILD_LINKS_MASK         0x0000001Fu
+#define LRB_BUILD_LINKS_SHIFT        0u
+#define LRB_BUILD_LOG2_SLOTS_MASK    0x00001F00u
+#define LRB_BUILD_LOG2_SLOTS_SHIFT   8u
+#define LRB_BUILD_LOG2_PAGES_MASK    0x001F0000u
+#define LRB_BUILD_LOG2_PAGES_SHIFT   16u
+#define LRB_BUILD_ROIB_R             0x01000000u
+
+/* CTRL */
+#define LRB_CTRL_FLUSH               0x00000001u
+#define LRB_CTRL_MODE                0x00000002u
+#define LRB_CTRL_MODE_REASSIGN       0x00000000u
+#define LRB_CTRL_MODE_FORCE          0x00000002u
+
+/* STATUS, FLUSH_DONE is write-one-to-clear */
+#define LRB_STATUS_FLUSH_DONE        0x00000001u
+#define LRB_STATUS_DP_RESET          0x00000002u
+#define LRB_STATUS_BUSY              0x00000004u
+
+/* EPOCH */
+#define LRB_EPOCH_MASK               0x00000003u
+
+/* SKID_MARGIN */
+#define LRB_SKID_MARGIN_MASK         0x000003FFu
+
+/* TIMEOUT, larger writes are stored as LRB_TIMEOUT_MAX */
+#define LRB_TIMEOUT_MASK             0x0001FFFFu
+#define LRB_TIMEOUT_MAX              130048u
+
+/* SLOT_MARKS */
+#define LRB_SLOT_HI_MASK             0x000001FFu
+#define LRB_SLOT_HI_SHIFT            0u
+#define LRB_SLOT_LO_MASK             0x01FF0000u
+#define LRB_SLOT_LO_SHIFT            16u
+
+/* PAGE_MARKS */
+#define LRB_PAGE_ON_MASK             0x00003FFFu
+#define LRB_PAGE_ON_SHIFT            0u
+#define LRB_PAGE_OFF_MASK            0x3FFF0000u
+#define LRB_PAGE_OFF_SHIFT           16u
+
+/* DEC_MARKS */
+#define LRB_DEC_HI_MASK              0x00007FFFu
+#define LRB_DEC_HI_SHIFT             0u
+#define LRB_DEC_LO_MASK              0x7FFF0000u
+#define LRB_DEC_LO_SHIFT             16u
+
+/* RESERVE */
+#define LRB_RESERVE_PAGES_MASK       0x00003FFFu
+#define LRB_RESERVE_PAGES_SHIFT      0u
+#define LRB_RESERVE_EVENTS_MASK      0x01FF0000u
+#define LRB_RESERVE_EVENTS_SHIFT     16u
+
+/* DEC_CTRL */
+#define LRB_OVERDUE_MASK             0x00000FFFu
+#define LRB_OVERDUE_SHIFT            0u
+#define LRB_MAX_REASSIGN_MASK        0x0000F000u
+#define LRB_MAX_REASSIGN_SHIFT       12u
+#define LRB_DEAD_MISSES_MASK         0x00FF0000u
+#define LRB_DEAD_MISSES_SHIFT        16u
+
+/* NODE_REVIVE */
+#define LRB_NODE_REVIVE_MASK         0x000000FFu
+
+/* Datapath status */
+#define LRB_SLOTS_USED_MASK          0x000001FFu
+#define LRB_FREE_PAGES_MASK          0x00003FFFu
+#define LRB_DEC_USED_MASK            0x00007FFFu
+
+/* NODE_CFG[n] */
+#define LRB_NODE_CREDIT_MASK         0x000000FFu
+#define LRB_NODE_CREDIT_SHIFT        0u
+#define LRB_NODE_WEIGHT_MASK         0x00000F00u
+#define LRB_NODE_WEIGHT_SHIFT        8u
+#define LRB_NODE_ENABLE              0x00010000u
+
+/* NODE_STAT[n] */
+#define LRB_NODE_OUTSTANDING_MASK    0x000000FFu
+#define LRB_NODE_OUTSTANDING_SHIFT   0u
+#define LRB_NODE_MISSES_MASK         0x0000FF00u
+#define LRB_NODE_MISSES_SHIFT        8u
+#define LRB_NODE_ALIVE               0x00010000u
+
+/* ==========================================================================
+ * Reset values
+ * ========================================================================== */
+
+/* Values that depend on the build take its sizes */
+#define LRB_ID_RESET                 0x4C524201u
+#define LRB_CTRL_RESET               0x00000000u
+#define LRB_STATUS_RESET             0x00000000u
+#define LRB_LINK_EN_RESET(links)     ((uint32_t)((1ull << (links)) - 1u))
+#define LRB_EPOCH_RESET              0x00000000u
+#define LRB_START_WORD_RESET         0xB0F00000u
+#define LRB_END_WORD_RESET           0xE0F00000u
+#define LRB_HDR_MARKER_RESET         0xEE1234EEu
+#define LRB_HDR_SIZE_RESET           0x00000020u
+#define LRB_FMT_VERSION_RESET        0x00000001u
+#define LRB_SKID_MARGIN_RESET        64u
+#define LRB_TIMEOUT_RESET            72000u
+#define LRB_SLOT_MARKS_RESET(slots) \
+    ((((uint32_t)(slots) * 3u / 4u) << LRB_SLOT_LO_SHIFT) | \
+     (((uint32_t)(slots) * 7u / 8u) << LRB_SLOT_HI_SHIFT))
+#define LRB_PAGE_MARKS_RESET(pages) \
+    ((((uint32_t)(pages) / 4u) << LRB_PAGE_OFF_SHIFT) | \
+     (((uint32_t)(pages) / 8u) << LRB_PAGE_ON_SHIFT))
+#define LRB_DEC_HI_RESET(entries)    ((uint32_t)(entries) - 64u)
+#define LRB_DEC_LO_RESET(entries)    ((uint32_t)(entries) - 256u)
+#define LRB_DEC_MARKS_RESET(entries) \
+    ((LRB_DEC_LO_RESET(entries) << LRB_DEC_LO_SHIFT) | \
+     (LRB_DEC_HI_RESET(entries) << LRB_DEC_HI_SHIFT))
+#define LRB_RESERVE_RESET(links) \
+    ((8u << LRB_RESERVE_EVENTS_SHIFT) | ((4u * (uint32_t)(links)) << LRB_RESERVE_PAGES_SHIFT))
+#define LRB_DEC_CTRL_RESET \
+    ((4u << LRB_DEAD_MISSES_SHIFT) | (2u << LRB_MAX_REASSIGN_SHIFT) | (1464u << LRB_OVERDUE_SHIFT))
+#define LRB_SRC_ID_RESET(k)          ((uint32_t)(k))
+#define LRB_NODE_CFG_RESET           ((1u << LRB_NODE_WEIGHT_SHIFT) | (3u << LRB_NODE_CREDIT_SHIFT))
+#define LRB_COUNT_RESET              0u
+
+#endif /* LRB_REGS_H */
