@@ -1,0 +1,997 @@
+// ============================================================================
+// lrb_assemble_tb.sv
+// Testbench for the slot pipeline and the timeout sweep
+// ============================================================================
+
+module lrb_assemble_tb
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_REDUCED
+) ();
+
+  localparam int Links = CFG.links;
+  localparam int Slots = CFG.slots;
+  localparam int GroupSize = (Slots < 16) ? Slots : 16;
+  localparam int LagCycles = Slots / GroupSize + 16;
+  localparam int IssueToResult = 4;
+  // A slot closes on time between TIMEOUT + 10 and TIMEOUT + slots + 10
+  // cycles after its opening commit is taken, which the model sees four
+  // cycles after the take.
+  localparam int CloseEarliest = 10 - IssueToResult;
+  // Chains of dropped fragments held while the page store takes none
+  localparam int FreeQueue = (2 * Links > 8) ? 2 * Links : 8;
+  localparam int CloseLatest = 10 - IssueToResult;
+  localparam longint WatchdogCycles = 400000;
+
+  // ==========================================================================
+  // Clock, reset and the design
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = !clk;
+
+  logic                       commit_valid = 1'b0;
+  logic                       commit_ready;
+  frag_commit_t               commit;
+  logic         [  Links-1:0] commit_block;
+  logic                       free_valid;
+  logic                       free_ready = 1'b0;
+  chain_t                     free_chain;
+  logic                       tclose_valid;
+  logic                       tclose_ready;
+  tclose_t                    tclose;
+  logic                       sweep_valid;
+  tclose_t                    sweep_close;
+  logic                       tb_tclose_valid = 1'b0;
+  tclose_t                    tb_tclose;
+  logic                       open_valid;
+  logic         [ SLOT_W-1:0] open_slot;
+  logic         [  Slots-1:0] slot_open;
+  logic         [  Slots-1:0] slot_cover;
+  logic                       oldest_valid;
+  logic         [ SLOT_W-1:0] oldest_slot;
+  logic         [ L1ID_W-1:0] oldest_l1id;
+  logic                       close_valid;
+  logic                       close_ready = 1'b0;
+  close_t                     close_entry;
+  logic                       desc_rd = 1'b0;
+  logic         [ SLOT_W-1:0] desc_slot;
+  desc_t        [  Links-1:0] desc;
+  logic                       release_valid = 1'b0;
+  logic                       release_ready;
+  logic         [ SLOT_W-1:0] release_slot;
+  logic         [  Links-1:0] link_en;
+  logic         [   SLOT_W:0] slots_used;
+  asm_evt_t     [  Links-1:0] evt;
+  logic         [STAMP_W-1:0] timeout;
+  logic                       use_sweep = 1'b0;
+
+  assign tclose_valid = use_sweep ? sweep_valid : tb_tclose_valid;
+  assign tclose       = use_sweep ? sweep_close : tb_tclose;
+
+  lrb_assemble #(
+      .CFG     (CFG),
+      .commit_t(frag_commit_t),
+      .chain_t (chain_t),
+      .tclose_t(tclose_t),
+      .close_t (close_t),
+      .desc_t  (desc_t)
+  ) u_assemble (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit),
+      .commit_block_o (commit_block),
+      .free_valid_o   (free_valid),
+      .free_ready_i   (free_ready),
+      .free_o         (free_chain),
+      .tclose_valid_i (tclose_valid),
+      .tclose_ready_o (tclose_ready),
+      .tclose_i       (tclose),
+      .open_valid_o   (open_valid),
+      .open_slot_o    (open_slot),
+      .slot_open_o    (slot_open),
+      .slot_cover_o   (slot_cover),
+      .oldest_valid_o (oldest_valid),
+      .oldest_slot_o  (oldest_slot),
+      .oldest_l1id_o  (oldest_l1id),
+      .close_valid_o  (close_valid),
+      .close_ready_i  (close_ready),
+      .close_o        (close_entry),
+      .desc_rd_i      (desc_rd),
+      .desc_slot_i    (desc_slot),
+      .desc_o         (desc),
+      .release_valid_i(release_valid),
+      .release_ready_o(release_ready),
+      .release_slot_i (release_slot),
+      .link_en_i      (link_en),
+      .slots_used_o   (slots_used),
+      .evt_o          (evt)
+  );
+
+  lrb_timeout #(
+      .CFG     (CFG),
+      .tclose_t(tclose_t)
+  ) u_timeout (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .timeout_i     (timeout),
+      .open_valid_i  (open_valid),
+      .open_slot_i   (open_slot),
+      .slot_open_i   (slot_open),
+      .slot_cover_i  (slot_cover),
+      .oldest_valid_i(oldest_valid),
+      .oldest_slot_i (oldest_slot),
+      .oldest_l1id_i (oldest_l1id),
+      .tclose_valid_o(sweep_valid),
+      .tclose_ready_i(tclose_ready),
+      .tclose_o      (sweep_close)
+  );
+
+  // ==========================================================================
+  // Results and checks
+  // ==========================================================================
+
+  string test_name;
+  string scenario;
+  int    checks = 0;
+  int    errors = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("lrb_assemble_tb: cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference model of the slot rules
+  // ==========================================================================
+
+  typedef enum int {
+    MS_FREE,
+    MS_OPEN,
+    MS_QUEUED,
+    MS_RELEASED
+  } mstate_e;
+
+  typedef enum int {
+    R_OPEN,
+    R_JOIN,
+    R_DUP,
+    R_LATE,
+    R_WAIT
+  } result_e;
+
+  typedef enum int {
+    K_COMMIT,
+    K_CLOSE,
+    K_RELEASE
+  } kind_e;
+
+  typedef struct {
+    kind_e       kind;
+    int          link;
+    logic [31:0] l1id;
+    desc_t       desc;
+    int          slot;
+    bit          tout;
+    longint      issue;
+  } mop_t;
+
+  typedef struct {
+    logic [31:0] l1id;
+    int          link;
+    result_e     result;
+    longint      at;
+  } outcome_t;
+
+  typedef struct {
+    close_t close;
+    longint at;
+  } close_log_t;
+
+  mstate_e                m_state        [Slots];
+  logic       [     31:0] m_tag          [Slots];
+  logic       [Links-1:0] m_present      [Slots];
+  logic       [Links-1:0] m_expected     [Slots];
+  desc_t                  m_desc         [Slots]          [Links];
+  longint                 m_open_at      [Slots];
+  longint                 m_cover_since  [Slots];
+  longint                 m_cover_last   [Slots];
+  longint                 m_closed_at    [logic   [31:0]];
+  logic       [     31:0] m_newest;
+  bit                     m_newest_valid;
+  logic       [     31:0] m_last         [Links];
+  bit                     m_busy         [Links];
+  bit                     m_parked       [Links];
+  mop_t                   m_park         [Links];
+  longint                 m_park_at      [Links];
+  bit                     m_wake_seen    [Links];
+  longint                 m_oldest_moved;
+  mop_t                   pending        [    $];
+  close_t                 exp_close      [    $];
+  chain_t                 exp_free       [    $];
+  bit                     hist_valid     [    $];
+  logic       [     31:0] hist_l1id      [    $];
+  logic       [Slots-1:0] m_cover_prev;
+  logic       [Links-1:0] link_en_prev;
+  outcome_t               outcomes       [    $];
+  close_log_t             closes         [    $];
+  int                     n_result       [    5];
+  int                     n_tout;
+  int                     n_complete;
+  int                     n_window_lag;
+
+  function automatic mop_t new_op(kind_e kind);
+    mop_t o;
+    o.kind  = kind;
+    o.link  = 0;
+    o.l1id  = '0;
+    o.desc  = '0;
+    o.slot  = 0;
+    o.tout  = 1'b0;
+    o.issue = cycle;
+    return o;
+  endfunction
+
+  function automatic bit newer(logic [31:0] a, logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return (d != 0) && !d[31];
+  endfunction
+
+  function automatic bit older(logic [31:0] a, logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return d[31];
+  endfunction
+
+  function automatic bit ahead_window(logic [31:0] a, logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return !d[31] && (d >= 32'(Slots));
+  endfunction
+
+  function automatic int slot_of(logic [31:0] l1id);
+    return int'(l1id & 32'(Slots - 1));
+  endfunction
+
+  function automatic void m_oldest(output bit valid, output logic [31:0] l1id);
+    valid = 1'b0;
+    l1id  = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (m_state[s] == MS_OPEN) begin
+        if (!valid || older(m_tag[s], l1id)) begin
+          l1id = m_tag[s];
+        end
+        valid = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic bit m_any_open();
+    for (int s = 0; s < Slots; s++) begin
+      if (m_state[s] == MS_OPEN) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void m_reset();
+    for (int s = 0; s < Slots; s++) begin
+      m_state[s]       = MS_FREE;
+      m_tag[s]         = '0;
+      m_present[s]     = '0;
+      m_expected[s]    = '0;
+      m_open_at[s]     = 0;
+      m_cover_since[s] = -1;
+      m_cover_last[s]  = -1;
+    end
+    m_closed_at.delete();
+    for (int k = 0; k < Links; k++) begin
+      m_last[k]   = '0;
+      m_busy[k]   = 1'b0;
+      m_parked[k] = 1'b0;
+    end
+    m_newest       = '0;
+    m_newest_valid = 1'b0;
+    m_oldest_moved = -1000;
+    m_cover_prev   = '0;
+    pending.delete();
+    exp_close.delete();
+    exp_free.delete();
+    hist_valid.delete();
+    hist_l1id.delete();
+  endfunction
+
+  // A released tag more than 64 ECRs behind the newest placed L1ID
+  function automatic bit m_stale(int s);
+    return (m_state[s] == MS_RELEASED) && m_newest_valid &&
+        ((m_newest[31:24] - m_tag[s][31:24]) > 8'd64);
+  endfunction
+
+  // Slot rules as the specification states them, with a stale released slot
+  // taken as free
+  function automatic result_e m_decide(logic [31:0] l1id, int link);
+    int          s;
+    bit          valid;
+    logic [31:0] oldest;
+    s = slot_of(l1id);
+    case (m_state[s])
+      MS_OPEN: begin
+        if (m_tag[s] == l1id) return m_present[s][link] ? R_DUP : R_JOIN;
+        return newer(l1id, m_tag[s]) ? R_WAIT : R_LATE;
+      end
+      MS_QUEUED: begin
+        return (m_tag[s] != l1id && newer(l1id, m_tag[s])) ? R_WAIT : R_LATE;
+      end
+      MS_RELEASED: begin
+        if (!m_stale(s) && !newer(l1id, m_tag[s])) return R_LATE;
+      end
+      default: ;
+    endcase
+    m_oldest(valid, oldest);
+    if (valid && ahead_window(l1id, oldest)) return R_WAIT;
+    if (valid && older(l1id, oldest) && ahead_window(m_newest, l1id)) return R_LATE;
+    return R_OPEN;
+  endfunction
+
+  // A wait on the window is also right while the pointer to the oldest open
+  // slot catches up with a close of the oldest slot.
+  function automatic bit lag_wait(logic [31:0] l1id);
+    for (int i = 0; i < hist_valid.size(); i++) begin
+      if (hist_valid[i] && ahead_window(l1id, hist_l1id[i])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void expect_close(int s, logic [31:0] l1id, bit tout);
+    close_t c;
+    c         = '0;
+    c.slot    = SLOT_W'(s);
+    c.l1id    = l1id;
+    c.present = MAX_LINKS'(m_present[s]);
+    c.missing = MAX_LINKS'(m_expected[s] & link_en_prev & ~m_present[s]);
+    c.tout    = tout;
+    exp_close.push_back(c);
+  endfunction
+
+  function automatic void m_commit(mop_t op);
+    result_e              r;
+    int                   s;
+    int                   k;
+    logic     [Links-1:0] bit_k;
+    asm_evt_t             want;
+    asm_evt_t             got;
+    bit                   any_open;
+    bit                   complete;
+    bit                   lagged;
+    s        = op.slot;
+    k        = op.link;
+    bit_k    = (Links)'(1) << k;
+    got      = evt[k];
+    any_open = m_any_open();
+    r        = m_decide(op.l1id, k);
+
+    // The design may wait where the model opens only while its pointer lags
+    lagged   = 1'b0;
+    if (r == R_OPEN && !got.frag && !got.dup && !got.late && lag_wait(op.l1id)) begin
+      r = R_WAIT;
+      lagged = 1'b1;
+      n_window_lag++;
+    end
+
+    want      = '0;
+    want.frag = (r == R_OPEN) || (r == R_JOIN);
+    want.idte = want.frag && op.desc.err.idte;
+    want.dofl = want.frag && op.desc.err.dofl;
+    want.dup  = (r == R_DUP);
+    want.late = (r == R_LATE);
+    check(got == want, $sformatf(
+          "link %0d L1ID %08h: events %b, model %s wants %b", k, op.l1id, got, r.name(), want));
+    n_result[r]++;
+    outcomes.push_back('{l1id: op.l1id, link: k, result: r, at: cycle});
+
+    complete = 1'b0;
+    case (r)
+      R_OPEN: begin
+        m_state[s]       = MS_OPEN;
+        m_tag[s]         = op.l1id;
+        m_present[s]     = bit_k;
+        m_expected[s]    = link_en_prev;
+        m_open_at[s]     = cycle;
+        m_cover_since[s] = -1;
+        m_cover_last[s]  = -1;
+        complete         = ((link_en_prev & ~bit_k) == '0);
+        if (!m_newest_valid || newer(
+                op.l1id, m_newest
+            ) || (!any_open && ahead_window(
+                m_newest, op.l1id
+            ))) begin
+          m_newest = op.l1id;
+        end
+        m_newest_valid = 1'b1;
+      end
+      R_JOIN: begin
+        m_present[s] |= bit_k;
+        complete = ((m_expected[s] & link_en_prev & ~m_present[s]) == '0);
+        if (newer(op.l1id, m_newest)) m_newest = op.l1id;
+      end
+      R_DUP, R_LATE: begin
+        if (op.desc.pages != '0) begin
+          exp_free.push_back('{head: op.desc.head, pages: op.desc.pages});
+        end
+      end
+      default: ;
+    endcase
+
+    if (r == R_OPEN || r == R_JOIN) begin
+      m_desc[s][k] = op.desc;
+      m_last[k]    = op.l1id;
+    end
+    if (complete) begin
+      expect_close(s, op.l1id, 1'b0);
+      m_state[s] = MS_QUEUED;
+    end
+    check(open_valid == (r == R_OPEN && !complete) && (!open_valid || (int'(open_slot) == s)),
+          $sformatf("open %b slot %0d for L1ID %08h", open_valid, open_slot, op.l1id));
+
+    if (r == R_WAIT) begin
+      m_parked[k]  = 1'b1;
+      m_park[k]    = op;
+      m_park_at[k] = cycle;
+      // A pointer still catching up with a recent move may wake it
+      m_wake_seen[k] = lagged || (cycle - m_oldest_moved <= LagCycles);
+    end else begin
+      m_busy[k] = 1'b0;
+    end
+  endfunction
+
+  function automatic void m_close(mop_t op);
+    int s;
+    s = op.slot;
+    if (m_state[s] != MS_OPEN) return;
+    if (use_sweep && op.tout) begin
+      check(cycle - m_open_at[s] >= longint'(timeout) + CloseEarliest, $sformatf(
+            "slot %0d closed on time after %0d cycles", s, cycle - m_open_at[s]));
+    end
+    if (use_sweep && !op.tout) begin
+      check(m_cover_last[s] >= 0 && cycle - m_cover_last[s] <= 8, $sformatf(
+            "slot %0d closed as complete without cover", s));
+    end
+    if (op.tout) n_tout++;
+    else n_complete++;
+    m_closed_at[m_tag[s]] = cycle;
+    expect_close(s, m_tag[s], op.tout);
+    m_state[s] = MS_QUEUED;
+  endfunction
+
+  function automatic void m_release(mop_t op);
+    check(m_state[op.slot] == MS_QUEUED, $sformatf(
+          "release of slot %0d in %s", op.slot, m_state[op.slot].name()));
+    m_state[op.slot] = MS_RELEASED;
+    for (int k = 0; k < Links; k++) begin
+      if (m_parked[k] && slot_of(m_park[k].l1id) == op.slot) m_wake_seen[k] = 1'b1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  typedef struct {
+    logic [31:0] l1id;
+    desc_t       desc;
+    longint      not_before;
+  } frag_t;
+
+  typedef struct {
+    longint at;
+    int     slot;
+    bit     tout;
+  } tb_close_t;
+
+  typedef struct {
+    close_t close;
+    bit     read;
+    longint release_at;
+  } popped_t;
+
+  frag_t     link_q         [Links] [$];
+  bit        offering;
+  int        offer_link;
+  tb_close_t close_plan     [    $];
+  popped_t   popped         [    $];
+  int        desc_wait;
+  int        release_idx;
+  bit        releasing;
+  int        p_offer;
+  int        p_close_ready;
+  int        p_free_ready;
+  int        release_delay;
+  bit        release_random;
+  bit        hold_records;
+  bit        pick_oldest;
+  bit        offer_in_reset;
+  int        max_popped;
+
+  function automatic desc_t random_desc();
+    desc_t d;
+    d              = '0;
+    d.head         = PAGE_W'($urandom);
+    d.pages        = FRAG_PAGES_W'($urandom_range(1, 4));
+    d.words        = WCNT_W'($urandom_range(5, 61));
+    d.status_count = WCNT_W'($urandom_range(0, 3));
+    d.data_first   = 1'($urandom);
+    d.bcid         = BCID_W'($urandom);
+    d.ttype        = TTYPE_W'($urandom);
+    d.err.idte     = ($urandom_range(0, 9) == 0);
+    d.err.dofl     = ($urandom_range(0, 9) == 0);
+    d.err.lrs      = ($urandom_range(0, 9) == 0);
+    if ($urandom_range(0, 19) == 0) begin
+      d.pages = '0;
+      d.words = '0;
+    end
+    return d;
+  endfunction
+
+  function automatic void send(int link, logic [31:0] l1id, longint not_before = 0);
+    frag_t f;
+    f.l1id       = l1id;
+    f.desc       = random_desc();
+    f.not_before = not_before;
+    link_q[link].push_back(f);
+  endfunction
+
+  function automatic void plan_close(longint at, int slot, bit tout = 1'b1);
+    close_plan.push_back('{at: at, slot: slot, tout: tout});
+  endfunction
+
+  function automatic bit links_idle();
+    for (int k = 0; k < Links; k++) begin
+      if (link_q[k].size() != 0) return 1'b0;
+    end
+    return !offering;
+  endfunction
+
+  function automatic bit model_quiet();
+    for (int k = 0; k < Links; k++) begin
+      if (m_busy[k]) return 1'b0;
+    end
+    return (pending.size() == 0) && (exp_close.size() == 0) && (exp_free.size() == 0) &&
+        (popped.size() == 0) && (close_plan.size() == 0);
+  endfunction
+
+  function automatic bit model_empty();
+    for (int s = 0; s < Slots; s++) begin
+      if (m_state[s] inside {MS_OPEN, MS_QUEUED}) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Cycle monitor, model and drivers
+  // ==========================================================================
+
+  int                   choices            [$];
+  logic   [STAMP_W-1:0] timeout_prev = '0;
+  longint               timeout_set_at = 0;
+  logic   [  Slots-1:0] m_open_vec;
+  int                   m_used;
+  int                   issues;
+  mop_t                 op;
+  bit                   desc_check;
+  int                   desc_check_slot;
+  close_t               desc_check_close;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Requests offered during a reset must not be taken
+      check(!commit_ready && !release_ready && !tclose_ready, "request taken during reset");
+      commit_valid    <= offer_in_reset;
+      tb_tclose_valid <= offer_in_reset;
+      close_ready     <= offer_in_reset;
+      desc_rd         <= 1'b0;
+      release_valid   <= offer_in_reset;
+      free_ready      <= offer_in_reset;
+      commit.link     <= LINK_W'($urandom_range(0, Links - 1));
+      commit.l1id     <= $urandom;
+      offering   = 1'b0;
+      releasing  = 1'b0;
+      desc_check = 1'b0;
+    end else begin
+      // Results of the operation issued four cycles ago
+      if (pending.size() != 0 && pending[0].issue + IssueToResult == cycle) begin
+        op = pending.pop_front();
+        case (op.kind)
+          K_COMMIT:  m_commit(op);
+          K_CLOSE:   m_close(op);
+          K_RELEASE: m_release(op);
+          default:   ;
+        endcase
+        if (op.kind != K_COMMIT) check(open_valid == 1'b0, "open reported for a close or release");
+        for (int k = 0; k < Links; k++) begin
+          if (op.kind != K_COMMIT || k != op.link) begin
+            check(evt[k] == '0, $sformatf("events %b on link %0d for another decision", evt[k], k));
+          end
+        end
+      end else begin
+        check(open_valid == 1'b0, "open reported with no decision");
+        for (int k = 0; k < Links; k++) begin
+          check(evt[k] == '0, $sformatf("events %b on link %0d with no decision", evt[k], k));
+        end
+      end
+      if (pending.size() != 0) begin
+        check(pending[0].issue + IssueToResult > cycle, "operation result missed");
+      end
+
+      // State outputs against the model
+      m_open_vec = '0;
+      m_used = 0;
+      for (int s = 0; s < Slots; s++) begin
+        m_open_vec[s] = (m_state[s] == MS_OPEN);
+        m_used += int'(m_state[s] inside {MS_OPEN, MS_QUEUED});
+      end
+      check(slot_open == m_open_vec, $sformatf("open slots %b, model %b", slot_open, m_open_vec));
+      check(int'(slots_used) == m_used, $sformatf("slots used %0d, model %0d", slots_used, m_used));
+      check(slot_cover == m_cover_prev, $sformatf(
+            "covered slots %b, model %b", slot_cover, m_cover_prev));
+      check(
+          u_assemble.newest_valid_q == m_newest_valid &&
+            (!m_newest_valid || u_assemble.newest_q == m_newest),
+          $sformatf("newest placed L1ID %08h, model %08h", u_assemble.newest_q, m_newest));
+      for (int k = 0; k < Links; k++) begin
+        check(commit_block[k] == m_busy[k], $sformatf(
+              "commit block %b on link %0d, model %b", commit_block[k], k, m_busy[k]));
+        check(u_assemble.last_l1id_q[k] == m_last[k], $sformatf(
+              "last L1ID %08h on link %0d, model %08h", u_assemble.last_l1id_q[k], k, m_last[k]));
+      end
+      begin
+        bit          valid;
+        logic [31:0] oldest;
+        bit          stable;
+        m_oldest(valid, oldest);
+        if (hist_valid.size() != 0 &&
+            (hist_valid[$] != valid || (valid && hist_l1id[$] != oldest))) begin
+          m_oldest_moved = cycle;
+          for (int k = 0; k < Links; k++) m_wake_seen[k] = 1'b1;
+        end
+        hist_valid.push_back(valid);
+        hist_l1id.push_back(oldest);
+        if (hist_valid.size() > LagCycles) begin
+          void'(hist_valid.pop_front());
+          void'(hist_l1id.pop_front());
+        end
+        check(oldest_valid == valid, $sformatf("oldest valid %b, model %b", oldest_valid, valid));
+        check(32'(oldest_slot) == (oldest_l1id & 32'(Slots - 1)),
+              "oldest slot is not its L1ID modulo the slots");
+        stable = (hist_valid.size() == LagCycles);
+        foreach (hist_valid[i]) begin
+          stable &= (hist_valid[i] == valid) && (hist_l1id[i] == oldest);
+        end
+        if (valid) begin
+          check(!newer(oldest_l1id, oldest), $sformatf(
+                "oldest %08h ahead of model %08h", oldest_l1id, oldest));
+          for (int s = 0; s < Slots; s++) begin
+            if (m_state[s] == MS_OPEN) begin
+              check(!older(m_tag[s], oldest_l1id) && !ahead_window(m_tag[s], oldest_l1id),
+                    $sformatf("open L1ID %08h outside the window of %08h", m_tag[s], oldest_l1id));
+            end
+          end
+          if (stable) begin
+            check(oldest_l1id == oldest, $sformatf(
+                  "oldest %08h settled away from model %08h", oldest_l1id, oldest));
+          end
+        end
+      end
+
+      // Closure bounds
+      if (timeout != timeout_prev) timeout_set_at = cycle;
+      timeout_prev = timeout;
+      for (int s = 0; s < Slots; s++) begin
+        bit covered;
+        covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en & ~m_present[s]) == '0);
+        if (covered) begin
+          m_cover_last[s] = cycle;
+          if (m_cover_since[s] < 0) m_cover_since[s] = cycle;
+        end else begin
+          m_cover_since[s] = -1;
+        end
+        if (use_sweep && m_state[s] == MS_OPEN) begin
+          longint due;
+          due = m_open_at[s] + longint'(timeout);
+          if (due < timeout_set_at) due = timeout_set_at;
+          check(cycle - due < Slots + CloseLatest, $sformatf(
+                "slot %0d still open %0d cycles after opening", s, cycle - m_open_at[s]));
+          if (m_cover_since[s] >= 0) begin
+            check(cycle - m_cover_since[s] <= 2 * Slots + 16, $sformatf(
+                  "slot %0d covered for %0d cycles", s, cycle - m_cover_since[s]));
+          end
+        end
+        m_cover_prev[s] = covered;
+      end
+      link_en_prev = link_en;
+
+      // Retry offered by the design
+      if (u_assemble.take_retry) begin
+        int k;
+        k = int'(u_assemble.retry_link);
+        check(m_parked[k], $sformatf("retry on link %0d with nothing waiting", k));
+        check(m_wake_seen[k], $sformatf(
+              "retry on link %0d with no release or move since it waited", k));
+        check(
+            u_assemble.retry_entry.l1id == m_park[k].l1id &&
+              u_assemble.retry_entry.desc == m_park[k].desc,
+            $sformatf("retry on link %0d carries another commit", k));
+        m_parked[k] = 1'b0;
+        op = m_park[k];
+        op.issue = cycle;
+        pending.push_back(op);
+      end
+
+      // Handshakes of this cycle
+      issues = int'(u_assemble.take_retry);
+      if (tclose_valid && tclose_ready) begin
+        op      = new_op(K_CLOSE);
+        op.slot = int'(tclose.slot);
+        op.tout = (tclose.kind == CLOSE_TIMEOUT);
+        pending.push_back(op);
+        issues++;
+      end
+      if (release_valid && release_ready) begin
+        op      = new_op(K_RELEASE);
+        op.slot = int'(release_slot);
+        pending.push_back(op);
+        issues++;
+        releasing = 1'b0;
+      end
+      if (commit_valid && commit_ready) begin
+        op      = new_op(K_COMMIT);
+        op.link = int'(commit.link);
+        op.l1id = commit.l1id;
+        op.slot = slot_of(commit.l1id);
+        op.desc = link_q[op.link][0].desc;
+        pending.push_back(op);
+        check(!m_busy[op.link], $sformatf("commit accepted for busy link %0d", op.link));
+        m_busy[op.link] = 1'b1;
+        void'(link_q[op.link].pop_front());
+        offering = 1'b0;
+        issues++;
+      end
+      check(issues <= 1, $sformatf("%0d operations issued in one cycle", issues));
+      if (tclose_valid) check(tclose_ready, "close request refused");
+
+      // Frees
+      if (free_valid && free_ready) begin
+        check(exp_free.size() != 0, "free with none expected");
+        if (exp_free.size() != 0) begin
+          chain_t f;
+          f = exp_free.pop_front();
+          check(free_chain == f, $sformatf("free %p, model %p", free_chain, f));
+        end
+      end
+      free_ready <= ($urandom_range(0, 99) < p_free_ready);
+
+      // Closes and descriptors
+      if (desc_check) begin
+        for (int k = 0; k < Links; k++) begin
+          if (desc_check_close.present[k]) begin
+            check(desc[k] == m_desc[desc_check_slot][k], $sformatf(
+                  "descriptor of link %0d slot %0d: %p, model %p",
+                  k,
+                  desc_check_slot,
+                  desc[k],
+                  m_desc[desc_check_slot][k]
+                  ));
+          end
+        end
+        desc_check = 1'b0;
+      end
+      if (desc_rd) begin
+        desc_check = 1'b1;
+      end
+      if (close_valid && close_ready) begin
+        check(exp_close.size() != 0, "close with none expected");
+        if (exp_close.size() != 0) begin
+          close_t c;
+          c = exp_close.pop_front();
+          check(close_entry == c, $sformatf("close %p, model %p", close_entry, c));
+        end
+        closes.push_back('{close: close_entry, at: cycle});
+        popped.push_back('{close: close_entry, read: 1'b0, release_at: 0});
+      end
+      close_ready <= !hold_records && (popped.size() + int'(close_valid && close_ready) <
+          max_popped) && ($urandom_range(
+          0, 99
+      ) < p_close_ready);
+
+      desc_rd <= 1'b0;
+      foreach (popped[i]) begin
+        if (!popped[i].read && !desc_rd && !desc_check) begin
+          desc_rd   <= 1'b1;
+          desc_slot <= popped[i].close.slot;
+          desc_check_slot = int'(popped[i].close.slot);
+          desc_check_close = popped[i].close;
+          popped[i].read = 1'b1;
+          popped[i].release_at = cycle + 2 + $urandom_range(0, release_delay);
+          break;
+        end
+      end
+
+      // Releases, in close order or in random order
+      if (!releasing) begin
+        int pick;
+        pick = -1;
+        foreach (popped[i]) begin
+          if (pick < 0 && popped[i].read && popped[i].release_at <= cycle && !hold_records &&
+              !(desc_check && desc_check_slot == int'(popped[i].close.slot))) begin
+            pick = i;
+            if (!release_random) break;
+            if ($urandom_range(0, 1) == 0) pick = -1;
+          end
+        end
+        if (pick >= 0) begin
+          release_valid <= 1'b1;
+          release_slot  <= popped[pick].close.slot;
+          popped.delete(pick);
+          releasing = 1'b1;
+        end else begin
+          release_valid <= 1'b0;
+        end
+      end
+
+      // Close requests planned by the test
+      tb_tclose_valid <= 1'b0;
+      if (close_plan.size() != 0 && close_plan[0].at <= cycle + 1) begin
+        tb_close_t p;
+        p = close_plan.pop_front();
+        tb_tclose_valid <= 1'b1;
+        tb_tclose.slot  <= SLOT_W'(p.slot);
+        tb_tclose.kind  <= p.tout ? CLOSE_TIMEOUT : CLOSE_COMPLETE;
+      end
+
+      // Commit offer
+      if (!offering) begin
+        choices.delete();
+        for (int k = 0; k < Links; k++) begin
+          if (link_q[k].size() != 0 && link_q[k][0].not_before <= cycle + 1 &&
+              !commit_block[k] && !m_busy[k]) begin
+            choices.push_back(k);
+          end
+        end
+        if (choices.size() != 0 && $urandom_range(0, 99) < p_offer) begin
+          frag_t f;
+          offer_link = choices[$urandom_range(0, choices.size()-1)];
+          if (pick_oldest) begin
+            foreach (choices[i]) begin
+              if (link_q[choices[i]][0].not_before < link_q[offer_link][0].not_before) begin
+                offer_link = choices[i];
+              end
+            end
+          end
+          offering = 1'b1;
+          f = link_q[offer_link][0];
+          commit              <= '0;
+          commit.link         <= LINK_W'(offer_link);
+          commit.l1id         <= f.l1id;
+          commit.bcid         <= f.desc.bcid;
+          commit.ttype        <= f.desc.ttype;
+          commit.head         <= f.desc.head;
+          commit.pages        <= f.desc.pages;
+          commit.words        <= f.desc.words;
+          commit.status_count <= f.desc.status_count;
+          commit.data_first   <= f.desc.data_first;
+          commit.err          <= f.desc.err;
+          commit.check        <= rx_check_t'($urandom);
+        end
+      end
+      commit_valid <= offering;
+    end
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "lrb_assemble_tb: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // Test control
+  // ==========================================================================
+
+  // Test steps run on the falling edge, away from the monitor
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic set_link_en(logic [Links-1:0] mask);
+    @(negedge clk);
+    link_en = mask;
+  endtask
+
+  task automatic reset_dut(int cycles = 4);
+    #1 rst_n = 1'b0;
+    for (int k = 0; k < Links; k++) link_q[k].delete();
+    close_plan.delete();
+    popped.delete();
+    m_reset();
+    wait_cycles(cycles);
+    @(negedge clk);
+    commit_valid    = 1'b0;
+    tb_tclose_valid = 1'b0;
+    release_valid   = 1'b0;
+    close_ready     = 1'b0;
+    free_ready      = 1'b0;
+    rst_n           = 1'b1;
+  endtask
+
+  // Waits for every queued fragment to be decided and every record to be
+  // taken, with a cycle limit
+  task automatic drain(longint limit = 20000, bit empty = 1'b1);
+    longint start;
+    start = cycle;
+    while (!(links_idle() && model_quiet() && (!empty || model_empty()))) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        check(1'b0, $sformatf("not drained after %0d cycles", limit));
+        return;
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  function automatic int count_results(result_e r, logic [31:0] lo, logic [31:0] hi);
+    int n;
+    n = 0;
+    foreach (outcomes[i]) begin
+      if (outcomes[i].result == r && !older(outcomes[i].l1id, lo) && !newer(outcomes[i].l1id, hi))
+        n++;
+    end
+    return n;
+  endfunction
+
+  `include "lrb_assemble_tb_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "assemble";
+    if (!$value$plusargs("test=%s", scenario)) scenario = test_name;
+    link_en        = '1;
+    timeout        = MAX_TIMEOUT;
+    use_sweep      = 1'b0;
+    p_offer        = 100;
+    p_close_ready  = 100;
+    p_free_ready   = 100;
+    release_delay  = 0;
+    release_random = 1'b0;
+    hold_records   = 1'b0;
+    pick_oldest    = 1'b0;
+    offer_in_reset = 1'b0;
+    max_popped     = 4;
+    n_result       = '{default: 0};
+    n_tout         = 0;
+    n_complete     = 0;
+    n_window_lag   = 0;
+    tb_tclose      = '0;
+    desc_slot      = '0;
+    release_slot   = '0;
+    commit         = '0;
+    m_reset();
+    link_en_prev = link_en;
+    reset_dut();
+    run_scenario(scenario);
+    if (errors == 0 && checks > 0) begin
+      $display("LRB-TEST PASS %s checks=%0d", test_name, checks);
+    end else begin
+      $display("LRB-TEST FAIL %s checks=%0d errors=%0d", test_name, checks, errors);
+    end
+    $display(
+        "lrb_assemble_tb: open %0d join %0d dup %0d late %0d wait %0d (lag %0d), closes %0d on time %0d complete",
+        n_result[R_OPEN], n_result[R_JOIN], n_result[R_DUP], n_result[R_LATE], n_result[R_WAIT],
+        n_window_lag, n_tout, n_complete);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,790 @@
+// ============================================================================
+// lrb_assemble_tb_tests.svh
+// Scenarios of the assembler testbench
+// ============================================================================
+
+// ==========================================================================
+// Helpers
+// ==========================================================================
+
+function automatic logic [31:0] l1id_of(int ecr, int n);
+  return {8'(ecr), 24'(n)};
+endfunction
+
+function automatic void send_desc(int link, logic [31:0] l1id, desc_t d, longint not_before = 0);
+  frag_t f;
+  f.l1id       = l1id;
+  f.desc       = d;
+  f.not_before = not_before;
+  link_q[link].push_back(f);
+endfunction
+
+function automatic void send_event(logic [31:0] l1id, logic [Links-1:0] mask,
+                                   longint not_before = 0);
+  for (int k = 0; k < Links; k++) begin
+    if (mask[k]) send(k, l1id, not_before);
+  end
+endfunction
+
+// Outcome of the last decision for one link and L1ID
+function automatic int result_of(int link, logic [31:0] l1id);
+  for (int i = outcomes.size() - 1; i >= 0; i--) begin
+    if (outcomes[i].link == link && outcomes[i].l1id == l1id) return int'(outcomes[i].result);
+  end
+  return -1;
+endfunction
+
+function automatic int closes_of(logic [31:0] l1id);
+  int n;
+  n = 0;
+  foreach (closes[i]) begin
+    if (closes[i].close.l1id == l1id) n++;
+  end
+  return n;
+endfunction
+
+task automatic wait_decided(int link);
+  longint start;
+  start = cycle;
+  while (link_q[link].size() != 0 || m_busy[link] || (offering && offer_link == link)) begin
+    @(negedge clk);
+    if (cycle - start > 2000) begin
+      check(1'b0, $sformatf("link %0d not decided", link));
+      return;
+    end
+  end
+endtask
+
+task automatic wait_closed(logic [31:0] l1id, int limit);
+  longint start;
+  start = cycle;
+  while (!m_closed_at.exists(l1id) && cycle - start < limit) @(negedge clk);
+endtask
+
+task automatic wait_parked(int link);
+  longint start;
+  start = cycle;
+  while (!m_parked[link]) begin
+    @(negedge clk);
+    if (cycle - start > 2000) begin
+      check(1'b0, $sformatf("link %0d never waited", link));
+      return;
+    end
+  end
+endtask
+
+task automatic random_traffic(int events, int gap, int skew, int p_miss, int p_dup, int p_late,
+                              logic [31:0] base, int ecr_at = -1);
+  longint start;
+  start = cycle + 2;
+  for (int k = 0; k < Links; k++) begin
+    longint t;
+    logic [31:0] id;
+    t = start + $urandom_range(0, skew);
+    for (int e = 0; e < events; e++) begin
+      t += $urandom_range(1, gap);
+      id = (ecr_at >= 0 && e >= ecr_at) ? {base[31:24] + 8'd1, 24'(e - ecr_at)} : base + e;
+      if ($urandom_range(0, 99) < p_miss) continue;
+      send(k, id, t);
+      if ($urandom_range(0, 99) < p_dup) send(k, id, t + 1);
+      if (e > 4 && $urandom_range(0, 99) < p_late) send(k, id - $urandom_range(1, 4), t + 2);
+    end
+  end
+endtask
+
+// ==========================================================================
+// Scenarios
+// ==========================================================================
+
+// Complete events from every link in random order
+task automatic t_basic();
+  logic [31:0] base;
+  int          events;
+  base   = 32'h0100_0000;
+  events = 3 * Slots;
+  for (int e = 0; e < events; e++) begin
+    send_event(base + e, '1, cycle + 2 * e);
+  end
+  drain();
+  check(
+      n_result[R_OPEN] == events && n_result[R_JOIN] == events * (Links - 1) &&
+          n_result[R_LATE] == 0 && n_result[R_DUP] == 0,
+      $sformatf("basic outcomes open %0d join %0d", n_result[R_OPEN], n_result[R_JOIN]));
+  check(closes.size() == events, $sformatf("%0d records for %0d events", closes.size(), events));
+  foreach (closes[i]) begin
+    check(closes[i].close.present == MAX_LINKS'({Links{1'b1}}) && !closes[i].close.tout,
+          "basic record not complete");
+  end
+endtask
+
+// A commit and a close request meeting one slot at every offset
+task automatic t_close_meet();
+  logic   [31:0] id;
+  longint        c0;
+  int            variant;
+  id = 32'h0200_0010;
+  for (int v = 0; v < 3; v++) begin
+    for (int off = -3; off <= 3; off++) begin
+      variant = v;
+      // Links 0 and 1 open the event; the last link either joins or completes
+      send(0, id, cycle + 1);
+      if (variant != 0) send(1, id, cycle + 1);
+      if (variant != 0) send(2, id, cycle + 1);
+      drain(2000, 1'b0);
+      c0 = cycle + 10;
+      send(Links - 1, id, c0);
+      plan_close(c0 + off, slot_of(id), variant != 2);
+      wait_cycles(20);
+      drain(2000, 1'b0);
+      if (off <= 0) begin
+        check(result_of(Links - 1, id) == int'(R_LATE), $sformatf(
+              "variant %0d offset %0d: commit after the close is not late", variant, off));
+      end else begin
+        check(result_of(Links - 1, id) == int'(R_JOIN), $sformatf(
+              "variant %0d offset %0d: commit before the close did not join", variant, off));
+      end
+      check(closes_of(id) == 1, $sformatf(
+            "variant %0d offset %0d: %0d records", variant, off, closes_of(id)));
+      // A second commit for the closed event is late
+      send(1, id, cycle + 1);
+      drain(2000, 1'b0);
+      check(result_of(1, id) == int'(R_LATE), "commit after the record is not late");
+      id = id + 32'(Slots) + 1;
+    end
+  end
+endtask
+
+// Back-to-back decisions on one slot through every forwarding distance
+task automatic t_forward();
+  logic [31:0] id;
+  id = 32'h0300_0004;
+  for (int gap = 0; gap < 4; gap++) begin
+    for (int k = 0; k < Links; k++) send(k, id, cycle + 2 + k * (gap + 1));
+    drain(2000, 1'b0);
+    check(closes_of(id) == 1 && result_of(0, id) == int'(R_OPEN), $sformatf(
+          "gap %0d: event not built", gap));
+    id = id + 1;
+  end
+
+  // Every link waits on a queued slot and all retry when it is released
+  hold_records = 1'b1;
+  for (int k = 0; k < Links; k++) send(k, id, cycle + 2);
+  wait_cycles(30);
+  for (int k = 0; k < Links; k++) send(k, id + 32'(Slots), cycle + 2 + k);
+  for (int k = 0; k < Links; k++) wait_parked(k);
+  check(closes_of(id + 32'(Slots)) == 0, "event opened over a queued slot");
+  hold_records = 1'b0;
+  drain(2000, 1'b0);
+  check(closes_of(id + 32'(Slots)) == 1 && result_of(0, id + 32'(Slots)) >= 0,
+        "waiting event not built after the release");
+  for (int k = 0; k < Links; k++) begin
+    check(result_of(k, id + 32'(Slots)) inside {int'(R_OPEN), int'(R_JOIN)}, $sformatf(
+          "link %0d not placed after the release", k));
+  end
+
+  // A late fragment right behind the opening of its slot by a newer event:
+  // one equal to the tag before, one between that tag and the new one
+  for (int d = 1; d <= 4; d++) begin
+    logic [31:0] t0;
+    t0 = id + 32'(8 * d);
+    send_event(t0, '1, cycle + 2);
+    drain(2000, 1'b0);
+    send(0, t0 + 32'(2 * Slots), cycle + 4);
+    send(1, t0 + 32'(Slots), cycle + 4 + d);
+    send(2, t0, cycle + 5 + d);
+    drain(2000, 1'b0);
+    check(result_of(1, t0 + 32'(Slots)) == int'(R_LATE) && result_of(2, t0) == int'(R_LATE),
+          $sformatf("distance %0d: fragment behind a newer opening not late", d));
+    plan_close(cycle + 2, slot_of(t0));
+    drain(2000, 1'b0);
+  end
+  id = id + 32'(8 * 5);
+
+  // An opening behind the oldest, right behind a placement that makes it far
+  // from the newest L1ID, directly or with a placement of an older L1ID
+  // between the two
+  for (int d = 1; d <= 4; d++) begin
+    send(0, id, cycle + 2);
+    drain(2000, 1'b0);
+    send(1, id + 32'(Slots) - 1, cycle + 4);
+    if (d > 1) send(3, id + 1, cycle + 5);
+    send(2, id - 2, cycle + 4 + d);
+    drain(2000, 1'b0);
+    check(result_of(2, id - 2) == int'(R_LATE), $sformatf(
+          "distance %0d: opening far behind the newest L1ID not late", d));
+    plan_close(cycle + 2, slot_of(id));
+    if (d > 1) plan_close(cycle + 3, slot_of(id + 1));
+    plan_close(cycle + 4, slot_of(id + 32'(Slots) - 1));
+    drain(2000, 1'b0);
+    id = id + 32'(Slots) + 3;
+  end
+
+  // A close request right behind the opening of its slot
+  for (int d = 1; d <= 4; d++) begin
+    send(0, id, cycle + 2);
+    plan_close(cycle + 2 + d, slot_of(id));
+    drain(2000, 1'b0);
+    check(closes_of(id) == 1, $sformatf("distance %0d: no record after the opening", d));
+    id = id + 1;
+  end
+
+  // A close request right behind each of the four joins
+  id = id + 2 * Slots + 1;
+  for (int d = 0; d < 4; d++) begin
+    send(0, id, cycle + 2);
+    drain(2000, 1'b0);
+    send(1, id, cycle + 4);
+    plan_close(cycle + 4 + d, slot_of(id));
+    drain(2000, 1'b0);
+    check(closes_of(id) == 1, $sformatf("distance %0d: %0d records", d, closes_of(id)));
+    id = id + 1;
+  end
+endtask
+
+// Minimum fragments back to back on every link while slots time out
+task automatic t_min_frag();
+  int events;
+  int tout_closes;
+  events = (Slots > 64) ? 300 : 4 * Slots;
+  timeout = STAMP_W'(Slots + 40);
+  use_sweep = 1'b1;
+  release_delay = 3;
+  pick_oldest = 1'b1;
+  for (int k = 0; k < Links - 1; k++) begin
+    for (int e = 0; e < events; e++) begin
+      send(k, 32'h0400_0000 + e, cycle + 7 * e + (k % 7));
+    end
+  end
+  // Every third event is complete
+  for (int e = 0; e < events; e += 3) begin
+    send(Links - 1, 32'h0400_0000 + e, cycle + 7 * e);
+  end
+  // The commit port is busy in every cycle that no close request takes
+  while (!links_idle()) begin
+    int waiting;
+    @(negedge clk);
+    waiting = 0;
+    for (int k = 0; k < Links; k++) waiting += int'(link_q[k].size() > 1);
+    if (waiting >= 5 && !tclose_valid && !release_valid && !u_assemble.retry_valid) begin
+      check(commit_valid && commit_ready, "commit port idle under full load");
+    end
+  end
+  drain(200000);
+  tout_closes = 0;
+  foreach (closes[i]) tout_closes += int'(closes[i].close.tout);
+  check(closes.size() == events, $sformatf("%0d records for %0d events", closes.size(), events));
+  check(tout_closes == events - (events + 2) / 3, $sformatf("%0d records on time", tout_closes));
+endtask
+
+// L1IDs across the 32-bit wrap
+task automatic t_wrap();
+  logic [31:0] base;
+  timeout = STAMP_W'(2 * Slots + 50);
+  use_sweep = 1'b1;
+  base = 32'hFFFF_FFFF - 32'(Slots / 2);
+  random_traffic(2 * Slots, 4, 6, 10, 5, 5, base);
+  drain(100000);
+  check(count_results(R_OPEN, base, base + 32'(2 * Slots)) > Slots, "too few events opened");
+  check(count_results(R_OPEN, 32'h0000_0000, 32'h0000_0000 + 32'(Slots)) > 0,
+        "no event opened past the wrap");
+  // Late fragments for events before the wrap
+  for (int e = 1; e <= 4; e++) send(0, 32'hFFFF_FFFF - 32'(e), cycle + 2 * e);
+  drain(10000);
+  for (int e = 1; e <= 4; e++) begin
+    check(result_of(0, 32'hFFFF_FFFF - 32'(e)) == int'(R_LATE),
+          "fragment before the wrap not late");
+  end
+endtask
+
+// Released tags left behind for more than 128 ECRs
+task automatic t_ecr128();
+  logic [Links-1:0] two;
+  two = (Links)'(3);
+  set_link_en(two);
+  for (int n = 0; n < Slots; n++) send_event(l1id_of(8'h05, n), two, cycle + n);
+  drain(20000);
+  for (int ecr = 8'h06; ecr < 8'h91; ecr++) begin
+    for (int n = 0; n < 10; n++) send_event(l1id_of(ecr, n), two);
+  end
+  drain(100000);
+  for (int n = 0; n < Slots; n++) send_event(l1id_of(8'h91, n), two, cycle + n);
+  drain(20000);
+  check(count_results(R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)) == Slots, $sformatf(
+        "%0d of %0d events of ECR 0x91 opened",
+        count_results(
+            R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)
+        ),
+        Slots
+        ));
+  check(count_results(R_LATE, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)) == 0,
+        "fragments of ECR 0x91 taken as late");
+endtask
+
+// Duplicates by the present bit, and after the close
+task automatic t_dup();
+  logic  [31:0] id;
+  desc_t        d;
+  id = 32'h0500_0020;
+  send(0, id, cycle + 1);
+  send(0, id, cycle + 3);
+  d = random_desc();
+  d.pages = '0;
+  d.words = '0;
+  send_desc(0, id, d, cycle + 5);
+  send(1, id, cycle + 7);
+  send(1, id, cycle + 8);
+  drain(2000, 1'b0);
+  check(n_result[R_DUP] == 3, $sformatf("%0d duplicates", n_result[R_DUP]));
+  for (int k = 2; k < Links; k++) send(k, id, cycle + 1);
+  send(2, id, cycle + 20);
+  drain(2000);
+  check(result_of(2, id) == int'(R_LATE), "copy after the record is not late");
+  // A copy while the slot is queued and after the release
+  hold_records = 1'b1;
+  id = id + 1;
+  send_event(id, '1, cycle + 1);
+  wait_cycles(30);
+  send(0, id, cycle + 1);
+  wait_decided(0);
+  check(result_of(0, id) == int'(R_LATE), "copy for a queued slot is not late");
+  hold_records = 1'b0;
+  drain(2000);
+  send(1, id, cycle + 1);
+  drain(2000);
+  check(result_of(1, id) == int'(R_LATE), "copy for a released slot is not late");
+endtask
+
+// Fragments for events that just timed out
+task automatic t_late();
+  logic [31:0] id;
+  timeout = STAMP_W'(Slots + 20);
+  use_sweep = 1'b1;
+  id = 32'h0600_0000;
+  for (int e = 0; e < 12; e++) begin
+    for (int k = 0; k < Links - 1; k++) send(k, id + e, cycle + 3 * e);
+  end
+  // The last link follows each close within a few cycles
+  for (int e = 0; e < 12; e++) begin
+    longint start;
+    start = cycle;
+    while (closes_of(id + e) == 0 && cycle - start < 5000) @(negedge clk);
+    check(closes_of(id + e) == 1, "event did not time out");
+    send(Links - 1, id + e, cycle + (e % 4));
+  end
+  drain(20000);
+  for (int e = 0; e < 12; e++) begin
+    check(result_of(Links - 1, id + e) == int'(R_LATE), $sformatf(
+          "fragment after the timeout of %08h not late", id + e));
+    check(count_results(R_OPEN, id + e, id + e) == 1, "late fragment opened a slot");
+  end
+  // Behind a newer tag in the same slot
+  send_event(id + 32'(Slots), '1, cycle + 1);
+  drain(5000);
+  send(0, id, cycle + 1);
+  drain(5000);
+  check(result_of(0, id) == int'(R_LATE), "fragment behind a newer tag not late");
+endtask
+
+// Waits on a slot and on the window while other links keep moving
+task automatic t_wait();
+  logic [31:0] id;
+  int          placed_before;
+  bit          blocked;
+  id = 32'h0700_0008;
+  // Links 0 and 1 open the event, link 0 then sends one a slot count ahead
+  send(0, id, cycle + 1);
+  send(1, id, cycle + 2);
+  drain(2000, 1'b0);
+  send(0, id + 32'(Slots), cycle + 1);
+  wait_parked(0);
+  placed_before = n_result[R_OPEN] + n_result[R_JOIN];
+  for (int e = 1; e <= 5; e++) begin
+    for (int k = 1; k < Links; k++) send(k, id + e, cycle + e);
+  end
+  blocked = 1'b1;
+  while (!links_idle()) begin
+    @(negedge clk);
+    blocked &= commit_block[0];
+  end
+  wait_cycles(10);
+  check(blocked && m_parked[0], "waiting link unblocked early");
+  check(n_result[R_OPEN] + n_result[R_JOIN] == placed_before + 5 * (Links - 1),
+        "other links stopped behind the waiting one");
+  for (int k = 2; k < Links; k++) send(k, id, cycle + 1);
+  drain(2000, 1'b0);
+  check(result_of(0, id + 32'(Slots)) == int'(R_OPEN), "waiting fragment not placed after release");
+
+  // Window: events id+1 to id+5 and id+Slots are open, so the oldest is
+  // id+1 and a free slot a slot count past it waits
+  send(2, id + 32'(Slots) + 10, cycle + 1);
+  wait_parked(2);
+  wait_cycles(20);
+  check(m_parked[2], "fragment past the window placed");
+  for (int e = 1; e <= 5; e++) plan_close(cycle + 2 + 3 * e, slot_of(id + e));
+  drain(5000, 1'b0);
+  check(result_of(2, id + 32'(Slots) + 10) == int'(R_OPEN), "window wait not retried");
+endtask
+
+// A window wait decided while the oldest slot closes is retried at once
+task automatic t_wait_move();
+  logic [31:0] id;
+  id = 32'h0710_0000;
+  for (int off = -3; off <= 4; off++) begin
+    longint c0;
+    send(0, id, cycle + 1);
+    send(1, id + 2, cycle + 1);
+    drain(2000, 1'b0);
+    c0 = cycle + 6;
+    send(2, id + 32'(Slots) + 1, c0);
+    plan_close(c0 + off, slot_of(id));
+    wait_cycles(60);
+    check(result_of(2, id + 32'(Slots) + 1) == int'(R_OPEN), $sformatf(
+          "offset %0d: window wait not retried after the oldest moved", off));
+    plan_close(cycle + 2, slot_of(id + 2));
+    plan_close(cycle + 3, slot_of(id + 32'(Slots) + 1));
+    drain(2000, 1'b0);
+    id = id + 32'(2 * Slots) + 5;
+  end
+endtask
+
+// Released tags freed by the background pass
+// Every slot released in ECR 5, then no fragment at all until ECR 0x91. The
+// specification expects every event of ECR 0x91 to open.
+task automatic t_idle_gap();
+  logic [Links-1:0] one;
+  one = (Links)'(1);
+  set_link_en(one);
+  for (int n = 0; n < Slots; n++) send(0, l1id_of(8'h05, n), cycle + n);
+  drain(20000);
+  for (int n = 0; n < Slots; n++) send(0, l1id_of(8'h91, n), cycle + n);
+  drain(20000);
+  check(count_results(R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)) == Slots, $sformatf(
+        "%0d of %0d events of ECR 0x91 opened after an idle gap",
+        count_results(
+            R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)
+        ),
+        Slots
+        ));
+endtask
+
+// Released tags 64 ECRs behind the newest placed L1ID are kept and 65 are
+// taken as free, with the newest L1ID set earlier or by the decision just
+// ahead. The later L1ID compares older than the old tags.
+task automatic t_stale();
+  logic [Links-1:0] one;
+  int               base;
+  one = (Links)'(1);
+  set_link_en(one);
+  for (int round = 0; round < 2; round++) begin
+    base = (round == 0) ? 8'h05 : 8'hA0;
+    for (int n = 0; n < Slots; n++) send(0, l1id_of(base, n), cycle + n);
+    drain(20000);
+    for (int behind = 64; behind <= 65; behind++) begin
+      logic [31:0] newest;
+      logic [31:0] later;
+      newest = l1id_of(base + behind, behind - 63);
+      later  = l1id_of(base + 8'h8C, behind - 61);
+      if (round == 0) begin
+        send(0, newest, cycle + 1);
+        drain(2000);
+        send(1, later, cycle + 1);
+      end else begin
+        send(0, newest, cycle + 4);
+        send(1, later, cycle + 5);
+      end
+      drain(2000, 1'b0);
+      check(result_of(1, later) == int'((behind == 64) ? R_LATE : R_OPEN), $sformatf(
+            "round %0d: tag %0d ECRs behind the newest L1ID taken wrongly", round, behind));
+      if (behind == 65) plan_close(cycle + 2, slot_of(later));
+      drain(2000);
+    end
+  end
+  // A fragment for an event 65 ECRs old finds its slot free again
+  send(0, l1id_of(8'hA0, 9), cycle + 1);
+  drain(2000);
+  check(result_of(0, l1id_of(8'hA0, 9)) == int'(R_OPEN), "stale tag of the same L1ID kept");
+endtask
+
+// Exact time of a close on time, and a round start that must not move back
+task automatic t_timeout_exact();
+  logic   [31:0] id;
+  int            sl;
+  longint        opened;
+  longint        v1;
+  longint        v2;
+  longint        visit;
+  use_sweep = 1'b1;
+  id = 32'h0E00_0000 + 32'(Slots / 2);
+  for (int pass = 0; pass < 2; pass++) begin
+    sl = slot_of(id);
+    send(0, id, cycle + 1);
+    drain(2000, 1'b0);
+    opened = m_open_at[sl];
+    // Rounds start at the only open slot, once per slot count of cycles
+    while (int'(u_timeout.visit_q) != sl) @(negedge clk);
+    wait_cycles(1);
+    while (int'(u_timeout.visit_q) != sl) @(negedge clk);
+    v1 = cycle;
+    wait_cycles(1);
+    while (int'(u_timeout.visit_q) != sl) @(negedge clk);
+    v2 = cycle;
+    check(v2 - v1 == Slots, "rounds do not start at the oldest slot");
+    visit = v2 + 2 * Slots;
+    if (pass == 0) begin
+      // Overdue exactly at that visit
+      timeout = STAMP_W'(visit + 1 - opened);
+      wait_closed(id, 4 * Slots);
+      check(m_closed_at.exists(id) && m_closed_at[id] == visit + 7, $sformatf(
+            "close on time at %0d, expected %0d",
+            m_closed_at.exists(
+                id
+            ) ? m_closed_at[id] : -1,
+            visit + 7
+            ));
+    end else begin
+      // One cycle short at that visit, while an older event opens: the
+      // next round must still start at this slot
+      timeout = STAMP_W'(visit + 2 - opened);
+      send(1, id - 3, visit + 1);
+      wait_closed(id, 4 * Slots);
+      check(m_closed_at.exists(id) && m_closed_at[id] == visit + Slots + 7, $sformatf(
+            "close on time at %0d, expected %0d",
+            m_closed_at.exists(
+                id
+            ) ? m_closed_at[id] : -1,
+            visit + Slots + 7
+            ));
+    end
+    timeout = MAX_TIMEOUT;
+    plan_close(cycle + 2, slot_of(id - 3));
+    drain(2000, 1'b0);
+    id = id + 32'(2 * Slots);
+  end
+endtask
+
+// Link mask changes closing slots
+task automatic t_mask();
+  logic [31:0] id;
+  logic [Links-1:0] all;
+  all = '1;
+  timeout = STAMP_W'(60000);
+  use_sweep = 1'b1;
+  id = 32'h0800_0000;
+  for (int e = 0; e < 8; e++) begin
+    for (int k = 0; k < Links - 1; k++) send(k, id + e, cycle + e);
+  end
+  drain(2000, 1'b0);
+  check(n_complete == 0 && closes.size() == 0, "event closed with a link missing");
+  set_link_en(all >> 1);
+  drain(4 * Slots + 100);
+  check(n_complete == 8, $sformatf("%0d events closed by the mask change", n_complete));
+  foreach (closes[i]) check(closes[i].close.missing == '0, "masked link reported missing");
+  // Events opened with the last link masked complete without it
+  for (int e = 8; e < 16; e++) begin
+    for (int k = 0; k < Links - 1; k++) send(k, id + e, cycle + e);
+  end
+  drain(2000);
+  check(closes.size() == 16, "events without the masked link not complete");
+  // Masking a present link leaves events open that miss another link
+  set_link_en(all);
+  for (int e = 16; e < 20; e++) begin
+    for (int k = 0; k < Links - 1; k++) send(k, id + e, cycle + e);
+  end
+  drain(2000, 1'b0);
+  set_link_en(all & ~(Links)'(2));
+  wait_cycles(4 * Slots + 100);
+  check(closes.size() == 16, "events closed with an enabled link missing");
+  set_link_en(all & ~((Links)'(1) << (Links - 1)));
+  drain(4 * Slots + 100);
+  check(closes.size() == 20, "events not closed when the missing link was masked");
+  set_link_en(all);
+  for (int e = 20; e < 24; e++) send_event(id + e, '1, cycle + e);
+  drain(2000);
+  check(closes.size() == 24, "events after the mask changes not built");
+endtask
+
+// Releases in any order, each letting its own waiting commit go
+task automatic t_release_order();
+  logic   [31:0] id;
+  longint        released_at[int];
+  id = 32'h0900_0000;
+  hold_records = 1'b1;
+  max_popped = 64;
+  for (int e = 0; e < Links; e++) send_event(id + e, '1, cycle + e);
+  wait_cycles(60);
+  for (int k = 0; k < Links; k++) send(k, id + 32'(Slots) + k, cycle + 1);
+  for (int k = 0; k < Links; k++) wait_parked(k);
+  release_random = 1'b1;
+  release_delay  = 20;
+  hold_records   = 1'b0;
+  while (!model_quiet()) begin
+    @(negedge clk);
+    if (release_valid && release_ready) released_at[int'(release_slot)] = cycle;
+  end
+  drain(2000, 1'b0);
+  for (int k = 0; k < Links; k++) begin
+    int s;
+    s = slot_of(id + k);
+    check(result_of(k, id + 32'(Slots) + k) == int'(R_OPEN), "waiting commit not placed");
+    foreach (outcomes[i]) begin
+      if (outcomes[i].l1id == id + 32'(Slots) + k && outcomes[i].result == R_OPEN) begin
+        check(released_at.exists(s) && outcomes[i].at > released_at[s], $sformatf(
+              "slot %0d reopened before its release", s));
+      end
+    end
+  end
+endtask
+
+// Overdue slots close in L1ID order
+task automatic t_timeout_order();
+  logic [31:0] id;
+  timeout = STAMP_W'(3 * Slots);
+  use_sweep = 1'b1;
+  id = 32'h0A00_0000 + 32'(Slots - Slots / 4);
+  for (int e = 0; e < Slots / 2; e++) begin
+    for (int k = 0; k < Links - 1; k++) send(k, id + e, cycle + 3 * e);
+  end
+  drain(20000);
+  check(closes.size() == Slots / 2, "not every event closed");
+  for (int i = 1; i < closes.size(); i++) begin
+    check(closes[i].close.tout && closes[i].close.l1id == closes[i-1].close.l1id + 1, $sformatf(
+          "record %08h after %08h", closes[i].close.l1id, closes[i-1].close.l1id));
+  end
+endtask
+
+// Every slot overdue at once closes in L1ID order from the oldest
+task automatic t_timeout_burst();
+  logic   [31:0] id;
+  int            order [$];
+  longint        start;
+  use_sweep = 1'b1;
+  // L1IDs in the upper half of the serial space, across the slot wrap,
+  // opened in scrambled order
+  id = 32'hF000_0000 + 32'(Slots - Slots / 4);
+  for (int e = 0; e < Slots / 2; e++) order.push_back(e);
+  order.shuffle();
+  foreach (order[i]) send(i % Links, id + order[i], cycle + 2 * i);
+  drain(4000, 1'b0);
+  wait_cycles(Slots + 8);
+  // Lower the timeout just as a round starts at the oldest slot
+  start = cycle;
+  while (!(int'(u_timeout.visit_q) == slot_of(
+      id
+  ) && u_timeout.round_pos_q == '0) && cycle - start < 4 * Slots)
+    @(negedge clk);
+  check(cycle - start < 4 * Slots, "no round started at the oldest slot");
+  wait_cycles(1);
+  timeout = STAMP_W'(Slots);
+  start   = cycle;
+  while (closes.size() < Slots / 2 && cycle - start < 8 * Slots) @(negedge clk);
+  check(closes.size() == Slots / 2, $sformatf("%0d of %0d events closed", closes.size(), Slots / 2
+        ));
+  for (int i = 0; i < closes.size(); i++) begin
+    check(closes[i].close.tout && closes[i].close.l1id == id + 32'(i), $sformatf(
+          "record %0d is %08h, expected %08h", i, closes[i].close.l1id, id + 32'(i)));
+  end
+  drain(4000);
+endtask
+
+// Drops held while the page store takes no free, and never lost: a burst
+// from every link, then drops spaced out so that the last one meets an
+// empty pipeline
+task automatic t_free_full();
+  logic  [31:0] id;
+  int           late_start;
+  desc_t        d;
+  id = 32'h0F00_0000;
+  send_event(id, '1, cycle + 1);
+  drain(2000);
+  for (int spacing = 0; spacing <= 8; spacing += 8) begin
+    p_free_ready = 0;
+    late_start   = n_result[R_LATE];
+    for (int i = 0; i < FreeQueue + 2 * Links; i++) begin
+      d = random_desc();
+      d.pages = FRAG_PAGES_W'($urandom_range(1, 7));
+      send_desc(i % Links, id, d, cycle + 1 + spacing * i);
+    end
+    wait_cycles(spacing * FreeQueue + 200);
+    check(n_result[R_LATE] - late_start == FreeQueue, $sformatf(
+          "%0d drops taken with the free queue full, expected %0d",
+          n_result[R_LATE] - late_start,
+          FreeQueue
+          ));
+    check(commit_valid && !commit_ready, "commit taken with no room for its free");
+    p_free_ready = 100;
+    drain(4000);
+    check(n_result[R_LATE] - late_start == FreeQueue + 2 * Links, "drops lost");
+  end
+endtask
+
+// Reset in mid-traffic, with a commit in the first cycle after it
+task automatic t_reset();
+  timeout = STAMP_W'(Slots + 80);
+  use_sweep = 1'b1;
+  p_close_ready = 60;
+  p_free_ready = 60;
+  release_delay = 6;
+  random_traffic(3 * Slots, 4, 5, 10, 5, 5, 32'h0B00_0000);
+  wait_cycles(6 * Slots);
+  check(!model_empty(), "no traffic at the reset");
+  offer_in_reset = 1'b1;
+  reset_dut(3);
+  offer_in_reset = 1'b0;
+  check(slots_used == '0 && slot_open == '0 && !close_valid && !free_valid,
+        "state left after the reset");
+  send_event(32'h0C00_0000, '1, 0);
+  wait_cycles(1);
+  check(commit_valid, "no commit offered in the first cycle after the reset");
+  random_traffic(3 * Slots, 4, 5, 10, 5, 5, 32'h0C00_0001);
+  drain(100000);
+endtask
+
+task automatic t_random(int events);
+  logic [Links-1:0] all;
+  all = '1;
+  timeout = STAMP_W'(Slots + 30 + $urandom_range(0, 40));
+  use_sweep = 1'b1;
+  p_offer = $urandom_range(50, 100);
+  p_close_ready = $urandom_range(20, 100);
+  p_free_ready = $urandom_range(20, 100);
+  release_delay = $urandom_range(0, 12);
+  release_random = $urandom_range(0, 1);
+  max_popped = $urandom_range(1, 6);
+  random_traffic(events, 2 + Slots / 8, 3 * Slots / 2 + 2, 8, 4, 6, $urandom_range(0, 1
+                 ) ? 32'h0D00_0000 : (32'hFFFF_FFFF - 32'(events / 2)), events / 2);
+  while (!links_idle()) begin
+    @(negedge clk);
+    if ($urandom_range(0, 999) == 0) link_en = all & ~((Links)'(1) << $urandom_range(0, Links - 1));
+    if ($urandom_range(0, 299) == 0) link_en = all;
+  end
+  link_en = all;
+  drain(100000);
+endtask
+
+task automatic run_scenario(string name);
+  case (name)
+    "assemble_basic":          t_basic();
+    "assemble_close_meet":     t_close_meet();
+    "assemble_forward":        t_forward();
+    "assemble_min_frag":       t_min_frag();
+    "assemble_wrap":           t_wrap();
+    "assemble_ecr128":         t_ecr128();
+    "assemble_dup":            t_dup();
+    "assemble_late":           t_late();
+    "assemble_wait":           t_wait();
+    "assemble_mask":           t_mask();
+    "assemble_release_order":  t_release_order();
+    "assemble_timeout_order":  t_timeout_order();
+    "assemble_timeout_exact":  t_timeout_exact();
+    "assemble_timeout_burst":  t_timeout_burst();
+    "assemble_free_full":      t_free_full();
+    "assemble_wait_move":      t_wait_move();
+    "assemble_stale":          t_stale();
+    "assemble_idle_gap":       t_idle_gap();
+    "assemble_reset":          t_reset();
+    "assemble_random_formal":  t_random(400);
+    "assemble_random_reduced": t_random(300);
+    "assemble_random_full":    t_random(150);
+    default:                   check(1'b0, {"unknown scenario ", name});
+  endcase
+endtask

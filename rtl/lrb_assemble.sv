@@ -1,0 +1,841 @@
+// ============================================================================
+// lrb_assemble.sv
+// Event slot pipeline, close queue and descriptors
+// ============================================================================
+
+module lrb_assemble
+  import lrb_pkg::*;
+  import lrb_assemble_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FULL,
+    parameter type commit_t = lrb_pkg::frag_commit_t,
+    parameter type chain_t = lrb_pkg::chain_t,
+    parameter type tclose_t = lrb_pkg::tclose_t,
+    parameter type close_t = lrb_pkg::close_t,
+    parameter type desc_t = lrb_pkg::desc_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Fragment commits from the page writer
+    input  logic                    commit_valid_i,
+    output logic                    commit_ready_o,
+    input  commit_t                 commit_i,
+    output logic    [CFG.links-1:0] commit_block_o,
+
+    // Chains of dropped fragments
+    output logic   free_valid_o,
+    input  logic   free_ready_i,
+    output chain_t free_o,
+
+    // Close requests from the timeout sweep
+    input  logic    tclose_valid_i,
+    output logic    tclose_ready_o,
+    input  tclose_t tclose_i,
+
+    // Slot state for the timeout sweep and the page reserve
+    output logic                 open_valid_o,
+    output logic [   SLOT_W-1:0] open_slot_o,
+    output logic [CFG.slots-1:0] slot_open_o,
+    output logic [CFG.slots-1:0] slot_cover_o,
+    output logic                 oldest_valid_o,
+    output logic [   SLOT_W-1:0] oldest_slot_o,
+    output logic [   L1ID_W-1:0] oldest_l1id_o,
+
+    // Closed slots to the record builder
+    output logic   close_valid_o,
+    input  logic   close_ready_i,
+    output close_t close_o,
+
+    input  logic                  desc_rd_i,
+    input  logic  [   SLOT_W-1:0] desc_slot_i,
+    output desc_t [CFG.links-1:0] desc_o,
+
+    input  logic              release_valid_i,
+    output logic              release_ready_o,
+    input  logic [SLOT_W-1:0] release_slot_i,
+
+    input  logic     [CFG.links-1:0] link_en_i,
+    output logic     [     SLOT_W:0] slots_used_o,
+    output asm_evt_t [CFG.links-1:0] evt_o
+);
+
+  localparam int unsigned Links = CFG.links;
+  localparam int unsigned Slots = CFG.slots;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned LinkBits = (Links > 1) ? $clog2(Links) : 1;
+  localparam int unsigned FreeDepth = (2 * Links > 8) ? 2 * Links : 8;
+  localparam int unsigned FreeCountBits = $clog2(FreeDepth + 1);
+  localparam int unsigned CloseCountBits = $clog2(Slots + 1);
+
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [LinkBits-1:0] link_t;
+  typedef logic [Links-1:0] mask_t;
+  typedef logic [L1ID_W-1:0] l1id_t;
+  typedef logic [ECR_W-1:0] ecr_t;
+
+  typedef struct packed {
+    op_kind_e kind;
+    logic     tout;
+    link_t    link;
+    slot_t    slot;
+    l1id_t    l1id;
+    desc_t    desc;
+  } op_t;
+
+  // Relations of a commit's L1ID, found one stage ahead of the decision
+  typedef struct packed {
+    logic tag_eq;
+    logic tag_newer;
+    logic prev_same;
+    logic prev_eq;
+    logic prev_newer;
+    logic prev_older;
+    logic prev_beyond;
+    logic prev_far;
+    logic ptr_older;
+    logic ptr_beyond;
+    logic newest_newer;
+    logic newest_far;
+    logic stale_newest;
+    logic stale_prev;
+  } rel_t;
+
+  typedef struct packed {
+    l1id_t l1id;
+    desc_t desc;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    OUT_OPEN,
+    OUT_JOIN,
+    OUT_DUP,
+    OUT_LATE,
+    OUT_WAIT
+  } outcome_e;
+
+  // Results of a decision, applied one cycle later
+  typedef struct packed {
+    logic     valid;
+    link_t    link;
+    slot_t    slot;
+    l1id_t    l1id;
+    desc_t    desc;
+    logic     tag_write;
+    logic     stamp;
+    logic     placed;
+    logic     set_ptr;
+    logic     set_newest;
+    logic     close_push;
+    close_t   close;
+    logic     free_push;
+    asm_evt_t evt;
+  } wb_t;
+
+  typedef struct packed {
+    logic  tag_write;
+    slot_t slot;
+    l1id_t l1id;
+  } tag_hist_t;
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline registers and shared state
+  // ==========================================================================
+
+  logic                             s1_valid_q;
+  op_t                              s1_q;
+  logic                             s2_valid_q;
+  op_t                              s2_q;
+  l1id_t                            s2_tag_q;
+  logic                             s2_fwd_q;
+  logic                             d_valid_q;
+  op_t                              d_q;
+  l1id_t                            d_tag_q;
+  rel_t                             d_rel_q;
+  slot_state_e                      d_state_q;
+  mask_t                            d_present_q;
+  mask_t                            d_expected_q;
+  wb_t                              wb_q;
+  tag_hist_t                        hist_q;
+
+  logic        [        SlotBits:0] open_count_q;
+  logic        [          SLOT_W:0] used_count_q;
+  l1id_t                            newest_q;
+  logic                             newest_valid_q;
+  l1id_t                            last_l1id_q      [Links];
+  logic                             any_open;
+
+  slot_t                            ptr_slot;
+  l1id_t                            ptr_l1id;
+  logic                             ptr_step;
+  logic                             ptr_settled;
+  logic                             wake_pending_q;
+  logic                             wake_all;
+
+  logic                             retry_valid;
+  link_t                            retry_link;
+  entry_t                           retry_entry;
+  mask_t                            busy;
+
+  logic        [ FreeCountBits-1:0] free_count;
+  logic                             free_push_ready;
+  logic                             close_push_ready;
+  logic        [CloseCountBits-1:0] close_count;
+
+  assign any_open = (open_count_q != '0);
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  // Close requests go first, then releases, then waiting commits, then new
+  // ones. A commit is issued only while the free queue has room for the
+  // chain of every commit in flight, so a drop never waits for it.
+  logic  [2:0] frees_in_flight;
+  logic        free_room;
+  logic        commit_turn;
+  logic        take_release;
+  logic        take_retry;
+  logic        take_commit;
+  logic        s0_valid;
+  op_t         s0;
+  l1id_t       tag_rdata;
+
+  assign frees_in_flight = 3'((s1_valid_q && (s1_q.kind == OP_COMMIT))) +
+      3'((s2_valid_q && (s2_q.kind == OP_COMMIT))) + 3'((d_valid_q && (d_q.kind == OP_COMMIT))) +
+      3'(wb_q.free_push);
+  assign free_room = (32'(free_count) + 32'(frees_in_flight)) < FreeDepth;
+
+  assign tclose_ready_o = active_q;
+  assign release_ready_o = active_q && !tclose_valid_i;
+  assign commit_turn = active_q && !tclose_valid_i && !release_valid_i && free_room;
+  assign commit_ready_o = commit_turn && !retry_valid;
+  assign take_release = release_valid_i && release_ready_o;
+  assign take_retry = commit_turn && retry_valid;
+  assign take_commit = commit_valid_i && commit_ready_o;
+
+  always_comb begin
+    s0 = '0;
+    s0_valid = 1'b0;
+    if (tclose_valid_i && tclose_ready_o) begin
+      s0_valid = 1'b1;
+      s0.kind  = OP_CLOSE;
+      s0.tout  = (tclose_i.kind == CLOSE_TIMEOUT);
+      s0.slot  = slot_t'(tclose_i.slot);
+    end else if (take_release) begin
+      s0_valid = 1'b1;
+      s0.kind  = OP_RELEASE;
+      s0.slot  = slot_t'(release_slot_i);
+    end else if (take_retry) begin
+      s0_valid = 1'b1;
+      s0.kind  = OP_COMMIT;
+      s0.link  = retry_link;
+      s0.l1id  = retry_entry.l1id;
+      s0.slot  = slot_t'(retry_entry.l1id);
+      s0.desc  = retry_entry.desc;
+    end else if (take_commit) begin
+      s0_valid             = 1'b1;
+      s0.kind              = OP_COMMIT;
+      s0.link              = link_t'(commit_i.link);
+      s0.l1id              = commit_i.l1id;
+      s0.slot              = slot_t'(commit_i.l1id);
+      s0.desc.head         = commit_i.head;
+      s0.desc.pages        = commit_i.pages;
+      s0.desc.words        = commit_i.words;
+      s0.desc.status_count = commit_i.status_count;
+      s0.desc.data_first   = commit_i.data_first;
+      s0.desc.bcid         = commit_i.bcid;
+      s0.desc.ttype        = commit_i.ttype;
+      s0.desc.err          = commit_i.err;
+    end
+  end
+
+  // Slot tags, written one cycle after the decision
+  lrb_ram_1r1w #(
+      .DEPTH(Slots),
+      .WIDTH(L1ID_W)
+  ) u_tag (
+      .clk_i  (clk_i),
+      .we_i   (wb_q.tag_write),
+      .waddr_i(wb_q.slot),
+      .wdata_i(wb_q.l1id),
+      .re_i   (s0_valid),
+      .raddr_i(s0.slot),
+      .rdata_o(tag_rdata)
+  );
+
+  // ==========================================================================
+  // Tag read
+  // ==========================================================================
+
+  // The RAM returns tags written up to the cycle before the issue. Tags of
+  // the two latest decisions are taken here, and that of the next one at the
+  // compare stage.
+  l1id_t s1_tag;
+
+  always_comb begin
+    s1_tag = tag_rdata;
+    if (hist_q.tag_write && (hist_q.slot == s1_q.slot)) begin
+      s1_tag = hist_q.l1id;
+    end
+    if (wb_q.tag_write && (wb_q.slot == s1_q.slot)) begin
+      s1_tag = wb_q.l1id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q     <= s0;
+    s2_q     <= s1_q;
+    s2_fwd_q <= d_valid_q && (d_q.slot == s1_q.slot);
+    s2_tag_q <= s1_tag;
+  end
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+
+  // Each relation is found against the stored value and against the L1ID of
+  // the decision in flight. The decision stage picks the second when that
+  // decision changed the stored value.
+  l1id_t       s2_tag;
+  l1id_t       diff_tag;
+  l1id_t       diff_prev;
+  l1id_t       diff_prev_back;
+  l1id_t       diff_ptr;
+  l1id_t       diff_newest;
+  ecr_t        tag_ecr;
+  ecr_t        age_newest;
+  ecr_t        age_prev;
+  rel_t        s2_rel;
+  slot_state_e rd_state;
+  mask_t       rd_present;
+  mask_t       rd_expected;
+
+  assign s2_tag = (s2_fwd_q && wb_q.tag_write) ? wb_q.l1id : s2_tag_q;
+  assign diff_tag = s2_q.l1id - s2_tag;
+  assign diff_prev = s2_q.l1id - d_q.l1id;
+  assign diff_prev_back = d_q.l1id - s2_q.l1id;
+  assign diff_ptr = s2_q.l1id - ptr_l1id;
+  assign diff_newest = newest_q - s2_q.l1id;
+  assign tag_ecr = s2_tag[L1ID_W-1-:ECR_W];
+  assign age_newest = newest_q[L1ID_W-1-:ECR_W] - tag_ecr;
+  assign age_prev = d_q.l1id[L1ID_W-1-:ECR_W] - tag_ecr;
+
+  always_comb begin
+    s2_rel.tag_eq = (s2_q.l1id == s2_tag);
+    s2_rel.tag_newer = !diff_tag[L1ID_W-1] && !s2_rel.tag_eq;
+    s2_rel.prev_same = d_valid_q && (d_q.slot == s2_q.slot);
+    s2_rel.prev_eq = (s2_q.l1id == d_q.l1id);
+    s2_rel.prev_newer = !diff_prev[L1ID_W-1] && !s2_rel.prev_eq;
+    s2_rel.prev_older = diff_prev[L1ID_W-1];
+    s2_rel.prev_beyond = !diff_prev[L1ID_W-1] && (diff_prev[L1ID_W-2:SlotBits] != '0);
+    s2_rel.prev_far = !diff_prev_back[L1ID_W-1] && (diff_prev_back[L1ID_W-2:SlotBits] != '0);
+    s2_rel.ptr_older = diff_ptr[L1ID_W-1];
+    s2_rel.ptr_beyond = !diff_ptr[L1ID_W-1] && (diff_ptr[L1ID_W-2:SlotBits] != '0);
+    s2_rel.newest_newer = !newest_valid_q ||
+        (diff_newest[L1ID_W-1] && (diff_newest[L1ID_W-2:0] != '0));
+    s2_rel.newest_far   = newest_valid_q && !diff_newest[L1ID_W-1] &&
+        (diff_newest[L1ID_W-2:SlotBits] != '0);
+    s2_rel.stale_newest = (32'(age_newest) > ECR_KEEP);
+    s2_rel.stale_prev = (32'(age_prev) > ECR_KEEP);
+  end
+
+  // Slot state, present and expected masks
+  logic        wr_valid;
+  slot_state_e wr_state;
+  mask_t       wr_present;
+  mask_t       wr_expected;
+  logic        wr_open;
+
+  lrb_assemble_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_en_i    (link_en_i),
+      .rd_slot_i    (s2_q.slot),
+      .rd_state_o   (rd_state),
+      .rd_present_o (rd_present),
+      .rd_expected_o(rd_expected),
+      .wr_valid_i   (wr_valid),
+      .wr_slot_i    (d_q.slot),
+      .wr_state_i   (wr_state),
+      .wr_present_i (wr_present),
+      .wr_expected_i(wr_expected),
+      .wr_open_i    (wr_open),
+      .slot_open_o  (slot_open_o),
+      .slot_cover_o (slot_cover_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else begin
+      d_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    d_q          <= s2_q;
+    d_tag_q      <= s2_tag;
+    d_rel_q      <= s2_rel;
+    d_state_q    <= rd_state;
+    d_present_q  <= rd_present;
+    d_expected_q <= rd_expected;
+  end
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+
+  logic        prev_tag;
+  logic        tag_eq;
+  logic        tag_newer;
+  l1id_t       tag_value;
+  logic        ptr_older;
+  logic        ptr_beyond;
+  logic        newest_newer;
+  logic        newest_far;
+  logic        stale;
+  slot_state_e state;
+  outcome_e    outcome;
+  logic        is_commit;
+  logic        is_close;
+  logic        is_release;
+  logic        placed;
+  logic        opened;
+  mask_t       link_bit;
+  mask_t       new_present;
+  mask_t       new_expected;
+  logic        complete;
+  mask_t       missing;
+  logic        close_now;
+  logic        open_now;
+  logic        set_ptr;
+  logic        set_newest;
+  wb_t         wb_d;
+
+  assign prev_tag = d_rel_q.prev_same && wb_q.tag_write;
+  assign tag_eq = prev_tag ? d_rel_q.prev_eq : d_rel_q.tag_eq;
+  assign tag_newer = prev_tag ? d_rel_q.prev_newer : d_rel_q.tag_newer;
+  assign tag_value = prev_tag ? wb_q.l1id : d_tag_q;
+  assign ptr_older = wb_q.set_ptr ? d_rel_q.prev_older : d_rel_q.ptr_older;
+  assign ptr_beyond = wb_q.set_ptr ? d_rel_q.prev_beyond : d_rel_q.ptr_beyond;
+  assign newest_newer = wb_q.set_newest ? d_rel_q.prev_newer : d_rel_q.newest_newer;
+  assign newest_far = wb_q.set_newest ? d_rel_q.prev_far : d_rel_q.newest_far;
+
+  // A released tag more than 64 ECRs behind the newest placed L1ID is taken
+  // as free, because such old tags compare newer than new L1IDs once the ECR
+  // count has moved on by 128.
+  assign stale = wb_q.set_newest ? d_rel_q.stale_prev : d_rel_q.stale_newest;
+  assign state = ((d_state_q == SLOT_RELEASED) && stale) ? SLOT_FREE : d_state_q;
+
+  assign is_commit = d_valid_q && (d_q.kind == OP_COMMIT);
+  assign is_close = d_valid_q && (d_q.kind == OP_CLOSE) && (d_state_q == SLOT_OPEN);
+  assign is_release = d_valid_q && (d_q.kind == OP_RELEASE) && (d_state_q == SLOT_QUEUED);
+
+  // Slot rules
+  always_comb begin
+    // Tag newer than the L1ID, or a closed slot holding it
+    if ((state != SLOT_FREE) && ((!tag_eq && !tag_newer) ||
+        (tag_eq && (state inside {SLOT_QUEUED, SLOT_RELEASED})))) begin
+      outcome = OUT_LATE;
+    end else if ((state == SLOT_OPEN) && tag_eq) begin
+      outcome = d_present_q[d_q.link] ? OUT_DUP : OUT_JOIN;
+    end else if (state inside {SLOT_OPEN, SLOT_QUEUED}) begin
+      // Older tag still in the slot
+      outcome = OUT_WAIT;
+    end else if (any_open && ptr_beyond) begin
+      outcome = OUT_WAIT;
+    end else if (any_open && ptr_older && newest_far) begin
+      // Opening this far behind would stretch the open slots over more
+      // L1IDs than there are slots.
+      outcome = OUT_LATE;
+    end else begin
+      outcome = OUT_OPEN;
+    end
+  end
+
+  assign opened = is_commit && (outcome == OUT_OPEN);
+  assign placed = opened || (is_commit && (outcome == OUT_JOIN));
+  assign link_bit = mask_t'(1) << d_q.link;
+  assign new_present = opened ? link_bit : (d_present_q | (placed ? link_bit : '0));
+  assign new_expected = opened ? link_en_i : d_expected_q;
+  assign missing = new_expected & link_en_i & ~new_present;
+  assign complete = (missing == '0);
+  assign close_now = is_close || (placed && complete);
+  assign open_now = opened && !complete;
+  assign set_ptr = open_now && (!any_open || ptr_older);
+  assign set_newest = placed && (newest_newer || (opened && !any_open && newest_far));
+
+  // Table write
+  always_comb begin
+    wr_valid    = placed || is_close || is_release;
+    wr_state    = close_now ? SLOT_QUEUED : (is_release ? SLOT_RELEASED : SLOT_OPEN);
+    wr_present  = new_present;
+    wr_expected = new_expected;
+    wr_open     = opened;
+  end
+
+  // Results
+  always_comb begin
+    wb_d = '0;
+    wb_d.valid = is_commit;
+    wb_d.link = d_q.link;
+    wb_d.slot = d_q.slot;
+    wb_d.l1id = d_q.l1id;
+    wb_d.desc = d_q.desc;
+    wb_d.tag_write = opened;
+    wb_d.stamp = open_now;
+    wb_d.placed = placed;
+    wb_d.set_ptr = set_ptr;
+    wb_d.set_newest = set_newest;
+    wb_d.close_push = close_now;
+    wb_d.close.slot = SLOT_W'(d_q.slot);
+    wb_d.close.l1id = is_commit ? d_q.l1id : tag_value;
+    wb_d.close.present = MAX_LINKS'(new_present);
+    wb_d.close.missing = MAX_LINKS'(missing);
+    wb_d.close.tout = is_close && d_q.tout;
+    wb_d.free_push = is_commit && (outcome inside {OUT_DUP, OUT_LATE}) && (d_q.desc.pages != '0);
+    wb_d.evt.frag = placed;
+    wb_d.evt.idte = placed && d_q.desc.err.idte;
+    wb_d.evt.dofl = placed && d_q.desc.err.dofl;
+    wb_d.evt.dup = is_commit && (outcome == OUT_DUP);
+    wb_d.evt.late = is_commit && (outcome == OUT_LATE);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_q           <= '0;
+      hist_q         <= '0;
+      open_count_q   <= '0;
+      used_count_q   <= '0;
+      newest_q       <= '0;
+      newest_valid_q <= 1'b0;
+    end else begin
+      wb_q             <= wb_d;
+      hist_q.tag_write <= wb_q.tag_write;
+      hist_q.slot      <= wb_q.slot;
+      hist_q.l1id      <= wb_q.l1id;
+      if (open_now != (is_close || (placed && !opened && complete))) begin
+        open_count_q <= open_now ? open_count_q + 1'b1 : open_count_q - 1'b1;
+      end
+      if (opened != is_release) begin
+        used_count_q <= opened ? used_count_q + 1'b1 : used_count_q - 1'b1;
+      end
+      if (set_newest) begin
+        newest_q       <= d_q.l1id;
+        newest_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Last placed L1ID of each link, kept for the sequence rules
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (last_l1id_q[k]) begin
+        last_l1id_q[k] <= '0;
+      end
+    end else if (placed) begin
+      last_l1id_q[d_q.link] <= d_q.l1id;
+    end
+  end
+
+  // ==========================================================================
+  // Oldest open slot and waiting commits
+  // ==========================================================================
+
+  logic was_open_q;
+
+  lrb_assemble_oldest #(
+      .CFG(CFG)
+  ) u_oldest (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slot_open_i (slot_open_o),
+      .active_i    (any_open),
+      .hold_valid_i({d_valid_q, s2_valid_q}),
+      .hold_slot_i ({d_q.slot, s2_q.slot}),
+      .set_i       (set_ptr),
+      .set_l1id_i  (d_q.l1id),
+      .slot_o      (ptr_slot),
+      .l1id_o      (ptr_l1id),
+      .step_o      (ptr_step),
+      .settled_o   (ptr_settled)
+  );
+
+  // A wait on the window ends only when the pointer moves forward or the
+  // last open slot closes, so every parked commit is retried once the
+  // pointer settles after such a change.
+  assign wake_all = wake_pending_q && ptr_settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_open_q     <= 1'b0;
+      wake_pending_q <= 1'b0;
+    end else begin
+      was_open_q     <= any_open;
+      wake_pending_q <= (wake_pending_q && !wake_all) || ptr_step || (was_open_q && !any_open);
+    end
+  end
+
+  lrb_assemble_park #(
+      .CFG    (CFG),
+      .entry_t(entry_t)
+  ) u_park (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_i         (take_commit),
+      .accept_link_i    (link_t'(commit_i.link)),
+      .retry_valid_o    (retry_valid),
+      .retry_take_i     (take_retry),
+      .retry_link_o     (retry_link),
+      .retry_entry_o    (retry_entry),
+      .resolve_i        (is_commit),
+      .resolve_link_i   (d_q.link),
+      .resolve_wait_i   (outcome == OUT_WAIT),
+      .resolve_slot_i   (d_q.slot),
+      .resolve_entry_i  (entry_t'{l1id: d_q.l1id, desc: d_q.desc}),
+      .wake_all_i       (wake_all),
+      .wake_slot_valid_i(is_release),
+      .wake_slot_i      (d_q.slot),
+      .busy_o           (busy)
+  );
+
+  assign commit_block_o = busy;
+
+  // ==========================================================================
+  // Descriptors
+  // ==========================================================================
+
+  for (genvar k = 0; k < int'(Links); k++) begin : g_desc
+    lrb_ram_1r1w #(
+        .DEPTH(Slots),
+        .WIDTH($bits(desc_t))
+    ) u_desc (
+        .clk_i  (clk_i),
+        .we_i   (wb_q.placed && (wb_q.link == link_t'(k))),
+        .waddr_i(wb_q.slot),
+        .wdata_i(wb_q.desc),
+        .re_i   (desc_rd_i),
+        .raddr_i(slot_t'(desc_slot_i)),
+        .rdata_o(desc_o[k])
+    );
+  end
+
+  // ==========================================================================
+  // Close and free queues
+  // ==========================================================================
+
+  // A slot is queued at most once until released, so the close queue never
+  // fills.
+  lrb_fifo #(
+      .DEPTH (Slots),
+      .data_t(close_t)
+  ) u_close (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wb_q.close_push),
+      .push_ready_o(close_push_ready),
+      .push_data_i (wb_q.close),
+      .pop_valid_o (close_valid_o),
+      .pop_ready_i (close_ready_i),
+      .pop_data_o  (close_o),
+      .count_o     (close_count)
+  );
+
+  chain_t free_chain;
+
+  assign free_chain.head  = wb_q.desc.head;
+  assign free_chain.pages = wb_q.desc.pages;
+
+  lrb_fifo #(
+      .DEPTH (FreeDepth),
+      .data_t(chain_t)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wb_q.free_push),
+      .push_ready_o(free_push_ready),
+      .push_data_i (free_chain),
+      .pop_valid_o (free_valid_o),
+      .pop_ready_i (free_ready_i),
+      .pop_data_o  (free_o),
+      .count_o     (free_count)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign open_valid_o   = wb_q.stamp;
+  assign open_slot_o    = SLOT_W'(wb_q.slot);
+  assign oldest_valid_o = any_open;
+  assign oldest_slot_o  = SLOT_W'(ptr_slot);
+  assign oldest_l1id_o  = ptr_l1id;
+  assign slots_used_o   = used_count_q;
+
+  always_comb begin
+    foreach (evt_o[k]) begin
+      evt_o[k] = (wb_q.valid && (wb_q.link == link_t'(k))) ? wb_q.evt : '0;
+    end
+  end
+
+  // Fields that this release does not use
+  /* verilator lint_off UNUSED */
+  logic unused;
+  assign unused = ^{commit_i.check, commit_i.link, tclose_i.slot, release_slot_i, desc_slot_i,
+                    close_count, last_l1id_q[0]};
+  /* verilator lint_on UNUSED */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic  [Slots-1:0] queued_shadow_q;
+  int                open_total;
+  int                used_total;
+  mask_t             in_flight;
+
+  always_comb begin
+    open_total = 0;
+    used_total = 0;
+    for (int s = 0; s < int'(Slots); s++) begin
+      open_total += int'(u_table.state_q[s] == SLOT_OPEN);
+      used_total += int'(u_table.state_q[s] inside {SLOT_OPEN, SLOT_QUEUED});
+    end
+    in_flight = '0;
+    if (s1_valid_q && (s1_q.kind == OP_COMMIT)) in_flight[s1_q.link] = 1'b1;
+    if (s2_valid_q && (s2_q.kind == OP_COMMIT)) in_flight[s2_q.link] = 1'b1;
+    if (d_valid_q && (d_q.kind == OP_COMMIT)) in_flight[d_q.link] = 1'b1;
+  end
+
+  // A slot is pushed at most once between its opening and its release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_shadow_q <= '0;
+    end else begin
+      if (wb_q.close_push) begin
+        queued_shadow_q[wb_q.slot] <= 1'b1;
+      end
+      if (is_release) begin
+        queued_shadow_q[d_q.slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_close_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_q.close_push |-> !queued_shadow_q[wb_q.slot])
+  else $error("lrb_assemble: slot %0d closed twice without a release", wb_q.slot);
+
+  a_close_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_q.close_push |-> close_push_ready)
+  else $error("lrb_assemble: close queue full");
+
+  a_close_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(close_count) + 32'(wb_q.close_push) <= 32'(used_count_q))
+  else $error("lrb_assemble: %0d closes queued for %0d slots in use", close_count, used_count_q);
+
+  a_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_q.free_push |-> free_push_ready)
+  else $error("lrb_assemble: free queue full");
+
+  a_close_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (close_valid_o && !close_ready_i) |=> (close_valid_o && $stable(
+      close_o
+  )))
+  else $error("lrb_assemble: close entry changed before it was taken");
+
+  a_free_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
+      free_o
+  )))
+  else $error("lrb_assemble: free entry changed before it was taken");
+
+  a_commit_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> !commit_block_o[link_t'(commit_i.link)])
+  else $error("lrb_assemble: commit offered for blocked link %0d", commit_i.link);
+
+  a_commit_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> (32'(commit_i.link) < Links))
+  else $error("lrb_assemble: commit for link %0d past %0d links", commit_i.link, Links);
+
+  a_commit_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (commit_valid_i && !commit_ready_o) |=> (commit_valid_i && $stable(
+      commit_i
+  )))
+  else $error("lrb_assemble: commit changed before it was taken");
+
+  a_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy == (u_park.parked_q | in_flight))
+  else
+    $error(
+        "lrb_assemble: commit block %b, commits in flight %b", busy, u_park.parked_q | in_flight
+    );
+
+  a_release_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (d_valid_q && (d_q.kind == OP_RELEASE)) |-> (d_state_q == SLOT_QUEUED))
+  else $error("lrb_assemble: release of slot %0d that is not queued", d_q.slot);
+
+  a_release_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (release_valid_i && !release_ready_o) |=> (release_valid_i && $stable(
+      release_slot_i
+  )))
+  else $error("lrb_assemble: release changed before it was taken");
+
+  a_slot_ranges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!tclose_valid_i || (32'(tclose_i.slot) < Slots)) &&
+      (!release_valid_i || (32'(release_slot_i) < Slots)) &&
+      (!desc_rd_i || (32'(desc_slot_i) < Slots)))
+  else $error("lrb_assemble: slot number past %0d slots", Slots);
+
+  a_decision_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid_q |-> (d_state_q == u_table.state_q[d_q.slot]))
+  else $error("lrb_assemble: decision on slot %0d saw a stale state", d_q.slot);
+
+  a_open_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(open_count_q) == open_total)
+  else $error("lrb_assemble: open count %0d, %0d slots open", open_count_q, open_total);
+
+  a_used_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_count_q) == used_total)
+  else $error("lrb_assemble: used count %0d, %0d slots in use", used_count_q, used_total);
+
+  a_slots_power_of_two :
+  assert property (@(posedge clk_i) (Slots & (Slots - 1)) == 0)
+  else $error("lrb_assemble: %0d slots is not a power of two", Slots);
+`endif
+
+endmodule
