@@ -107,14 +107,18 @@ module lrb_throttle
   )))
   else $error("lrb_throttle: skid margin XOFF lost");
 
+  // The cycle in which reset is released still resets the flops, so the
+  // attempt that starts there is skipped.
   a_busy_rises :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_high || page_high || dec_high || !credit_avail_i) |=> busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && (slot_high || page_high || dec_high || !credit_avail_i) |=> busy_o)
   else $error("lrb_throttle: BUSY missed a high mark");
 
   a_busy_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (busy_o && !(slot_low && page_low && dec_low && credit_avail_i)) |=> busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && busy_o && !(slot_low && page_low && dec_low && credit_avail_i) |=> busy_o)
   else $error("lrb_throttle: BUSY fell before every resource was low");
 `endif
 
