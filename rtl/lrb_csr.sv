@@ -138,7 +138,11 @@ module lrb_csr
 
   // Writes complete in the first access cycle. Reads take one wait state,
   // because the read mux over more than 700 registers is split across the
-  // first access cycle and the cycle that returns the data.
+  // first access cycle and the cycle that returns the data. A transfer whose
+  // setup phase fell inside reset is captured in its first access cycle and
+  // then treated as if that cycle had been its setup phase.
+  logic                  taken_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q  <= '0;
@@ -146,15 +150,21 @@ module lrb_csr
       wdata_q <= '0;
       strb_q  <= '0;
       ready_q <= 1'b0;
+      taken_q <= 1'b0;
     end else begin
-      if (psel_i && !penable_i) begin
+      if (psel_i && !taken_q) begin
         addr_q  <= paddr_i;
         write_q <= pwrite_i;
         wdata_q <= pwdata_i;
         strb_q  <= pstrb_i;
         ready_q <= pwrite_i;
+        taken_q <= 1'b1;
+      end else if (ready_q) begin
+        ready_q <= 1'b0;
+        taken_q <= 1'b0;
       end else begin
-        ready_q <= psel_i && !ready_q;
+        ready_q <= psel_i && taken_q;
+        taken_q <= psel_i && taken_q;
       end
     end
   end
