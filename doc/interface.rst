@@ -621,7 +621,8 @@ are merged into the record stream between records, never inside one.
 Records matching the monitor selector are copied beat for beat to the monitor
 stream, without TDEST. A copy is made only when the monitor FIFO can hold the
 whole record, so the monitor stream never stalls the record stream, and a
-skipped copy is counted. At reset the selector copies nothing.
+skipped copy is counted. At reset the selector copies nothing. The monitor
+selector is not part of this release, and the monitor stream stays idle.
 
 6.6 Latency
 -----------
@@ -815,6 +816,12 @@ as below.
 4. ``STATUS.FLUSH_DONE`` is set, ``CTRL.FLUSH`` reads zero again and
    ``EPOCH`` is incremented.
 
+A ``CTRL.FLUSH`` write during a flush is ignored, and starting a flush clears
+``FLUSH_DONE``. Setting ``FLUSH_DONE`` wins over a write-one-to-clear in the
+same cycle, and an ``EPOCH`` write in the cycle the flush ends wins over the
+increment. XOFF and the other quiesce conditions hold until the datapath
+reset ends.
+
 While the datapath is in reset every link sees XOFF, the decision input holds
 TREADY low, the output streams hold TVALID low, BUSY is asserted, and APB
 accesses to registers that read datapath state complete with PSLVERR. No port
@@ -861,9 +868,12 @@ below.
 ============
 
 Registers are 32 bits wide on a 16-bit byte address. Writes honour PSTRB.
-Reserved bits read zero and ignore writes. An access to an unmapped address
-completes with PSLVERR, and a write to a read-only register is ignored.
-PREADY is high in the access phase, with no wait states. Counters are 32 bits,
+Reserved bits read zero and ignore writes. An access to an unmapped address,
+or with ``paddr[1:0]`` not zero, completes with PSLVERR, and a write to a
+read-only register is ignored. Writes complete in the first access cycle.
+Reads hold PREADY low for one cycle (one wait state). A transfer that starts
+while the registers are still in reset is held with PREADY low until they
+leave it (two cycles after ``rst_ni`` rises) and is then performed. Counters are 32 bits,
 wrap, and survive a flush. The register map of the first release is listed
 below.
 
@@ -894,7 +904,8 @@ below.
      - ``STATUS``
      - RO, bit 0 W1C
      - 0
-     - 0 FLUSH_DONE, 1 datapath in reset, 2 BUSY
+     - 0 FLUSH_DONE, 1 datapath in reset, 2 BUSY (reads 0x4 after reset,
+       as BUSY is high while no node is enabled)
    * - 0x0010
      - ``LINK_EN``
      - RW
@@ -953,7 +964,8 @@ below.
    * - 0x003C
      - ``DEC_MARKS``
      - RW
-     - HI = entries - 64, LO = entries - 256 (HI - 1 if lower)
+     - HI = entries - 64 (entries - 1 for 64 entries or fewer), LO = entries
+       - 256 (HI - 1 for 256 entries or fewer)
      - 14:0 DEC_HI, 30:16 DEC_LO
    * - 0x0040
      - ``RESERVE``
@@ -969,7 +981,8 @@ below.
      - ``NODE_REVIVE``
      - WO
      -
-     - 7:0 node to revive
+     - 7:0 node to revive. A write without PSTRB[0], or naming a node
+       beyond the node count, is ignored
    * - 0x0050
      - ``SLOTS_USED``
      - RO, datapath
