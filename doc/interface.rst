@@ -425,10 +425,18 @@ being placed, and the link's FIFO and XOFF absorb the wait. The fragment is
 placed as soon as its slot is released or the oldest open L1ID moves on.
 
 A released slot whose tag's ECR count (L1ID bits 31:24) is more than 64 ECRs
-behind the newest placed L1ID is returned to the free state by a background
-pass, which visits every slot within ``slots`` cycles after each ECR. A
+behind the newest placed L1ID is taken as free when a fragment reaches it. A
 released tag that old is never taken as newer than a new L1ID, so a run that
-leaves slots untouched for 128 or more ECRs loses no event.
+leaves slots untouched for 128 or more ECRs loses no event, provided that
+fragments keep being placed. After a pause of 128 to 255 ECRs in which no
+fragment is placed at all, the newest placed L1ID cannot tell an old tag from
+a new one, and that case needs a flush.
+
+Three further rules keep one stale fragment from stalling the block. A
+fragment older than the oldest open L1ID and at least one slot count behind
+the newest placed L1ID is late. When no slot is open, the newest placed L1ID
+restarts at the next fragment placed, even one far behind it. An L1ID exactly
+2^31 from a tag counts as older than the tag.
 
 5.2 L1ID comparison and wrap
 ----------------------------
@@ -494,7 +502,8 @@ closed with TOUT once ``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000
 cycles, 150 us, at reset; at most 130,048). The sweep visits one slot per
 cycle and starts each round at the oldest open slot, so overdue slots close
 in L1ID order. A slot opened at t0 is closed, and enters the close queue, no
-later than ``t0 + TIMEOUT + slots + 16`` cycles. The missing bitmap of a
+later than ``t0 + TIMEOUT + slots + 16`` cycles, provided that ``TIMEOUT`` is
+at least the slot count. The missing bitmap of a
 closed slot holds the links of its expected mask that are still enabled and
 not present.
 
