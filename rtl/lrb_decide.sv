@@ -27,6 +27,15 @@ module lrb_decide
     output logic       [DEC_DATA_W-1:0] dec_out_tdata_o,
     output logic                        credit_ret_valid_o,
     output logic       [    NODE_W-1:0] credit_ret_node_o,
+    output logic                        credit_ret_miss_o,
+    output logic                        reassign_req_o,
+    input  logic                        reassign_ready_i,
+    input  logic                        reassign_best_valid_i,
+    input  logic       [    NODE_W-1:0] reassign_best_i,
+    input  logic                        reassign_second_valid_i,
+    input  logic       [    NODE_W-1:0] reassign_second_i,
+    output logic                        move_valid_o,
+    output logic       [    NODE_W-1:0] move_node_o,
     output logic                        notice_valid_o,
     input  logic                        notice_ready_i,
     output notice_t                     notice_o,
@@ -39,6 +48,8 @@ module lrb_decide
   localparam int unsigned Handles = CFG.handles;
   localparam int unsigned AddrWidth = (Handles > 1) ? $clog2(Handles) : 1;
   localparam int unsigned OutDepth = 8;
+  localparam int unsigned NoticeDepth = 2;
+  localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned ClockWidth = DEC_TIME_SHIFT + DEC_TIME_W;
   localparam int unsigned ReassignWidth = 4;
@@ -72,11 +83,15 @@ module lrb_decide
     RES_UNKNOWN    = 3'd2,
     RES_DUPLICATE  = 3'd3,
     RES_STALE      = 3'd4,
-    RES_WRONG_NODE = 3'd5
+    RES_WRONG_NODE = 3'd5,
+    RES_REASSIGN   = 3'd6,
+    RES_FORCE      = 3'd7
   } result_e;
 
   typedef struct packed {
     op_kind_e              kind;
+    logic                  retry;
+    logic                  kill;
     logic                  unknown;
     handle_t               handle;
     logic [L1ID_W-1:0]     l1id;
@@ -92,6 +107,7 @@ module lrb_decide
     logic                  we;
     handle_t               handle;
     entry_t                entry;
+    logic [NODE_W-1:0]     old_node;
     logic [DECISION_W-1:0] decision;
   } write_t;
 
@@ -166,6 +182,16 @@ module lrb_decide
   logic      [              1:0] in_flight;
   dec_word_t                     dec_in;
 
+  logic                          sweep_issue;
+  logic                          retry_issue;
+  handle_t                       sweep_handle;
+  count_t                        sweep_next_q;
+  logic                          retry_q;
+  logic                          retry_issued_q;
+  handle_t                       retry_handle_q;
+  logic                          defer;
+  logic                          notice_room;
+
   logic                          read_valid_q;
   op_t                           read_q;
   logic                          check_valid_q;
@@ -175,27 +201,41 @@ module lrb_decide
 
   assign dec_in = dec_word_t'(dec_in_tdata_i);
 
-  // Every decision in the pipeline may still need an output entry.
-  assign in_flight = 2'(read_valid_q && (read_q.kind == OP_DECIDE)) +
-      2'(check_valid_q && (check_q.kind == OP_DECIDE)) +
-      2'(write_valid_q && (write_q.kind == OP_DECIDE));
+  // Every decision or sweep in the pipeline may still need an output entry.
+  assign in_flight = 2'(read_valid_q && (read_q.kind != OP_ALLOC)) +
+      2'(check_valid_q && (check_q.kind != OP_ALLOC)) +
+      2'(write_valid_q && (write_q.kind != OP_ALLOC));
   assign out_room = (32'(out_count) + 32'(in_flight)) < OutDepth;
 
   // Allocations win the pipeline entry, as they come at most once a record.
   assign dec_in_tready_o = !quiesce_i && !alloc_take && out_room;
   assign dec_take = dec_in_tvalid_i && dec_in_tready_o;
 
+  // The sweep takes only cycles that neither allocations nor decisions use.
+  // It covers handles below the fresh counter, because the entries above
+  // were never written since reset.
+  assign sweep_handle = (sweep_next_q < fresh_q) ? handle_t'(sweep_next_q) : '0;
+  assign sweep_issue = !alloc_take && !dec_in_tvalid_i && !quiesce_i && out_room &&
+      (fresh_q != '0) && !retry_q;
+
+  // An overdue entry that needs a new node is read again once the
+  // dispatcher holds a fresh view for it. Only one is pending at a time.
+  assign retry_issue = !alloc_take && !dec_in_tvalid_i && !quiesce_i && out_room && retry_q &&
+      !retry_issued_q && reassign_ready_i && notice_room;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= alloc_take || dec_take;
+      read_valid_q <= alloc_take || dec_take || sweep_issue || retry_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc_take) begin
       read_q.kind     <= OP_ALLOC;
+      read_q.retry    <= 1'b0;
+      read_q.kill     <= 1'b0;
       read_q.unknown  <= 1'b0;
       read_q.handle   <= alloc_handle;
       read_q.l1id     <= alloc_req_i.l1id;
@@ -205,6 +245,8 @@ module lrb_decide
       read_q.decision <= '0;
     end else if (dec_take) begin
       read_q.kind     <= OP_DECIDE;
+      read_q.retry    <= 1'b0;
+      read_q.kill     <= 1'b0;
       read_q.unknown  <= (count_t'(dec_in.handle) >= fresh_q);
       read_q.handle   <= dec_in.handle;
       read_q.l1id     <= dec_in.l1id;
@@ -212,8 +254,51 @@ module lrb_decide
       read_q.gen      <= dec_in.gen;
       read_q.epoch    <= dec_in.epoch;
       read_q.decision <= dec_in.decision;
+    end else begin
+      read_q.kind     <= OP_SWEEP;
+      read_q.retry    <= retry_issue;
+      read_q.kill     <= defer;
+      read_q.unknown  <= 1'b0;
+      read_q.handle   <= retry_issue ? retry_handle_q : sweep_handle;
+      read_q.l1id     <= '0;
+      read_q.node     <= '0;
+      read_q.gen      <= '0;
+      read_q.epoch    <= '0;
+      read_q.decision <= '0;
     end
   end
+
+  // A deferred entry cancels the sweep reads behind it, and the sweep
+  // starts again after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_next_q   <= '0;
+      retry_q        <= 1'b0;
+      retry_issued_q <= 1'b0;
+      retry_handle_q <= '0;
+    end else begin
+      if (defer) begin
+        sweep_next_q <= count_t'(check_q.handle) + 1'b1;
+      end else if (sweep_issue) begin
+        sweep_next_q <= count_t'(sweep_handle) + 1'b1;
+      end
+
+      if (defer) begin
+        retry_q        <= 1'b1;
+        retry_handle_q <= check_q.handle;
+      end else if (check_valid_q && check_q.retry) begin
+        retry_q <= 1'b0;
+      end
+
+      if (retry_issue) begin
+        retry_issued_q <= 1'b1;
+      end else if (check_valid_q && check_q.retry) begin
+        retry_issued_q <= 1'b0;
+      end
+    end
+  end
+
+  assign reassign_req_o = retry_q;
 
   // ===========================================================================
   // Table read
@@ -226,7 +311,7 @@ module lrb_decide
   logic [ AddrWidth-1:0] table_waddr;
 
   // Handles at or above the fresh counter were never written since reset
-  assign table_re    = read_valid_q && (read_q.kind == OP_DECIDE) && !read_q.unknown;
+  assign table_re    = read_valid_q && (read_q.kind != OP_ALLOC) && !read_q.unknown;
   assign table_raddr = AddrWidth'(read_q.handle);
   assign table_we    = write_valid_q && write_q.we;
   assign table_waddr = AddrWidth'(write_q.handle);
@@ -254,7 +339,8 @@ module lrb_decide
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      check_q <= read_q;
+      check_q      <= read_q;
+      check_q.kill <= read_q.kill || (defer && (read_q.kind == OP_SWEEP));
     end
   end
 
@@ -270,6 +356,14 @@ module lrb_decide
   entry_t                   updated;
   result_e                  result;
   logic                     match_key;
+  logic    [DEC_TIME_W-1:0] now;
+  logic    [DEC_TIME_W-1:0] age;
+  logic                     overdue;
+  logic                     want_move;
+  logic                     best_other;
+  logic                     second_other;
+  logic    [    NODE_W-1:0] target;
+  logic                     write_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,17 +388,43 @@ module lrb_decide
   assign match_key = (current.l1id == check_q.l1id) && (current.gen == check_q.gen) &&
       (current.epoch == check_q.epoch);
 
+  // Overdue test and the lowest eligible node other than the entry's own
+  assign now = clock_q[ClockWidth-1:DEC_TIME_SHIFT];
+  assign age = now - current.stamp;
+  assign overdue = (check_q.kind == OP_SWEEP) && !check_q.kill && current.valid &&
+      (age >= cfg_i.overdue);
+  assign want_move = (cfg_i.mode == MODE_REASSIGN) && (current.reassigns < cfg_i.max_reassign);
+  assign best_other = reassign_best_valid_i && (reassign_best_i != current.node);
+  assign second_other = reassign_second_valid_i && (reassign_second_i != current.node);
+  assign target = best_other ? reassign_best_i : reassign_second_i;
+
+  // Only a retried entry may use the candidates, because only then are
+  // record picks held off and the view known to be fresh.
+  assign defer = check_valid_q && overdue && want_move && !(check_q.retry && reassign_ready_i);
+
   always_comb begin
     updated = current;
     result  = RES_NONE;
     if (check_q.kind == OP_ALLOC) begin
       updated.valid     = 1'b1;
       updated.reassigns = '0;
-      updated.stamp     = clock_q[ClockWidth-1:DEC_TIME_SHIFT];
+      updated.stamp     = now;
       updated.epoch     = check_q.epoch;
       updated.gen       = '0;
       updated.node      = check_q.node;
       updated.l1id      = check_q.l1id;
+    end else if (check_q.kind == OP_SWEEP) begin
+      if (overdue && want_move && check_q.retry && reassign_ready_i && (best_other || second_other))
+      begin
+        result            = RES_REASSIGN;
+        updated.reassigns = current.reassigns + 1'b1;
+        updated.stamp     = now;
+        updated.gen       = current.gen + 1'b1;
+        updated.node      = target;
+      end else if (overdue && !defer) begin
+        result        = RES_FORCE;
+        updated.valid = 1'b0;
+      end
     end else if (check_q.unknown) begin
       result = RES_UNKNOWN;
     end else if (!current.valid) begin
@@ -318,6 +438,9 @@ module lrb_decide
       updated.valid = 1'b0;
     end
   end
+
+  assign write_entry = (check_q.kind == OP_ALLOC) || (result == RES_FORWARD) ||
+      (result == RES_REASSIGN) || (result == RES_FORCE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,10 +456,11 @@ module lrb_decide
     if (check_valid_q) begin
       write_q.kind     <= check_q.kind;
       write_q.result   <= result;
-      write_q.we       <= (check_q.kind == OP_ALLOC) || (result == RES_FORWARD);
+      write_q.we       <= write_entry;
       write_q.handle   <= check_q.handle;
       write_q.entry    <= updated;
-      write_q.decision <= check_q.decision;
+      write_q.old_node <= current.node;
+      write_q.decision <= (result == RES_FORCE) ? DECISION_W'(1) : check_q.decision;
     end
     if (table_we) begin
       last_handle_q <= write_q.handle;
@@ -349,6 +473,8 @@ module lrb_decide
   // ===========================================================================
 
   logic      forward;
+  logic      forced;
+  logic      reassigned;
   logic      out_push;
   logic      out_push_ready;
   dec_word_t out_word;
@@ -357,16 +483,22 @@ module lrb_decide
   logic      out_held_q;
 
   assign forward            = write_valid_q && (write_q.result == RES_FORWARD);
+  assign forced             = write_valid_q && (write_q.result == RES_FORCE);
+  assign reassigned         = write_valid_q && (write_q.result == RES_REASSIGN);
 
-  assign free_push          = forward;
+  assign free_push          = forward || forced;
   assign free_push_handle   = write_q.handle;
 
-  assign credit_ret_valid_o = forward;
-  assign credit_ret_node_o  = write_q.entry.node;
+  // A reassignment returns the old node's credit and takes one on the new
+  assign credit_ret_valid_o = forward || forced || reassigned;
+  assign credit_ret_node_o  = write_q.old_node;
+  assign credit_ret_miss_o  = forced || reassigned;
+  assign move_valid_o       = reassigned;
+  assign move_node_o        = write_q.entry.node;
 
   always_comb begin
     out_word          = '0;
-    out_word.forced   = 1'b0;
+    out_word.forced   = forced;
     out_word.epoch    = write_q.entry.epoch;
     out_word.decision = write_q.decision;
     out_word.gen      = write_q.entry.gen;
@@ -375,7 +507,7 @@ module lrb_decide
     out_word.l1id     = write_q.entry.l1id;
   end
 
-  assign out_push = forward;
+  assign out_push = forward || forced;
 
   lrb_fifo #(
       .DEPTH (OutDepth),
@@ -415,6 +547,8 @@ module lrb_decide
     evt_o            = '0;
     evt_o.dec_in     = write_valid_q && (write_q.kind == OP_DECIDE);
     evt_o.forwarded  = forward;
+    evt_o.forced     = forced;
+    evt_o.reassigned = reassigned;
     evt_o.unknown    = write_valid_q && (write_q.result == RES_UNKNOWN);
     evt_o.stale      = write_valid_q && (write_q.result == RES_STALE);
     evt_o.duplicate  = write_valid_q && (write_q.result == RES_DUPLICATE);
@@ -422,23 +556,49 @@ module lrb_decide
   end
 
   // ===========================================================================
-  // Overdue sweep
+  // Reassignment notices
   // ===========================================================================
 
-  // The sweep is not part of this release. No notice is sent and the sweep
-  // fields of the configuration are not read.
-  assign notice_valid_o = 1'b0;
-  assign notice_o       = '0;
+  notice_t                        notice_word;
+  logic                           notice_push_ready;
+  logic    [NoticeCountWidth-1:0] notice_count;
+
+  always_comb begin
+    notice_word        = '0;
+    notice_word.l1id   = write_q.entry.l1id;
+    notice_word.handle = write_q.handle;
+    notice_word.gen    = write_q.entry.gen;
+    notice_word.epoch  = write_q.entry.epoch;
+    notice_word.node   = write_q.entry.node;
+  end
+
+  // Room is checked when the retry enters, and it is the only notice in flight.
+  assign notice_room = notice_push_ready;
+
+  lrb_fifo #(
+      .DEPTH (NoticeDepth),
+      .data_t(notice_t)
+  ) u_notice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(reassigned),
+      .push_ready_o(notice_push_ready),
+      .push_data_i (notice_word),
+      .pop_valid_o (notice_valid_o),
+      .pop_ready_i (notice_ready_i),
+      .pop_data_o  (notice_o),
+      .count_o     (notice_count)
+  );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read only by the overdue sweep
-  logic unused_sweep;
-  assign unused_sweep = notice_ready_i ^ cfg_i.mode ^ (^cfg_i.overdue) ^ (^cfg_i.max_reassign) ^
-      (^cfg_i.dead_misses);
+  // Node health is kept by the dispatcher
+  logic unused_config;
+  assign unused_config = ^cfg_i.dead_misses;
 
   // Read only by the assertions, and the forced bit of an input word is ignored
   logic unused_checks;
-  assign unused_checks = (^free_count) ^ out_push_ready ^ free_push_ready ^ dec_in.forced;
+  assign unused_checks = (^free_count) ^ out_push_ready ^ free_push_ready ^ dec_in.forced ^
+      (^notice_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -469,11 +629,85 @@ module lrb_decide
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_take && dec_take))
   else $error("lrb_decide: allocation and decision entered together");
 
-  a_credit_per_forward :
+  a_credit_per_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (credit_ret_valid_o == evt_o.forwarded) && (out_push == evt_o.forwarded) &&
-      (free_push == evt_o.forwarded))
-  else $error("lrb_decide: credit return, output and free push disagree");
+      (credit_ret_valid_o == (evt_o.forwarded || evt_o.forced || evt_o.reassigned)) &&
+      (out_push == (evt_o.forwarded || evt_o.forced)) &&
+      (free_push == (evt_o.forwarded || evt_o.forced)) &&
+      (credit_ret_miss_o == (evt_o.forced || evt_o.reassigned)) &&
+      (move_valid_o == evt_o.reassigned) && $onehot0(
+      {evt_o.forwarded, evt_o.forced, evt_o.reassigned}
+  ))
+  else $error("lrb_decide: credit return, output, free push and events disagree");
+
+  a_move_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      move_valid_o |-> (move_node_o != credit_ret_node_o) && notice_push_ready)
+  else $error("lrb_decide: reassignment to its own node %0d or without notice room", move_node_o);
+
+  a_retry_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(retry_issue && (sweep_issue || retry_issued_q)) && !(sweep_issue && retry_q) &&
+      !(defer && check_q.kill))
+  else $error("lrb_decide: sweep and retry entered together");
+
+  a_retry_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_issued_q |-> retry_q && reassign_req_o)
+  else $error("lrb_decide: retry in flight without its request");
+
+  a_sweep_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_issue |-> (count_t'(sweep_handle) < fresh_q))
+  else $error("lrb_decide: sweep of handle %0d, never issued", sweep_handle);
+
+  // Shadow of the entries in use: every allocation is closed exactly once,
+  // by a forwarded decision or a forced accept.
+  logic live_q[Handles];
+  int live_count;
+  int allocs_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < int'(Handles); h++) begin
+        live_q[h] <= 1'b0;
+      end
+      live_count <= 0;
+    end else begin
+      if (write_valid_q && (write_q.kind == OP_ALLOC)) begin
+        live_q[AddrWidth'(write_q.handle)] <= 1'b1;
+      end
+      if (free_push) begin
+        live_q[AddrWidth'(free_push_handle)] <= 1'b0;
+      end
+      live_count <= live_count + int'(write_valid_q && (write_q.kind == OP_ALLOC)) -
+          int'(free_push);
+    end
+  end
+
+  assign allocs_in_flight = int'(read_valid_q && (read_q.kind == OP_ALLOC)) +
+      int'(check_valid_q && (check_q.kind == OP_ALLOC)) +
+      int'(write_valid_q && (write_q.kind == OP_ALLOC));
+
+  a_alloc_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_valid_q && (write_q.kind == OP_ALLOC) |-> !live_q[AddrWidth'(write_q.handle)])
+  else $error("lrb_decide: handle %0d allocated while in use", write_q.handle);
+
+  a_close_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_push || reassigned) |-> live_q[AddrWidth'(write_q.handle)])
+  else $error("lrb_decide: handle %0d closed or moved while not in use", write_q.handle);
+
+  a_live_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live_count + allocs_in_flight == int'(used_q))
+  else
+    $error(
+        "lrb_decide: %0d entries live and %0d allocating, used %0d",
+        live_count,
+        allocs_in_flight,
+        used_q
+    );
 
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_push_ready)

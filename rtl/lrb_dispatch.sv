@@ -17,11 +17,21 @@ module lrb_dispatch
     input  logic       [   NODE_W-1:0] node_wr_idx_i,
     input  logic                       revive_valid_i,
     input  logic       [   NODE_W-1:0] revive_node_i,
+    input  logic       [          7:0] dead_misses_i,
     output logic                       grant_valid_o,
     input  logic                       grant_ready_i,
     output logic       [   NODE_W-1:0] grant_node_o,
     input  logic                       credit_ret_valid_i,
     input  logic       [   NODE_W-1:0] credit_ret_node_i,
+    input  logic                       credit_ret_miss_i,
+    input  logic                       reassign_req_i,
+    output logic                       reassign_ready_o,
+    output logic                       reassign_best_valid_o,
+    output logic       [   NODE_W-1:0] reassign_best_o,
+    output logic                       reassign_second_valid_o,
+    output logic       [   NODE_W-1:0] reassign_second_o,
+    input  logic                       move_valid_i,
+    input  logic       [   NODE_W-1:0] move_node_i,
     output logic                       credit_avail_o,
     output node_stat_t [CFG.nodes-1:0] node_stat_o
 );
@@ -48,11 +58,34 @@ module lrb_dispatch
     idx_t  node;
   } cand_t;
 
-  localparam cand_t NoCandidate = '{idle: 1'b1, load: '0, node: '0};
+  // Lowest and second lowest candidate of a subtree
+  typedef struct packed {
+    cand_t best;
+    cand_t second;
+  } pair_t;
 
-  // Ties go to the first, the lower node number
-  function automatic cand_t smaller(cand_t first, cand_t second);
-    return ({second.idle, second.load} < {first.idle, first.load}) ? second : first;
+  localparam cand_t NoCandidate = '{idle: 1'b1, load: '0, node: '0};
+  localparam pair_t NoPair = '{best: NoCandidate, second: NoCandidate};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Node numbers are carried along, never compared
+  function automatic logic below(cand_t value, cand_t limit);
+    return {value.idle, value.load} < {limit.idle, limit.load};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The low subtree holds the lower node numbers and wins ties. The three
+  // compares are made side by side so that a merge costs one compare.
+  function automatic pair_t merge(pair_t low, pair_t high);
+    pair_t result;
+    if (below(high.best, low.best)) begin
+      result.best   = high.best;
+      result.second = below(high.second, low.best) ? high.second : low.best;
+    end else begin
+      result.best   = low.best;
+      result.second = below(high.best, low.second) ? high.best : low.second;
+    end
+    return result;
   endfunction
 
   // ===========================================================================
@@ -62,7 +95,8 @@ module lrb_dispatch
   logic  [    Nodes-1:0][CREDIT_W-1:0] outstanding_q;
   load_t [    Nodes-1:0]               load_q;
   logic  [    Nodes-1:0][WEIGHT_W-1:0] weight_q;
-  logic  [    Nodes-1:0]               alive;
+  logic  [    Nodes-1:0]               alive_q;
+  logic  [    Nodes-1:0][         7:0] misses_q;
   logic  [    Nodes-1:0]               eligible;
   logic  [    Nodes-1:0]               picked;
   logic  [    Nodes-1:0]               returned;
@@ -70,8 +104,13 @@ module lrb_dispatch
   logic  [    Nodes-1:0]               weight_idle;
 
   logic                                pick;
+  logic                                take;
+  idx_t                                take_node;
   logic                                best_valid;
   idx_t                                best_node;
+  logic                                second_valid;
+  idx_t                                second_node;
+  idx_t                                move_node;
   idx_t                                return_node;
   cost_t                               pick_cost;
   cost_t                               return_cost;
@@ -83,21 +122,23 @@ module lrb_dispatch
   logic  [ WEIGHT_W-1:0]               rc_weight_q;
   load_t                               rc_load;
 
-  // Node health is not tracked in this release, so every node stays alive.
-  assign alive = '1;
-
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
-      eligible[n] = node_cfg_i[n].enable && alive[n] && (outstanding_q[n] < node_cfg_i[n].credit);
-      node_stat_o[n].alive = alive[n];
-      node_stat_o[n].misses = '0;
+      eligible[n] = node_cfg_i[n].enable && alive_q[n] && (outstanding_q[n] < node_cfg_i[n].credit);
+      node_stat_o[n].alive = alive_q[n];
+      node_stat_o[n].misses = misses_q[n];
       node_stat_o[n].outstanding = outstanding_q[n];
     end
   end
 
+  // A record pick and a reassignment never fall in one cycle.
+  assign move_node = idx_t'(move_node_i);
+  assign take      = pick || move_valid_i;
+  assign take_node = move_valid_i ? move_node : best_node;
+
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
-      picked[n] = pick && (best_node == idx_t'(n));
+      picked[n] = take && (take_node == idx_t'(n));
       returned[n] = credit_ret_valid_i && (credit_ret_node_i == NODE_W'(n));
       recomputing[n] = rc_busy && (rc_node_q == idx_t'(n));
 
@@ -109,7 +150,7 @@ module lrb_dispatch
   assign return_node = idx_t'(credit_ret_node_i);
 
   lrb_cost_table u_pick_cost (
-      .weight_i(weight_q[best_node]),
+      .weight_i(weight_q[take_node]),
       .cost_o  (pick_cost)
   );
 
@@ -147,6 +188,36 @@ module lrb_dispatch
     end
   end
 
+  // ===========================================================================
+  // Node health
+  // ===========================================================================
+
+  logic [7:0] miss_next;
+
+  assign miss_next = (misses_q[return_node] == 8'hFF) ? 8'hFF : misses_q[return_node] + 1'b1;
+
+  // A node is declared dead by the miss that brings its count to the limit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q  <= '1;
+      misses_q <= '0;
+    end else begin
+      for (int n = 0; n < int'(Nodes); n++) begin
+        if (revive_valid_i && (revive_node_i == NODE_W'(n))) begin
+          alive_q[n]  <= 1'b1;
+          misses_q[n] <= '0;
+        end else if (returned[n] && credit_ret_miss_i) begin
+          misses_q[n] <= miss_next;
+          if (miss_next >= dead_misses_i) begin
+            alive_q[n] <= 1'b0;
+          end
+        end else if (returned[n]) begin
+          misses_q[n] <= '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_avail_o <= 1'b0;
@@ -159,28 +230,28 @@ module lrb_dispatch
   // Minimum tree
   // ===========================================================================
 
-  cand_t [Leaves-1:0] leaf;
+  pair_t [Leaves-1:0] leaf;
 
   always_comb begin
-    leaf = {Leaves{NoCandidate}};
+    leaf = {Leaves{NoPair}};
     for (int n = 0; n < int'(Nodes); n++) begin
-      leaf[n] = '{idle: !eligible[n], load: load_q[n], node: idx_t'(n)};
+      leaf[n].best = '{idle: !eligible[n], load: load_q[n], node: idx_t'(n)};
     end
   end
 
-  // Each stage holds two levels of 20-bit compares, the last one or two.
+  // Each stage holds two levels of merges, the last one or two.
   for (genvar s = 0; s < TreeStages; s++) begin : g_stage
     localparam int unsigned InWidth = Leaves >> (2 * s);
     localparam int unsigned StageLevels = (Levels - 2 * s >= 2) ? 2 : 1;
     localparam int unsigned OutWidth = InWidth >> StageLevels;
 
-    cand_t [  InWidth-1:0] stage_in;
-    cand_t [InWidth/2-1:0] pair;
-    cand_t [ OutWidth-1:0] stage_out;
+    pair_t [  InWidth-1:0] stage_in;
+    pair_t [InWidth/2-1:0] level;
+    pair_t [ OutWidth-1:0] stage_out;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the node number and idle flag of the root are read
-    cand_t [ OutWidth-1:0] value_q;
+    // Only the node numbers and idle flags of the root are read
+    pair_t [ OutWidth-1:0] value_q;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (s == 0) begin : g_first
@@ -191,41 +262,44 @@ module lrb_dispatch
 
     always_comb begin
       for (int i = 0; i < int'(InWidth / 2); i++) begin
-        pair[i] = smaller(stage_in[2*i], stage_in[2*i+1]);
+        level[i] = merge(stage_in[2*i], stage_in[2*i+1]);
       end
     end
 
     if (StageLevels == 2) begin : g_two
       always_comb begin
         for (int i = 0; i < int'(OutWidth); i++) begin
-          stage_out[i] = smaller(pair[2*i], pair[2*i+1]);
+          stage_out[i] = merge(level[2*i], level[2*i+1]);
         end
       end
     end else begin : g_one
-      assign stage_out = pair;
+      assign stage_out = level;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        value_q <= {OutWidth{NoCandidate}};
+        value_q <= {OutWidth{NoPair}};
       end else begin
         value_q <= stage_out;
       end
     end
   end
 
-  assign best_valid = !g_stage[TreeStages-1].value_q[0].idle;
-  assign best_node  = g_stage[TreeStages-1].value_q[0].node;
+  assign best_valid   = !g_stage[TreeStages-1].value_q[0].best.idle;
+  assign best_node    = g_stage[TreeStages-1].value_q[0].best.node;
+  assign second_valid = !g_stage[TreeStages-1].value_q[0].second.idle;
+  assign second_node  = g_stage[TreeStages-1].value_q[0].second.node;
 
   // ===========================================================================
   // Grant
   // ===========================================================================
 
-  // After a pick the root is stale until the update has passed every stage.
+  // After a pick or a move the root is stale until the update has passed
+  // every stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (pick) begin
+    end else if (take) begin
       hold_q <= HoldWidth'(TreeStages);
     end else if (hold_q != '0) begin
       hold_q <= hold_q - 1'b1;
@@ -233,10 +307,26 @@ module lrb_dispatch
   end
 
   // The best node is checked again against its state now, because its
-  // credit or enable may have changed since it entered the tree.
-  assign grant_valid_o = best_valid && eligible[best_node] && (hold_q == '0);
+  // credit or enable may have changed since it entered the tree. Records
+  // wait while a reassignment is pending, so that its view stays fresh.
+  assign grant_valid_o = best_valid && eligible[best_node] && (hold_q == '0) && !reassign_req_i &&
+      !move_valid_i;
   assign grant_node_o = NODE_W'(best_node);
   assign pick = grant_valid_o && grant_ready_i;
+
+  // ===========================================================================
+  // Reassignment candidates
+  // ===========================================================================
+
+  // The two lowest nodes, so that the entry's own node can be excluded. The
+  // view is fresh once no pick or move is in the tree, and both candidates
+  // are checked against their state now.
+  assign reassign_ready_o = (hold_q == '0) && !move_valid_i &&
+      (!best_valid || eligible[best_node]) && (!second_valid || eligible[second_node]);
+  assign reassign_best_valid_o = best_valid;
+  assign reassign_best_o = NODE_W'(best_node);
+  assign reassign_second_valid_o = second_valid;
+  assign reassign_second_o = NODE_W'(second_node);
 
   // ===========================================================================
   // Load recompute
@@ -339,10 +429,9 @@ module lrb_dispatch
   assign rc_load = load_t'(delta_t'(rc_product_q) + rc_delta_q + rc_event);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Weight changes are found by comparison, and node revival belongs to node
-  // health, which this release does not track.
+  // Weight changes are found by comparison, not by the write strobe
   logic unused_inputs;
-  assign unused_inputs = node_wr_i ^ (^node_wr_idx_i) ^ revive_valid_i ^ (^revive_node_i);
+  assign unused_inputs = node_wr_i ^ (^node_wr_idx_i);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -376,8 +465,27 @@ module lrb_dispatch
   else $error("lrb_dispatch: grant node %0d out of range", best_node);
 
   a_pick_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |=> !grant_valid_o [* TreeStages])
-  else $error("lrb_dispatch: grant within the selection latency of a pick");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |=> (!grant_valid_o && !reassign_ready_o) [* TreeStages])
+  else $error("lrb_dispatch: grant within the selection latency of a pick or move");
+
+  a_move_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      move_valid_i |-> !pick && (32'(move_node_i) < Nodes) && credit_ret_valid_i &&
+      credit_ret_miss_i && (credit_ret_node_i != move_node_i))
+  else
+    $error(
+        "lrb_dispatch: move to node %0d without the old node's miss, or with a pick", move_node_i
+    );
+
+  a_second_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      second_valid |-> best_valid && (second_node != best_node))
+  else $error("lrb_dispatch: second candidate %0d without a distinct best", second_node);
+
+  a_dead_ineligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> alive_q[best_node])
+  else $error("lrb_dispatch: grant offered to dead node %0d", best_node);
 
   a_return_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -111,6 +111,7 @@ module lrb_top
   marks_t                                  marks;
   reserve_t                                reserve;
   dec_cfg_t                                dec_cfg;
+  mon_sel_t                                mon_sel;
   node_cfg_t     [  NODES-1:0]             node_cfg;
   logic                                    node_wr;
   logic          [ NODE_W-1:0]             node_wr_idx;
@@ -155,6 +156,7 @@ module lrb_top
       .marks_o       (marks),
       .reserve_o     (reserve),
       .dec_cfg_o     (dec_cfg),
+      .mon_sel_o     (mon_sel),
       .node_cfg_o    (node_cfg),
       .node_wr_o     (node_wr),
       .node_wr_idx_o (node_wr_idx),
@@ -399,6 +401,7 @@ module lrb_top
       .notice_ready_o (notice_ready),
       .notice_i       (notice),
       .epoch_i        (dec_cfg.epoch),
+      .mon_sel_i      (mon_sel),
       .quiesce_i      (quiesce),
       .quiet_o        (rec_quiet),
       .rec_tvalid_o   (rec_tvalid),
@@ -427,6 +430,15 @@ module lrb_top
 
   logic              credit_ret_valid;
   logic [NODE_W-1:0] credit_ret_node;
+  logic              credit_ret_miss;
+  logic              reassign_req;
+  logic              reassign_ready;
+  logic              reassign_best_valid;
+  logic [NODE_W-1:0] reassign_best;
+  logic              reassign_second_valid;
+  logic [NODE_W-1:0] reassign_second;
+  logic              move_valid;
+  logic [NODE_W-1:0] move_node;
   logic              dec_in_tready;
   logic              dec_out_tvalid;
 
@@ -435,20 +447,30 @@ module lrb_top
       .node_cfg_t (node_cfg_t),
       .node_stat_t(node_stat_t)
   ) u_dispatch (
-      .clk_i             (clk_i),
-      .rst_ni            (dp_rst_n),
-      .node_cfg_i        (node_cfg),
-      .node_wr_i         (node_wr),
-      .node_wr_idx_i     (node_wr_idx),
-      .revive_valid_i    (revive_valid),
-      .revive_node_i     (revive_node),
-      .grant_valid_o     (grant_valid),
-      .grant_ready_i     (grant_ready),
-      .grant_node_o      (grant_node),
-      .credit_ret_valid_i(credit_ret_valid),
-      .credit_ret_node_i (credit_ret_node),
-      .credit_avail_o    (credit_avail),
-      .node_stat_o       (node_stat)
+      .clk_i                  (clk_i),
+      .rst_ni                 (dp_rst_n),
+      .node_cfg_i             (node_cfg),
+      .node_wr_i              (node_wr),
+      .node_wr_idx_i          (node_wr_idx),
+      .revive_valid_i         (revive_valid),
+      .revive_node_i          (revive_node),
+      .dead_misses_i          (dec_cfg.dead_misses),
+      .grant_valid_o          (grant_valid),
+      .grant_ready_i          (grant_ready),
+      .grant_node_o           (grant_node),
+      .credit_ret_valid_i     (credit_ret_valid),
+      .credit_ret_node_i      (credit_ret_node),
+      .credit_ret_miss_i      (credit_ret_miss),
+      .reassign_req_i         (reassign_req),
+      .reassign_ready_o       (reassign_ready),
+      .reassign_best_valid_o  (reassign_best_valid),
+      .reassign_best_o        (reassign_best),
+      .reassign_second_valid_o(reassign_second_valid),
+      .reassign_second_o      (reassign_second),
+      .move_valid_i           (move_valid),
+      .move_node_i            (move_node),
+      .credit_avail_o         (credit_avail),
+      .node_stat_o            (node_stat)
   );
 
   lrb_decide #(
@@ -458,28 +480,37 @@ module lrb_top
       .dec_word_t (dec_word_t),
       .notice_t   (notice_t)
   ) u_decide (
-      .clk_i             (clk_i),
-      .rst_ni            (dp_rst_n),
-      .cfg_i             (dec_cfg),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_ready_o     (alloc_ready),
-      .alloc_req_i       (alloc_req),
-      .alloc_rsp_o       (alloc_rsp),
-      .dec_in_tvalid_i   (dec_in_tvalid_i & dp_active_q),
-      .dec_in_tready_o   (dec_in_tready),
-      .dec_in_tdata_i    (dec_in_tdata_i),
-      .dec_out_tvalid_o  (dec_out_tvalid),
-      .dec_out_tready_i  (dec_out_tready_i),
-      .dec_out_tdata_o   (dec_out_tdata_o),
-      .credit_ret_valid_o(credit_ret_valid),
-      .credit_ret_node_o (credit_ret_node),
-      .notice_valid_o    (notice_valid),
-      .notice_ready_i    (notice_ready),
-      .notice_o          (notice),
-      .quiesce_i         (quiesce),
-      .quiet_o           (dec_quiet),
-      .used_o            (dec_used),
-      .evt_o             (dec_evt)
+      .clk_i                  (clk_i),
+      .rst_ni                 (dp_rst_n),
+      .cfg_i                  (dec_cfg),
+      .alloc_valid_i          (alloc_valid),
+      .alloc_ready_o          (alloc_ready),
+      .alloc_req_i            (alloc_req),
+      .alloc_rsp_o            (alloc_rsp),
+      .dec_in_tvalid_i        (dec_in_tvalid_i & dp_active_q),
+      .dec_in_tready_o        (dec_in_tready),
+      .dec_in_tdata_i         (dec_in_tdata_i),
+      .dec_out_tvalid_o       (dec_out_tvalid),
+      .dec_out_tready_i       (dec_out_tready_i),
+      .dec_out_tdata_o        (dec_out_tdata_o),
+      .credit_ret_valid_o     (credit_ret_valid),
+      .credit_ret_node_o      (credit_ret_node),
+      .credit_ret_miss_o      (credit_ret_miss),
+      .reassign_req_o         (reassign_req),
+      .reassign_ready_i       (reassign_ready),
+      .reassign_best_valid_i  (reassign_best_valid),
+      .reassign_best_i        (reassign_best),
+      .reassign_second_valid_i(reassign_second_valid),
+      .reassign_second_i      (reassign_second),
+      .move_valid_o           (move_valid),
+      .move_node_o            (move_node),
+      .notice_valid_o         (notice_valid),
+      .notice_ready_i         (notice_ready),
+      .notice_o               (notice),
+      .quiesce_i              (quiesce),
+      .quiet_o                (dec_quiet),
+      .used_o                 (dec_used),
+      .evt_o                  (dec_evt)
   );
 
   assign dec_in_tready_o  = dec_in_tready & dp_active_q;

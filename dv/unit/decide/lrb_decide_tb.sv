@@ -63,6 +63,10 @@ module lrb_decide_tb
   logic       [      63:0] out_data;
   logic                    ret_valid;
   logic       [NODE_W-1:0] ret_node;
+  logic                    ret_miss;
+  logic                    reassign_req;
+  logic                    move_valid;
+  logic       [NODE_W-1:0] move_node;
   logic                    notice_valid;
   logic                    notice_ready = 1'b1;
   notice_t                 notice;
@@ -74,28 +78,37 @@ module lrb_decide_tb
   lrb_decide #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_ready_o     (alloc_ready),
-      .alloc_req_i       (alloc_req),
-      .alloc_rsp_o       (alloc_rsp),
-      .dec_in_tvalid_i   (in_valid),
-      .dec_in_tready_o   (in_ready),
-      .dec_in_tdata_i    (in_data),
-      .dec_out_tvalid_o  (out_valid),
-      .dec_out_tready_i  (out_ready),
-      .dec_out_tdata_o   (out_data),
-      .credit_ret_valid_o(ret_valid),
-      .credit_ret_node_o (ret_node),
-      .notice_valid_o    (notice_valid),
-      .notice_ready_i    (notice_ready),
-      .notice_o          (notice),
-      .quiesce_i         (quiesce),
-      .quiet_o           (quiet),
-      .used_o            (used),
-      .evt_o             (evt)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cfg_i                  (cfg),
+      .alloc_valid_i          (alloc_valid),
+      .alloc_ready_o          (alloc_ready),
+      .alloc_req_i            (alloc_req),
+      .alloc_rsp_o            (alloc_rsp),
+      .dec_in_tvalid_i        (in_valid),
+      .dec_in_tready_o        (in_ready),
+      .dec_in_tdata_i         (in_data),
+      .dec_out_tvalid_o       (out_valid),
+      .dec_out_tready_i       (out_ready),
+      .dec_out_tdata_o        (out_data),
+      .credit_ret_valid_o     (ret_valid),
+      .credit_ret_node_o      (ret_node),
+      .credit_ret_miss_o      (ret_miss),
+      .reassign_req_o         (reassign_req),
+      .reassign_ready_i       (1'b0),
+      .reassign_best_valid_i  (1'b0),
+      .reassign_best_i        (8'd0),
+      .reassign_second_valid_i(1'b0),
+      .reassign_second_i      (8'd0),
+      .move_valid_o           (move_valid),
+      .move_node_o            (move_node),
+      .notice_valid_o         (notice_valid),
+      .notice_ready_i         (notice_ready),
+      .notice_o               (notice),
+      .quiesce_i              (quiesce),
+      .quiet_o                (quiet),
+      .used_o                 (used),
+      .evt_o                  (evt)
   );
 
   // ===========================================================================
@@ -358,7 +371,8 @@ module lrb_decide_tb
         check(!(evt.forwarded || evt.unknown || evt.duplicate || evt.stale || evt.wrong_node),
               "discard or forward event without dec_in");
       end
-      check(!notice_valid, "notice without a sweep");
+      check(!notice_valid && !ret_miss && !move_valid && !reassign_req,
+            "notice, miss, move or reassignment request with nothing overdue");
 
       // Once quiet under quiesce, nothing may still be in the pipeline
       if ((quiet_armed || (quiet && quiesce_seen)) && quiesce) begin

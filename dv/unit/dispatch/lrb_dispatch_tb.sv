@@ -40,26 +40,48 @@ module lrb_dispatch_tb
   logic       [      7:0] grant_node;
   logic                   ret_valid = 1'b0;
   logic       [      7:0] ret_node = '0;
+  logic                   ret_miss = 1'b0;
+  logic                   revive_valid = 1'b0;
+  logic       [      7:0] revive_node = '0;
+  logic       [      7:0] dead_misses = 8'd4;
+  logic                   reassign_req = 1'b0;
+  logic                   reassign_ready;
+  logic                   best_valid;
+  logic       [      7:0] best_node;
+  logic                   second_valid;
+  logic       [      7:0] second_node;
+  logic                   move_valid = 1'b0;
+  logic       [      7:0] move_node = '0;
   logic                   credit_avail;
   node_stat_t [Nodes-1:0] node_stat;
 
   lrb_dispatch #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .node_cfg_i        (node_cfg),
-      .node_wr_i         (node_wr),
-      .node_wr_idx_i     (node_wr_idx),
-      .revive_valid_i    (1'b0),
-      .revive_node_i     (8'd0),
-      .grant_valid_o     (grant_valid),
-      .grant_ready_i     (grant_ready),
-      .grant_node_o      (grant_node),
-      .credit_ret_valid_i(ret_valid),
-      .credit_ret_node_i (ret_node),
-      .credit_avail_o    (credit_avail),
-      .node_stat_o       (node_stat)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .node_cfg_i             (node_cfg),
+      .node_wr_i              (node_wr),
+      .node_wr_idx_i          (node_wr_idx),
+      .revive_valid_i         (revive_valid),
+      .revive_node_i          (revive_node),
+      .dead_misses_i          (dead_misses),
+      .grant_valid_o          (grant_valid),
+      .grant_ready_i          (grant_ready),
+      .grant_node_o           (grant_node),
+      .credit_ret_valid_i     (ret_valid),
+      .credit_ret_node_i      (ret_node),
+      .credit_ret_miss_i      (ret_miss),
+      .reassign_req_i         (reassign_req),
+      .reassign_ready_o       (reassign_ready),
+      .reassign_best_valid_o  (best_valid),
+      .reassign_best_o        (best_node),
+      .reassign_second_valid_o(second_valid),
+      .reassign_second_o      (second_node),
+      .move_valid_i           (move_valid),
+      .move_node_i            (move_node),
+      .credit_avail_o         (credit_avail),
+      .node_stat_o            (node_stat)
   );
 
   // ===========================================================================
@@ -95,6 +117,13 @@ module lrb_dispatch_tb
 
   // State seen in each cycle, kept for the last History cycles
   int outstanding            [  Nodes];
+  bit alive                  [  Nodes];
+  int misses                 [  Nodes];
+  int deaths = 0;
+  int revivals = 0;
+  int moves = 0;
+  int forced_moves = 0;
+  int candidate_checks = 0;
   bit view_enable            [History] [Nodes];
   int view_credit            [History] [Nodes];
   int view_weight            [History] [Nodes];
@@ -122,6 +151,8 @@ module lrb_dispatch_tb
   function automatic void model_reset();
     for (int n = 0; n < int'(Nodes); n++) begin
       outstanding[n] = 0;
+      alive[n]       = 1'b1;
+      misses[n]      = 0;
     end
     last_pick   = -1000;
     last_change = cycle + 1;
@@ -132,7 +163,22 @@ module lrb_dispatch_tb
   endfunction
 
   function automatic bit eligible_now(input int n);
-    return node_cfg[n].enable && (outstanding[n] < int'(node_cfg[n].credit));
+    return node_cfg[n].enable && alive[n] && (outstanding[n] < int'(node_cfg[n].credit));
+  endfunction
+
+  // Eligible node of lowest load other than one node, on a settled view
+  function automatic int lowest_other(input int slot, input int other);
+    int best = -1;
+    int best_load = 0;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      int load;
+      load = view_outstanding[slot][n] * cost(view_weight[slot][n]);
+      if ((n != other) && eligible_in(slot, n) && ((best < 0) || (load < best_load))) begin
+        best = n;
+        best_load = load;
+      end
+    end
+    return best;
   endfunction
 
   // Eligible node of lowest load in a view, ties to the lowest number. Bit k
@@ -199,7 +245,7 @@ module lrb_dispatch_tb
     int slot;
     slot = now % History;
     for (int n = 0; n < int'(Nodes); n++) begin
-      view_enable[slot][n]      = node_cfg[n].enable;
+      view_enable[slot][n]      = node_cfg[n].enable && alive[n];
       view_credit[slot][n]      = int'(node_cfg[n].credit);
       view_weight[slot][n]      = int'(node_cfg[n].weight);
       view_old_weight[slot][n]  = old_weight[n];
@@ -216,6 +262,11 @@ module lrb_dispatch_tb
       record_view(cycle);
       in_reset_before = 1'b1;
       ret_valid <= 1'b0;
+      ret_miss <= 1'b0;
+      move_valid <= 1'b0;
+      revive_valid <= 1'b0;
+      reassign_req <= 1'b0;
+      agent_state = 0;
     end else begin
       int slot;
       bit stable;
@@ -242,17 +293,44 @@ module lrb_dispatch_tb
               "grant %0d cycles after a pick, inside the selection latency", cycle - last_pick));
       end
 
+      check(!grant_valid || !(reassign_req || move_valid),
+            "grant offered with a reassignment pending or moving");
+
       // With a view stable for the whole latency the choice is exact
       stable = (last_change <= cycle - Latency) && (cycle - last_pick > Latency) &&
           (unsettled_in(slot, cycle) == 0);
       if (stable) begin
         expected = lowest(slot, 0, cycle);
-        check(grant_valid == (expected >= 0), $sformatf(
+        check(grant_valid == ((expected >= 0) && !reassign_req && !move_valid), $sformatf(
               "grant_valid %0b with a stable view, expected node %0d", grant_valid, expected));
         if (grant_valid && (expected >= 0)) begin
           check(int'(grant_node) == expected, $sformatf(
                 "grant of node %0d, expected %0d", grant_node, expected));
         end
+
+        // Both reassignment candidates, the second excluding the first
+        check(reassign_ready == !move_valid, "reassignment view not ready on a stable view");
+        check(best_valid == (expected >= 0), "best candidate valid");
+        if (expected >= 0) begin
+          int second;
+          second = lowest_other(slot, expected);
+          check(int'(best_node) == expected, $sformatf(
+                "best candidate %0d, expected %0d", best_node, expected));
+          check(second_valid == (second >= 0), "second candidate valid");
+          if (second >= 0) begin
+            check(int'(second_node) == second, $sformatf(
+                  "second candidate %0d, expected %0d", second_node, second));
+          end
+          candidate_checks++;
+        end
+      end
+
+      // A ready view never offers an ineligible candidate
+      if (reassign_ready) begin
+        check(!best_valid || eligible_now(int'(best_node)), "ineligible best candidate");
+        check(!second_valid || (eligible_now(int'(second_node)) && (second_node != best_node)),
+              "ineligible or repeated second candidate");
+        check(cycle - last_pick > Latency, "reassignment view ready within the selection latency");
       end
 
       // Pick
@@ -286,7 +364,13 @@ module lrb_dispatch_tb
         last_change = cycle + 1;
       end
 
-      // Credit return
+      // Reassignment move, then the credit return with the health update
+      if (move_valid) begin
+        outstanding[move_node]++;
+        moves++;
+        last_pick   = cycle;
+        last_change = cycle + 1;
+      end
       if (ret_valid) begin
         outstanding[ret_node]--;
         last_change = cycle + 1;
@@ -306,8 +390,15 @@ module lrb_dispatch_tb
               node_stat[n].outstanding,
               view_outstanding[slot][n]
               ));
-        check(node_stat[n].alive && (node_stat[n].misses == '0), $sformatf(
-              "node %0d health %0b %0d", n, node_stat[n].alive, node_stat[n].misses));
+        check((node_stat[n].alive == alive[n]) && (int'(node_stat[n].misses) == misses[n]),
+              $sformatf(
+              "node %0d health %0b %0d, expected %0b %0d",
+              n,
+              node_stat[n].alive,
+              node_stat[n].misses,
+              alive[n],
+              misses[n]
+              ));
         if (settle_at[n] <= cycle) begin
           check(int'(u_dut.load_q[n]) == view_outstanding[slot][n] * cost(view_weight[slot][n]),
                 $sformatf(
@@ -325,6 +416,26 @@ module lrb_dispatch_tb
             "credit_avail %0b, eligible now %0b, previous %0b", credit_avail, any_now, any_before));
 
       in_reset_before = 1'b0;
+
+      // Health after this edge. Revival wins over a miss in the same cycle.
+      for (int n = 0; n < int'(Nodes); n++) begin
+        if (revive_valid && (int'(revive_node) == n)) begin
+          alive[n]  = 1'b1;
+          misses[n] = 0;
+          revivals++;
+        end else if (ret_valid && (int'(ret_node) == n) && ret_miss) begin
+          misses[n] = (misses[n] == 255) ? 255 : misses[n] + 1;
+          if (alive[n] && (misses[n] >= int'(dead_misses))) begin
+            alive[n] = 1'b0;
+            deaths++;
+          end
+        end else if (ret_valid && (int'(ret_node) == n)) begin
+          misses[n] = 0;
+        end
+      end
+      if (revive_valid || (ret_valid && ret_miss)) begin
+        last_change = cycle + 1;
+      end
 
       // Inputs for the next cycle
       drive_inputs();
@@ -344,9 +455,16 @@ module lrb_dispatch_tb
 
   // Tests act between edges and leave requests here, so every input changes
   // at an edge, from this one process.
-  node_req_t node_reqs      [$];
-  int        return_reqs    [$];
+  node_req_t node_reqs        [$];
+  int        return_reqs      [$];
+  int        miss_reqs        [$];
+  int        revive_reqs      [$];
   int        ready_mode = 0;
+  int        miss_pct = 0;
+  int        revive_pct = 0;
+  int        reassign_pct = 0;
+  int        agent_state = 0;
+  int        agent_old = 0;
 
   function automatic int settling();
     int count = 0;
@@ -408,8 +526,73 @@ module lrb_dispatch_tb
       default: grant_ready <= ($urandom_range(99) < ready_pct);
     endcase
 
-    ret_valid <= 1'b0;
-    if (return_reqs.size() > 0) begin
+    ret_valid    <= 1'b0;
+    ret_miss     <= 1'b0;
+    move_valid   <= 1'b0;
+    revive_valid <= 1'b0;
+
+    if (revive_reqs.size() > 0) begin
+      revive_valid <= 1'b1;
+      revive_node  <= 8'(revive_reqs.pop_front());
+    end else if (stimulus && ($urandom_range(999) < revive_pct)) begin
+      revive_valid <= 1'b1;
+      revive_node  <= 8'($urandom_range(Nodes - 1));
+    end
+
+    // The decision table's side of a reassignment: request, wait for a
+    // ready view, then move the credit to the lowest other node
+    if ((agent_state == 1) && reassign_ready) begin
+      int target;
+      target = -1;
+      if (best_valid && (int'(best_node) != agent_old)) begin
+        target = int'(best_node);
+      end else if (second_valid && (int'(second_node) != agent_old)) begin
+        target = int'(second_node);
+      end
+      reassign_req <= 1'b0;
+      ret_valid    <= 1'b1;
+      ret_node     <= 8'(agent_old);
+      ret_miss     <= 1'b1;
+      if (target >= 0) begin
+        check(eligible_now(target) && (target != agent_old), "move target not eligible");
+        move_valid <= 1'b1;
+        move_node  <= 8'(target);
+      end else begin
+        forced_moves++;
+      end
+      agent_state = 2;
+      return;
+    end
+    if (agent_state == 2) begin
+      agent_state = 0;
+    end
+    if (agent_state == 1) begin
+      return;
+    end
+    if (stimulus && (agent_state == 0) && ($urandom_range(99) < reassign_pct)) begin
+      int start;
+      start = $urandom_range(Nodes - 1);
+      for (int i = 0; i < int'(Nodes); i++) begin
+        int n;
+        n = (start + i) % Nodes;
+        if (outstanding[n] > 0) begin
+          agent_old   = n;
+          agent_state = 1;
+          reassign_req <= 1'b1;
+          return;
+        end
+      end
+    end
+
+    if (miss_reqs.size() > 0) begin
+      int n;
+      n = miss_reqs.pop_front();
+      if (outstanding[n] > 0) begin
+        ret_valid <= 1'b1;
+        ret_node  <= 8'(n);
+        ret_miss  <= 1'b1;
+      end
+    end else if (return_reqs.size() > 0) begin
       int n;
       n = return_reqs.pop_front();
       if (outstanding[n] > 0) begin
@@ -425,6 +608,7 @@ module lrb_dispatch_tb
         if (outstanding[n] > 0) begin
           ret_valid <= 1'b1;
           ret_node  <= 8'(n);
+          ret_miss  <= ($urandom_range(99) < miss_pct);
           break;
         end
       end
@@ -636,6 +820,140 @@ module lrb_dispatch_tb
     wait_cycles(4);
   endtask
 
+  // Misses up to the limit, death, revival, and a forwarded decision
+  // clearing the count
+  task automatic test_health();
+    int k;
+    int j;
+    k = 1 % Nodes;
+    j = 0;
+    for (int n = 0; n < int'(Nodes); n++) begin
+      set_node(n, 1'b0, 3, 1);
+    end
+    set_node(k, 1'b1, 255, 1);
+    dead_misses <= 8'd3;
+    wait_cycles(2);
+    ready_mode = 1;
+    while (outstanding[k] < 12) begin
+      wait_cycles(1);
+    end
+    ready_mode = 0;
+    wait_cycles(Latency + 2);
+
+    // Two misses, then a forwarded decision clears them
+    miss_reqs.push_back(k);
+    miss_reqs.push_back(k);
+    wait_cycles(4);
+    check(misses[k] == 2 && alive[k], "two misses");
+    return_reqs.push_back(k);
+    wait_cycles(3);
+    check(misses[k] == 0, "misses not cleared by a forwarded decision");
+
+    // Three misses kill it, and a dead node gets no grant
+    for (int i = 0; i < 3; i++) begin
+      miss_reqs.push_back(k);
+    end
+    wait_cycles(5);
+    check(!alive[k] && (node_stat[k].alive == 1'b0), "node alive after three misses");
+    ready_mode = 1;
+    wait_cycles(30);
+    check(outstanding[k] == 6, "dead node picked");
+    check(!grant_valid, "grant with the only enabled node dead");
+
+    // Misses and forwards of a dead node still count and clear
+    miss_reqs.push_back(k);
+    wait_cycles(3);
+    check(misses[k] == 4, "miss of a dead node");
+    return_reqs.push_back(k);
+    wait_cycles(3);
+    check((misses[k] == 0) && !alive[k], "forward revived the node");
+
+    // Revival and a miss on the same node in one cycle: revival wins
+    revive_reqs.push_back(k);
+    miss_reqs.push_back(k);
+    wait_cycles(3);
+    check(alive[k] && (misses[k] == 0), "revival with a miss in the same cycle");
+    j = outstanding[k];
+    wait_cycles(3 * Latency + 6);
+    check(outstanding[k] > j, "revived node not picked");
+    j = 0;
+    ready_mode = 0;
+    wait_cycles(Latency + 2);
+
+    // Revival of another node leaves this one alone
+    miss_reqs.push_back(k);
+    revive_reqs.push_back(j);
+    wait_cycles(4);
+    check(misses[k] == 1, "revival of another node touched this one");
+
+    // A limit of zero kills at the first miss, one at the first as well
+    dead_misses <= 8'd0;
+    revive_reqs.push_back(k);
+    wait_cycles(2);
+    miss_reqs.push_back(k);
+    wait_cycles(4);
+    check(!alive[k], "limit zero");
+    dead_misses <= 8'd1;
+    revive_reqs.push_back(k);
+    wait_cycles(2);
+    miss_reqs.push_back(k);
+    wait_cycles(3);
+    check(!alive[k] && (misses[k] == 1), "limit one");
+
+    // The count saturates at 255
+    dead_misses <= 8'd255;
+    revive_reqs.push_back(k);
+    wait_cycles(2);
+    ready_mode = 1;
+    while (outstanding[k] < 255) begin
+      wait_cycles(1);
+    end
+    for (int i = 0; i < 254; i++) begin
+      miss_reqs.push_back(k);
+    end
+    wait_cycles(260);
+    check(alive[k] && (misses[k] == 254), "254 misses under a limit of 255");
+    while (outstanding[k] < 255) begin
+      wait_cycles(1);
+    end
+    ready_mode = 0;
+    for (int i = 0; i < 3; i++) begin
+      miss_reqs.push_back(k);
+    end
+    wait_cycles(6);
+    check(!alive[k] && (misses[k] == 255) && (node_stat[k].misses == 8'd255),
+          "count past 255 not saturated");
+    drain_node(k);
+    check(deaths >= 4 && revivals >= 4, "deaths and revivals");
+  endtask
+
+  // Reassignment moves among record picks, with misses, revivals and
+  // configuration changes
+  task automatic test_reassign(input int cycles);
+    random_nodes(80, 6);
+    dead_misses <= 8'd3;
+    stimulus     = 1'b1;
+    config_pct   = 10;
+    ready_mode   = 2;
+    miss_pct     = 20;
+    revive_pct   = 20;
+    reassign_pct = 15;
+    wait_cycles(cycles / 2);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(cycles / 2);
+    stimulus   = 1'b0;
+    ready_mode = 0;
+    wait_cycles(8);
+    check(moves > 50, $sformatf("only %0d moves", moves));
+    check(forced_moves > 0 || (Nodes > 8), "no reassignment without a candidate");
+    check(deaths > 0 && revivals > 0, "no deaths or revivals");
+    check(candidate_checks > 20, $sformatf("only %0d candidate checks", candidate_checks));
+    $display("lrb_dispatch_tb: %0d moves, %0d without a candidate, %0d deaths", moves,
+             forced_moves, deaths);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -665,6 +983,9 @@ module lrb_dispatch_tb
       test_weight_change();
       "dispatch_credit_lower": test_credit_lower();
       "dispatch_disable", "dispatch_disable_formal": test_disable();
+      "dispatch_health", "dispatch_health_five": test_health();
+      "dispatch_reassign", "dispatch_reassign_formal", "dispatch_reassign_five":
+      test_reassign(12000);
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase
 

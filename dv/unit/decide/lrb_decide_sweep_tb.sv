@@ -1,0 +1,1190 @@
+// =============================================================================
+// lrb_decide_sweep_tb.sv
+// Overdue sweep, reassignment and node health tests
+// =============================================================================
+
+module lrb_decide_sweep_tb
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FORMAL
+);
+
+  localparam int Nodes = CFG.nodes;
+  localparam int Handles = CFG.handles;
+  localparam int Unit = 1 << DEC_TIME_SHIFT;
+  localparam int WatchdogCycles = 900000;
+  localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
+  localparam int Latency = (Levels + 1) / 2;
+
+  typedef enum int {
+    RES_FORWARD,
+    RES_UNKNOWN,
+    RES_DUPLICATE,
+    RES_STALE,
+    RES_WRONG_NODE,
+    RES_FORCED,
+    RES_REASSIGNED
+  } result_e;
+
+  typedef struct {
+    bit        valid;
+    bit [31:0] l1id;
+    int        node;
+    bit [2:0]  gen;
+    bit [1:0]  epoch;
+    int        reassigns;
+    int        stamp_cycle;
+  } model_entry_t;
+
+  typedef struct {
+    int        due;
+    bit [63:0] value;
+  } plan_t;
+
+  // ===========================================================================
+  // Clock, reset and units
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   reset_cycle = 0;
+
+  always #5 clk = !clk;
+
+  dec_cfg_t                cfg;
+  node_cfg_t  [ Nodes-1:0] node_cfg;
+  logic                    revive_valid = 1'b0;
+  logic       [NODE_W-1:0] revive_node = '0;
+  logic                    grant_valid;
+  logic                    grant_ready = 1'b0;
+  logic       [NODE_W-1:0] grant_node;
+  logic                    alloc_valid = 1'b0;
+  logic                    alloc_ready;
+  alloc_req_t              alloc_req;
+  alloc_rsp_t              alloc_rsp;
+  logic                    in_valid = 1'b0;
+  logic                    in_ready;
+  logic       [      63:0] in_data;
+  logic                    out_valid;
+  logic                    out_ready = 1'b1;
+  logic       [      63:0] out_data;
+  logic                    ret_valid;
+  logic       [NODE_W-1:0] ret_node;
+  logic                    ret_miss;
+  logic                    reassign_req;
+  logic                    reassign_ready;
+  logic                    best_valid;
+  logic       [NODE_W-1:0] best_node;
+  logic                    second_valid;
+  logic       [NODE_W-1:0] second_node;
+  logic                    move_valid;
+  logic       [NODE_W-1:0] move_node;
+  logic                    notice_valid;
+  logic                    notice_ready = 1'b1;
+  notice_t                 notice;
+  logic                    quiet;
+  logic       [HANDLE_W:0] used;
+  dec_evt_t                evt;
+  logic                    credit_avail;
+  node_stat_t [ Nodes-1:0] node_stat;
+
+  lrb_dispatch #(
+      .CFG(CFG)
+  ) u_dispatch (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .node_cfg_i             (node_cfg),
+      .node_wr_i              (1'b0),
+      .node_wr_idx_i          (8'd0),
+      .revive_valid_i         (revive_valid),
+      .revive_node_i          (revive_node),
+      .dead_misses_i          (cfg.dead_misses),
+      .grant_valid_o          (grant_valid),
+      .grant_ready_i          (grant_ready),
+      .grant_node_o           (grant_node),
+      .credit_ret_valid_i     (ret_valid),
+      .credit_ret_node_i      (ret_node),
+      .credit_ret_miss_i      (ret_miss),
+      .reassign_req_i         (reassign_req),
+      .reassign_ready_o       (reassign_ready),
+      .reassign_best_valid_o  (best_valid),
+      .reassign_best_o        (best_node),
+      .reassign_second_valid_o(second_valid),
+      .reassign_second_o      (second_node),
+      .move_valid_i           (move_valid),
+      .move_node_i            (move_node),
+      .credit_avail_o         (credit_avail),
+      .node_stat_o            (node_stat)
+  );
+
+  lrb_decide #(
+      .CFG(CFG)
+  ) u_decide (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cfg_i                  (cfg),
+      .alloc_valid_i          (alloc_valid),
+      .alloc_ready_o          (alloc_ready),
+      .alloc_req_i            (alloc_req),
+      .alloc_rsp_o            (alloc_rsp),
+      .dec_in_tvalid_i        (in_valid),
+      .dec_in_tready_o        (in_ready),
+      .dec_in_tdata_i         (in_data),
+      .dec_out_tvalid_o       (out_valid),
+      .dec_out_tready_i       (out_ready),
+      .dec_out_tdata_o        (out_data),
+      .credit_ret_valid_o     (ret_valid),
+      .credit_ret_node_o      (ret_node),
+      .credit_ret_miss_o      (ret_miss),
+      .reassign_req_o         (reassign_req),
+      .reassign_ready_i       (reassign_ready),
+      .reassign_best_valid_i  (best_valid),
+      .reassign_best_i        (best_node),
+      .reassign_second_valid_i(second_valid),
+      .reassign_second_i      (second_node),
+      .move_valid_o           (move_valid),
+      .move_node_o            (move_node),
+      .notice_valid_o         (notice_valid),
+      .notice_ready_i         (notice_ready),
+      .notice_o               (notice),
+      .quiesce_i              (1'b0),
+      .quiet_o                (quiet),
+      .used_o                 (used),
+      .evt_o                  (evt)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int    checks = 0;
+  int    errors = 0;
+  string name;
+  string test;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("lrb_decide_sweep_tb %s cycle %0d: %s", test, cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "lrb_decide_sweep_tb %s: watchdog expired at cycle %0d", test, cycle);
+    end
+  end
+
+  function automatic bit [63:0] word(bit [31:0] l1id, int handle, int node, bit [2:0] gen,
+                                     bit [3:0] decision, bit [1:0] epoch, bit forced);
+    bit [63:0] value;
+    value[31:0]  = l1id;
+    value[45:32] = 14'(handle);
+    value[53:46] = 8'(node);
+    value[56:54] = gen;
+    value[60:57] = decision;
+    value[62:61] = epoch;
+    value[63]    = forced;
+    return value;
+  endfunction
+
+  function automatic int cost(input int weight);
+    return 4096 / ((weight == 0) ? 1 : weight);
+  endfunction
+
+  // Coarse time of a cycle, counted from the release of reset
+  function automatic int coarse(input int at);
+    return ((at - reset_cycle) / Unit) % 4096;
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  model_entry_t        ent                 [Handles];
+  int                  m_fresh = 0;
+  int                  m_free              [      $];
+  int                  m_used = 0;
+  int                  outstanding         [  Nodes];
+  bit                  alive               [  Nodes];
+  int                  misses              [  Nodes];
+  int                  grants              [      $];
+  bit           [63:0] accepted            [      $];
+  bit           [63:0] exp_out             [      $];
+  bit           [63:0] exp_notice          [      $];
+  int                  count               [      7];
+  int                  handle_result       [Handles];
+  int                  pending_grants = 0;
+  bit                  exact_pick = 1'b1;
+  int                  last_config = 0;
+  bit           [31:0] next_l1id = 32'h100;
+
+  function automatic void model_reset();
+    for (int h = 0; h < Handles; h++) begin
+      ent[h].valid = 1'b0;
+      handle_result[h] = -1;
+    end
+    for (int n = 0; n < Nodes; n++) begin
+      outstanding[n] = 0;
+      alive[n] = 1'b1;
+      misses[n] = 0;
+    end
+    m_fresh = 0;
+    m_free.delete();
+    m_used = 0;
+    grants.delete();
+    pending_grants = 0;
+    accepted.delete();
+    exp_out.delete();
+    exp_notice.delete();
+  endfunction
+
+  function automatic int next_handle();
+    if (m_fresh < Handles) begin
+      return m_fresh;
+    end
+    return (m_free.size() > 0) ? m_free[0] : -1;
+  endfunction
+
+  function automatic bit eligible(input int n);
+    return node_cfg[n].enable && alive[n] && (outstanding[n] < int'(node_cfg[n].credit));
+  endfunction
+
+  function automatic int load(input int n);
+    return outstanding[n] * cost(int'(node_cfg[n].weight));
+  endfunction
+
+  // Eligible node of lowest load other than one, ties to the lowest number
+  function automatic int lowest_other(input int other);
+    int best = -1;
+    for (int n = 0; n < Nodes; n++) begin
+      if ((n != other) && eligible(n) && ((best < 0) || (load(n) < load(best)))) begin
+        best = n;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void miss(input int n);
+    misses[n] = (misses[n] == 255) ? 255 : misses[n] + 1;
+    if (misses[n] >= int'(cfg.dead_misses)) begin
+      alive[n] = 1'b0;
+    end
+  endfunction
+
+  function automatic bit overdue_by_now(input int h, input int at);
+    int age;
+    age = (coarse(at) - coarse(ent[h].stamp_cycle) + 4096) % 4096;
+    return age >= int'(cfg.overdue);
+  endfunction
+
+  function automatic void free_entry(input int h);
+    ent[h].valid = 1'b0;
+    m_free.push_back(h);
+    m_used--;
+    outstanding[ent[h].node]--;
+  endfunction
+
+  task automatic model_decision(input bit [63:0] value);
+    int      h;
+    result_e result;
+    h = int'(value[45:32]);
+    if (h >= m_fresh) begin
+      result = RES_UNKNOWN;
+    end else if (!ent[h].valid) begin
+      result = RES_DUPLICATE;
+    end else if ((ent[h].l1id != value[31:0]) || (ent[h].gen != value[56:54]) ||
+                 (ent[h].epoch != value[62:61])) begin
+      result = RES_STALE;
+    end else if (ent[h].node != int'(value[53:46])) begin
+      result = RES_WRONG_NODE;
+    end else begin
+      result = RES_FORWARD;
+    end
+    check(
+        {evt.forwarded, evt.unknown, evt.duplicate, evt.stale, evt.wrong_node} ==
+              {result == RES_FORWARD, result == RES_UNKNOWN, result == RES_DUPLICATE,
+               result == RES_STALE, result == RES_WRONG_NODE},
+        $sformatf(
+        "decision for handle %0d: event bits %b, expected %s",
+        h,
+        {
+          evt.forwarded, evt.unknown, evt.duplicate, evt.stale, evt.wrong_node
+        },
+        result.name()
+        ));
+    count[result]++;
+    if (h < Handles) begin
+      handle_result[h] = result;
+    end
+    if (result == RES_FORWARD) begin
+      exp_out.push_back(word(
+                        ent[h].l1id, h, ent[h].node, ent[h].gen, value[60:57], ent[h].epoch, 1'b0));
+      check(ret_valid && !ret_miss && (int'(ret_node) == ent[h].node),
+            "credit return of a forwarded decision");
+      misses[ent[h].node] = 0;
+      free_entry(h);
+    end
+  endtask
+
+  // A sweep event. The handle is read from the unit, everything else is
+  // predicted here and compared on the outputs.
+  task automatic model_sweep(input bit reassign);
+    int h;
+    int old;
+    int target;
+    h = int'(u_decide.write_q.handle);
+    check((h < m_fresh) && ent[h].valid, $sformatf("sweep event on handle %0d, not in use", h));
+    if (!((h < m_fresh) && ent[h].valid)) begin
+      return;
+    end
+    old = ent[h].node;
+    check(overdue_by_now(h, cycle), $sformatf("handle %0d closed by the sweep before overdue", h));
+    check(ret_valid && ret_miss && (int'(ret_node) == old), $sformatf(
+          "credit return of the sweep on node %0d, expected %0d", ret_node, old));
+    target = lowest_other(old);
+    if (reassign) begin
+      check((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)),
+            "reassignment in force mode or past the limit");
+      check(move_valid && (int'(move_node) != old) && eligible(int'(move_node)), $sformatf(
+            "reassignment of handle %0d to node %0d", h, move_node));
+      if (exact_pick && (cycle - last_config > 64)) begin
+        check(int'(move_node) == target, $sformatf(
+              "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
+      end
+      miss(old);
+      outstanding[old]--;
+      outstanding[move_node]++;
+      ent[h].node = int'(move_node);
+      ent[h].gen  = ent[h].gen + 1'b1;
+      ent[h].reassigns++;
+      ent[h].stamp_cycle = cycle;
+      exp_notice.push_back(word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'd0, ent[h].epoch, 1'b0));
+      count[RES_REASSIGNED]++;
+      handle_result[h] = RES_REASSIGNED;
+    end else begin
+      if ((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)) &&
+          exact_pick && (cycle - last_config > 64)) begin
+        check(target < 0, $sformatf(
+              "handle %0d forced with node %0d eligible for a reassignment", h, target));
+      end
+      check(!move_valid, "move with a forced accept");
+      exp_out.push_back(word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'b0001, ent[h].epoch, 1'b1));
+      miss(old);
+      free_entry(h);
+      count[RES_FORCED]++;
+      handle_result[h] = RES_FORCED;
+    end
+  endtask
+
+  // Unit outputs against the model, sampled before each edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      int sum;
+
+      // Node state and credit conservation before this edge's updates
+      sum = 0;
+      for (int n = 0; n < Nodes; n++) begin
+        sum += int'(node_stat[n].outstanding);
+        check(
+            (int'(node_stat[n].outstanding) == outstanding[n]) &&
+                  (node_stat[n].alive == alive[n]) && (int'(node_stat[n].misses) == misses[n]),
+            $sformatf(
+            "node %0d stat %0d %0b %0d, expected %0d %0b %0d",
+            n,
+            node_stat[n].outstanding,
+            node_stat[n].alive,
+            node_stat[n].misses,
+            outstanding[n],
+            alive[n],
+            misses[n]
+            ));
+      end
+      check(sum == int'(used) + grants.size(), $sformatf(
+            "credits %0d, entries %0d and grants not yet allocated %0d", sum, used, grants.size()));
+      check(int'(used) == m_used, $sformatf("used %0d, model %0d", used, m_used));
+
+      // Picks and allocations
+      if (grant_valid && grant_ready) begin
+        check(eligible(int'(grant_node)), $sformatf("grant of node %0d, not eligible", grant_node));
+        check(!reassign_req && !move_valid, "grant with a reassignment pending");
+        outstanding[grant_node]++;
+        grants.push_back(int'(grant_node));
+      end
+      if (alloc_valid && alloc_ready) begin
+        int h;
+        h = next_handle();
+        check((h >= 0) && (int'(alloc_rsp.handle) == h), $sformatf(
+              "allocated handle %0d, expected %0d", alloc_rsp.handle, h));
+        if (h >= 0) begin
+          if (m_fresh < Handles) begin
+            m_fresh++;
+          end else begin
+            void'(m_free.pop_front());
+          end
+          ent[h] = '{1'b1, alloc_req.l1id, int'(alloc_req.node), 3'd0, cfg.epoch, 0, cycle};
+          handle_result[h] = -1;
+          m_used++;
+        end
+        check((grants.size() > 0) && (grants[0] == int'(alloc_req.node)),
+              "allocation for a node that was not granted");
+        if (grants.size() > 0) begin
+          void'(grants.pop_front());
+        end
+      end
+      if (in_valid && in_ready) begin
+        accepted.push_back(in_data);
+      end
+      pending_grants = grants.size();
+
+      // Table events, one operation at a time
+      check($onehot0({evt.dec_in, evt.forced, evt.reassigned}), "two table events together");
+      if (evt.dec_in) begin
+        check(accepted.size() > 0, "decision event with no decision accepted");
+        if (accepted.size() > 0) begin
+          model_decision(accepted.pop_front());
+        end
+      end else begin
+        check(!(evt.forwarded || evt.unknown || evt.duplicate || evt.stale || evt.wrong_node),
+              "decision result without a decision");
+      end
+      if (evt.forced || evt.reassigned) begin
+        model_sweep(evt.reassigned);
+      end
+      if (!(evt.forwarded || evt.forced || evt.reassigned)) begin
+        check(!ret_valid && !move_valid, "credit return or move with no table event");
+      end
+
+      // Revival after this edge
+      if (revive_valid) begin
+        alive[revive_node]  = 1'b1;
+        misses[revive_node] = 0;
+      end
+
+      // Output beats and notices, every field
+      if (out_valid && out_ready) begin
+        check(exp_out.size() > 0, $sformatf("unexpected output %h", out_data));
+        if (exp_out.size() > 0) begin
+          check(out_data == exp_out[0], $sformatf("output %h, expected %h", out_data, exp_out[0]));
+          void'(exp_out.pop_front());
+        end
+      end
+      if (notice_valid && notice_ready) begin
+        bit [63:0] seen;
+        seen = word(notice.l1id, int'(notice.handle), int'(notice.node), notice.gen, 4'd0,
+                    notice.epoch, 1'b0);
+        check(exp_notice.size() > 0, "unexpected notice");
+        if (exp_notice.size() > 0) begin
+          check(seen == exp_notice[0], $sformatf("notice %h, expected %h", seen, exp_notice[0]));
+          void'(exp_notice.pop_front());
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  int                records_wanted = 0;
+  int                grant_pct = 100;
+  int                in_gap_pct = 0;
+  int                out_ready_pct = 100;
+  int                notice_ready_pct = 100;
+  alloc_req_t        alloc_queue            [$];
+  bit         [63:0] dec_queue              [$];
+  plan_t             plans                  [$];
+  int                first_accept = -1;
+  int                last_accept = -1;
+  int                accept_count = 0;
+
+  always @(posedge clk) begin
+    // Record builder: one allocation for each grant taken
+    if (rst_n && grant_valid && grant_ready) begin
+      alloc_req_t request;
+      request.l1id = next_l1id;
+      request.node = grant_node;
+      next_l1id++;
+      alloc_queue.push_back(request);
+      records_wanted--;
+    end
+    if (rst_n && alloc_valid && alloc_ready && (alloc_queue.size() > 0)) begin
+      void'(alloc_queue.pop_front());
+    end
+    alloc_valid <= (alloc_queue.size() > 0);
+    if (alloc_queue.size() > 0) begin
+      alloc_req <= alloc_queue[0];
+    end
+    grant_ready <= rst_n && (records_wanted > 0) && (alloc_queue.size() == 0) && ($urandom_range(
+        99
+    ) < grant_pct);
+
+    // Planned decisions fall due
+    for (int i = plans.size() - 1; i >= 0; i--) begin
+      if (plans[i].due <= cycle) begin
+        dec_queue.push_back(plans[i].value);
+        plans.delete(i);
+      end
+    end
+
+    // Decision input
+    if (rst_n && in_valid && in_ready && (dec_queue.size() > 0)) begin
+      void'(dec_queue.pop_front());
+      if (first_accept < 0) begin
+        first_accept = cycle;
+      end
+      last_accept = cycle;
+      accept_count++;
+      in_valid <= 1'b0;
+    end
+    if (!(rst_n && in_valid && !in_ready)) begin
+      if ((dec_queue.size() > 0) && ($urandom_range(99) >= in_gap_pct)) begin
+        in_valid <= 1'b1;
+        in_data  <= dec_queue[0];
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end
+    out_ready <= ($urandom_range(99) < out_ready_pct);
+    notice_ready <= ($urandom_range(99) < notice_ready_pct);
+  end
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+
+  task automatic set_config(input dec_mode_e mode, input int overdue, input int max_reassign,
+                            input int dead_misses);
+    cfg.mode         <= mode;
+    cfg.overdue      <= 12'(overdue);
+    cfg.max_reassign <= 4'(max_reassign);
+    cfg.dead_misses  <= 8'(dead_misses);
+    last_config = cycle;
+    @(posedge clk);
+  endtask
+
+  task automatic set_node(input int n, input bit enable, input int credit);
+    node_cfg[n].enable <= enable;
+    node_cfg[n].credit <= 8'(credit);
+    node_cfg[n].weight <= 4'd1;
+    last_config = cycle;
+  endtask
+
+  task automatic set_nodes(input int enables, input int credit);
+    for (int n = 0; n < Nodes; n++) begin
+      set_node(n, enables[n], credit);
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic revive(input int n);
+    @(posedge clk);
+    revive_valid <= 1'b1;
+    revive_node  <= 8'(n);
+    @(posedge clk);
+    revive_valid <= 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic dispatch(input int records);
+    int waited = 0;
+    records_wanted += records;
+    while (((records_wanted > 0) || (alloc_queue.size() > 0) || alloc_valid) && (waited < 2000))
+    begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    check(waited < 2000, "records not dispatched");
+  endtask
+
+  // The correct decision of the current holder of an entry
+  function automatic bit [63:0] current_word(input int h, input bit [3:0] decision);
+    return word(ent[h].l1id, h, ent[h].node, ent[h].gen, decision, ent[h].epoch, 1'b0);
+  endfunction
+
+  task automatic send(input bit [63:0] value, input int delay = 0);
+    plans.push_back('{cycle + delay, value});
+  endtask
+
+  task automatic wait_drained(input int limit);
+    int waited = 0;
+    while (((plans.size() > 0) || (dec_queue.size() > 0) || in_valid || (accepted.size() > 0) ||
+            (exp_out.size() > 0) || (exp_notice.size() > 0)) && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(6);
+    check(waited < limit, "traffic did not drain");
+  endtask
+
+  // Waits until the given cycle offset from the next coarse time step
+  task automatic wait_boundary(input int offset);
+    int boundary;
+    boundary = reset_cycle + Unit * (((cycle - reset_cycle) / Unit) + 1);
+    while (cycle < boundary + offset) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Waits until the coarse time has moved on by the given units
+  task automatic wait_units(input int count);
+    int target;
+    target = coarse(cycle) + count;
+    while (coarse(
+        cycle
+    ) < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int handle_on(input int n);
+    for (int h = 0; h < m_fresh; h++) begin
+      if (ent[h].valid && (ent[h].node == n)) begin
+        return h;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic scramble_table();
+    logic [255:0] ones;
+    logic [255:0] value;
+    int           width;
+    u_decide.u_table.g_flops.mem_q[0] = '1;
+    ones = {u_decide.u_table.g_flops.mem_q[0]};
+    width = $countones(ones);
+    for (int h = 0; h < Handles; h++) begin
+      value = {$urandom, $urandom, $urandom} & ones;
+      value[width-1] = 1'b1;
+      u_decide.u_table.g_flops.mem_q[h] = value;
+    end
+  endtask
+
+  task automatic reset_unit(input bit scramble);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    alloc_queue.delete();
+    dec_queue.delete();
+    plans.delete();
+    records_wanted = 0;
+    if (scramble) begin
+      scramble_table();
+    end
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    reset_cycle = cycle + 1;
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Overdue entries force-accepted, late decisions then duplicate or stale
+  task automatic test_force();
+    int kept   [$];
+    int forced;
+    set_config(MODE_FORCE, 1, 2, 200);
+    set_nodes('1, 8);
+    dispatch(Handles / 2);
+    for (int h = 0; h < Handles / 2; h++) begin
+      if (h % 2 == 0) begin
+        send(current_word(h, 4'd5), $urandom_range(100));
+      end else begin
+        kept.push_back(h);
+      end
+    end
+    wait_drained(500);
+    check(count[RES_FORWARD] == Handles / 4, "forwarded before the sweep");
+
+    // Nothing is forced inside the unit of dispatch
+    wait_boundary(-20);
+    check(count[RES_FORCED] == 0, "forced before the entries were overdue");
+    wait_boundary(0);
+    wait_cycles(300);
+    wait_drained(500);
+    check(count[RES_FORCED] == kept.size(), $sformatf(
+          "%0d forced, expected %0d", count[RES_FORCED], kept.size()));
+    foreach (kept[i]) begin
+      check(handle_result[kept[i]] == RES_FORCED, $sformatf("handle %0d not forced", kept[i]));
+    end
+
+    // The old holders decide late: duplicates, then stale once reissued
+    foreach (kept[i]) begin
+      send(word(32'h100 + kept[i], kept[i], 0, 3'd0, 4'd1, 2'd0, 1'b0));
+    end
+    wait_drained(500);
+    check(count[RES_DUPLICATE] == kept.size(), "late decisions after a forced accept");
+    forced = count[RES_FORCED];
+    dispatch(Handles);
+    foreach (kept[i]) begin
+      send(word(32'h100 + kept[i], kept[i], 0, 3'd0, 4'd1, 2'd0, 1'b0));
+    end
+    wait_drained(500);
+    check(count[RES_STALE] + count[RES_WRONG_NODE] > 0, "late decisions against reissued entries");
+    for (int h = 0; h < Handles; h++) begin
+      if (ent[h].valid) begin
+        send(current_word(h, 4'd2));
+      end
+    end
+    wait_drained(500);
+    check(m_used == 0, "entries left after every decision");
+    check(count[RES_FORCED] == forced, "forced accept after every entry was decided");
+  endtask
+
+  // Reassignment, the old holder's decision stale and the new one's
+  // forwarded, then the limit and a forced accept
+  task automatic test_reassign();
+    int h;
+    int first;
+    set_config(MODE_REASSIGN, 1, 2, 200);
+    set_nodes('1, 4);
+    dispatch(Nodes);
+    h = handle_on(0);
+    check(h >= 0, "no entry on node 0");
+    for (int k = 0; k < m_fresh; k++) begin
+      if (k != h) begin
+        send(current_word(k, 4'd3));
+      end
+    end
+    wait_drained(500);
+
+    wait_boundary(0);
+    wait_cycles(300);
+    wait_drained(500);
+    check(handle_result[h] == RES_REASSIGNED, "entry not reassigned");
+    check((ent[h].gen == 3'd1) && (ent[h].node == 1), $sformatf(
+          "entry on node %0d generation %0d after reassignment", ent[h].node, ent[h].gen));
+    check((misses[0] == 1) && (count[RES_REASSIGNED] == 1), "miss of the old node");
+
+    // The old node decides late, the new node in time
+    send(word(ent[h].l1id, h, 0, 3'd0, 4'd1, ent[h].epoch, 1'b0));
+    wait_drained(500);
+    check(count[RES_STALE] == 1, "old holder's decision not stale");
+    send(current_word(h, 4'd9));
+    wait_drained(500);
+    check((handle_result[h] == RES_FORWARD) && (misses[1] == 0), "new holder's decision");
+
+    // Never decided: two reassignments, then forced
+    dispatch(1);
+    first = -1;
+    for (int k = 0; k < m_fresh; k++) begin
+      if (ent[k].valid) begin
+        first = k;
+      end
+    end
+    check(first >= 0, "no entry dispatched");
+    for (int step = 0; step < 3; step++) begin
+      wait_boundary(0);
+      wait_cycles(300);
+      wait_drained(500);
+      if (step < 2) begin
+        check(
+            ent[first].valid && (ent[first].gen == 3'(step + 1)) &&
+                  (handle_result[first] == RES_REASSIGNED),
+            $sformatf("reassignment %0d", step + 1));
+      end
+    end
+    check(!ent[first].valid && (handle_result[first] == RES_FORCED), "forced after the limit");
+    check(count[RES_REASSIGNED] == 3, "reassignments");
+  endtask
+
+  // One node dies with an overdue entry while every other node is at its
+  // credit limit, so the entry is forced. Revival brings it back.
+  task automatic test_no_candidate();
+    int h;
+    set_config(MODE_REASSIGN, 2, 2, 1);
+    set_nodes('1, 2);
+    set_node(0, 1'b1, 1);
+    for (int n = 1; n < Nodes; n++) begin
+      set_node(n, 1'b0, 2);
+    end
+    @(posedge clk);
+    dispatch(1);
+    h = handle_on(0);
+    check(h >= 0, "no entry on node 0");
+    wait_units(1);
+    for (int n = 1; n < Nodes; n++) begin
+      set_node(n, 1'b1, 2);
+    end
+    @(posedge clk);
+    dispatch(2 * (Nodes - 1));
+    for (int n = 1; n < Nodes; n++) begin
+      check(outstanding[n] == 2, $sformatf("node %0d not at its limit", n));
+    end
+
+    // Node 0's entry is overdue first and has nowhere to go
+    while (ent[h].valid) begin
+      @(posedge clk);
+    end
+    wait_drained(500);
+    check(handle_result[h] == RES_FORCED, "entry with no eligible node not forced");
+    check(!alive[0] && (node_stat[0].alive == 1'b0), "node 0 alive after its miss");
+    for (int n = 1; n < Nodes; n++) begin
+      check(alive[n], "other node dead");
+    end
+
+    // The others follow, each forced or moved as the credits allow
+    wait_units(2);
+    wait_drained(500);
+    check(m_used == 0, "entries left after the sweep");
+
+    // Revival, then node 0 takes records again
+    for (int n = 0; n < Nodes; n++) begin
+      revive(n);
+    end
+    check(alive[0] && (misses[0] == 0), "node 0 not revived");
+    for (int n = 1; n < Nodes; n++) begin
+      set_node(n, 1'b0, 2);
+    end
+    @(posedge clk);
+    dispatch(1);
+    check(outstanding[0] == 1, "revived node not dispatched to");
+  endtask
+
+  // A decision and the sweep meet on one entry at every cycle offset
+  task automatic test_collide();
+    int h;
+    int boundary;
+    int outcome[7];
+    int rounds = 0;
+    for (int r = 0; r < 7; r++) begin
+      outcome[r] = 0;
+    end
+    set_nodes('1, 4);
+    for (int pass = 0; pass < 2; pass++) begin
+      set_config(pass ? MODE_REASSIGN : MODE_FORCE, 1, 3, 200);
+      for (int offset = -4; offset <= 12; offset++) begin
+        dispatch(1);
+        h = -1;
+        for (int k = 0; k < m_fresh; k++) begin
+          if (ent[k].valid) begin
+            h = k;
+          end
+        end
+        check(h >= 0, "no entry");
+        boundary = reset_cycle + Unit * (((cycle - reset_cycle) / Unit) + 1);
+        while (cycle < boundary + offset - 1) begin
+          @(posedge clk);
+        end
+        send(current_word(h, 4'd7));
+        wait_drained(500);
+        outcome[handle_result[h]]++;
+        if (ent[h].valid) begin
+          send(current_word(h, 4'd6));
+          wait_drained(500);
+        end
+        check(!ent[h].valid, "entry left after the collision");
+        rounds++;
+      end
+    end
+    check(outcome[RES_FORWARD] > 0, "the decision never came first");
+    check(count[RES_FORCED] > 0, "the forced accept never came first");
+    check(count[RES_REASSIGNED] > 0, "the reassignment never came first");
+    check(count[RES_FORWARD] + count[RES_FORCED] == rounds, "one close per round");
+    $display("lrb_decide_sweep_tb: %0d rounds, %0d forced, %0d reassigned, %0d stale", rounds,
+             count[RES_FORCED], count[RES_REASSIGNED], count[RES_STALE]);
+  endtask
+
+  // From a table of valid-looking entries, the sweep touches only handles
+  // issued since reset
+  task automatic test_fresh();
+    set_nodes('1, 8);
+    for (int pass = 0; pass < 2; pass++) begin
+      int closed_before;
+      set_config(pass ? MODE_REASSIGN : MODE_FORCE, 0, 2, 200);
+      reset_unit(1'b1);
+      closed_before = count[RES_FORCED] + count[RES_REASSIGNED];
+      wait_cycles(2000);
+      check((count[RES_FORCED] + count[RES_REASSIGNED] == closed_before) && (exp_out.size() == 0),
+            "sweep event with no handle issued");
+      dispatch(2);
+      wait_cycles(200);
+      wait_drained(1000);
+      check(m_used == 0, "issued entries not closed by the sweep at overdue zero");
+      check(m_fresh == 2, "fresh handles");
+      dispatch(Handles);
+      wait_cycles(500);
+      wait_drained(2000);
+    end
+    check(count[RES_FORCED] > 4, "too few forced accepts");
+    check(count[RES_REASSIGNED] > 2, "too few reassignments");
+  endtask
+
+  // Decisions back to back while the sweep works through overdue entries
+  task automatic test_throughput();
+    int targets[$];
+    int decisions;
+    for (int pass = 0; pass < 2; pass++) begin
+      set_config(pass ? MODE_REASSIGN : MODE_FORCE, 1, 1, 200);
+      set_nodes('1, 255);
+      dispatch(Handles - 1);
+      targets.delete();
+      for (int h = 0; h < Handles; h++) begin
+        if (ent[h].valid && (h % 3 != 0)) begin
+          targets.push_back(h);
+        end
+      end
+      decisions = targets.size();
+
+      // The stream crosses the step at which the rest become overdue
+      wait_boundary(-(decisions / 2));
+      first_accept = -1;
+      accept_count = 0;
+      foreach (targets[i]) begin
+        dec_queue.push_back(current_word(targets[i], 4'd1));
+      end
+      wait_drained(4 * Handles + 500);
+      check(accept_count == decisions, "decisions accepted");
+      check(last_accept - first_accept + 1 == decisions, $sformatf(
+            "%0d decisions accepted over %0d cycles", decisions, last_accept - first_accept + 1));
+      $display("lrb_decide_sweep_tb: %0d decisions in %0d cycles with the sweep running",
+               decisions, last_accept - first_accept + 1);
+      wait_cycles(300);
+      wait_drained(500);
+      check((count[RES_FORCED] + count[RES_REASSIGNED] > 0), "sweep idle during the test");
+      for (int step = 0; step < 2; step++) begin
+        wait_boundary(0);
+        wait_cycles(300);
+        wait_drained(500);
+      end
+      check(m_used == 0, "entries left after the sweep");
+    end
+    check(count[RES_REASSIGNED] > 0, "no reassignments alongside");
+  endtask
+
+  // Notices and forced accepts held back by their streams, then released
+  task automatic test_backpressure();
+    int moved;
+    set_config(MODE_REASSIGN, 1, 1, 200);
+    set_nodes('1, 8);
+    dispatch(Handles / 2);
+    notice_ready_pct = 0;
+    out_ready_pct = 0;
+
+    // Reassignments wait for notice room, and records wait behind them
+    wait_boundary(0);
+    wait_cycles(500);
+    moved = count[RES_REASSIGNED];
+    check((moved > 0) && (moved < Handles / 2), $sformatf(
+          "%0d reassigned with the notice stream stopped", moved));
+    records_wanted = 2;
+    wait_cycles(200);
+    check(records_wanted == 2, "record dispatched with a reassignment waiting");
+    notice_ready_pct = 100;
+    wait_cycles(500);
+    check(count[RES_REASSIGNED] == Handles / 2, "reassignments after the notices resumed");
+    check(records_wanted == 0, "records not dispatched after the reassignments");
+
+    // Forced accepts and decisions fill the output, and nothing is lost
+    wait_boundary(0);
+    for (int i = 0; i < 12; i++) begin
+      send(word($urandom, Handles + i, 0, 3'd0, 4'd1, 2'd0, 1'b0));
+    end
+    wait_cycles(800);
+    check(!in_ready, "decision input open with the output full");
+    out_ready_pct = 30;
+    wait_drained(4000);
+    check(m_used == 2, "entries left after the output resumed");
+    check(count[RES_FORCED] == Handles / 2, "forced accepts");
+  endtask
+
+  // A reassignment waiting for notice room, then for output room, ends in a
+  // forced accept once no other node is eligible
+  task automatic test_retry_room();
+    int pending;
+    set_config(MODE_REASSIGN, 1, 3, 200);
+    set_nodes(7, 20);
+    dispatch(11);
+    notice_ready_pct = 0;
+    out_ready_pct = 0;
+    wait_boundary(0);
+    wait_cycles(60);
+    check(reassign_req && (count[RES_REASSIGNED] == 2), $sformatf(
+          "%0d reassigned, request %0b, with the notice stream stopped",
+          count[RES_REASSIGNED],
+          reassign_req
+          ));
+    pending = int'(u_decide.retry_handle_q);
+    check(ent[pending].valid, "pending entry not in use");
+
+    // No other node left, and the output filled by forwarded decisions
+    for (int n = 0; n < Nodes; n++) begin
+      set_node(n, n == ent[pending].node, 20);
+    end
+    for (int h = 0; h < m_fresh; h++) begin
+      if (ent[h].valid && (h != pending) && (handle_result[h] == -1)) begin
+        send(current_word(h, 4'd4));
+      end
+    end
+    wait_cycles(100);
+    check(!out_valid || !in_ready || (dec_queue.size() == 0), "output not filled");
+    notice_ready_pct = 100;
+    wait_cycles(100);
+    check(ent[pending].valid, "pending entry closed with the output full");
+    out_ready_pct = 100;
+    wait_drained(1000);
+    check(!ent[pending].valid && (handle_result[pending] == RES_FORCED),
+          "pending entry not forced once the output had room");
+  endtask
+
+  // Random traffic with every mode, death, revival and backpressure
+  task automatic test_random(input int length);
+    exact_pick = 1'b0;
+    in_gap_pct = 30;
+    out_ready_pct = 70;
+    notice_ready_pct = 60;
+    grant_pct = 50;
+    for (int n = 0; n < Nodes; n++) begin
+      set_node(n, $urandom_range(99) < 85, $urandom_range(2, 8));
+    end
+    set_config(MODE_REASSIGN, 1, 2, 3);
+    for (int step = 0; step < length * 4; step++) begin
+      int action;
+      action = $urandom_range(99);
+      if (action < 8) begin
+        set_config(dec_mode_e'($urandom_range(99) < 25), $urandom_range(1, 2), ($urandom_range(99
+                   ) < 15) ? 0 : $urandom_range(1, 3), $urandom_range(2, 6));
+      end else if (action < 18) begin
+        int n;
+        n = $urandom_range(Nodes - 1);
+        set_node(n, $urandom_range(99) < 85, $urandom_range(2, 8));
+      end else if ((action < 20) && (step > 4)) begin
+        cfg.epoch <= cfg.epoch + 1'b1;
+        reset_unit($urandom_range(1));
+      end
+      if ($urandom_range(99) < 40) begin
+        int start;
+        start = $urandom_range(Nodes - 1);
+        for (int i = 0; i < Nodes; i++) begin
+          if (!alive[(start+i)%Nodes]) begin
+            revive((start + i) % Nodes);
+            break;
+          end
+        end
+      end
+      records_wanted = $urandom_range(Nodes);
+      for (int k = 0; k < Unit / 4; k++) begin
+        @(posedge clk);
+        for (int h = 0; h < m_fresh; h++) begin
+          if (ent[h].valid && ((handle_result[h] == -1) || (handle_result[h] == RES_REASSIGNED)) &&
+              ($urandom_range(
+                  9999
+              ) < 3)) begin
+            handle_result[h] = -2;
+            if ($urandom_range(99) < 70) begin
+              send(current_word(h, 4'($urandom)), $urandom_range(Unit));
+            end
+          end
+        end
+      end
+    end
+    records_wanted = 0;
+    for (int n = 0; n < Nodes; n++) begin
+      revive(n);
+    end
+    set_config(MODE_FORCE, 0, 0, 200);
+    wait_drained(Unit * 2);
+    out_ready_pct = 100;
+    notice_ready_pct = 100;
+    wait_drained(Unit);
+    check(m_used == 0, "entries left at overdue zero");
+    for (int r = 0; r < 7; r++) begin
+      result_e result;
+      result = result_e'(r);
+      $display("lrb_decide_sweep_tb: %0d %s", count[r], result.name());
+    end
+    check(
+        count[RES_FORCED] > 0 && count[RES_REASSIGNED] > 0 && count[RES_FORWARD] > 0 &&
+          count[RES_STALE] > 0,
+        "random run missed an outcome");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    cfg = '{
+        mode: MODE_FORCE,
+        overdue: RST_OVERDUE,
+        max_reassign: RST_MAX_REASSIGN,
+        dead_misses: RST_DEAD_MISSES,
+        epoch: 2'd0
+    };
+    for (int n = 0; n < Nodes; n++) begin
+      node_cfg[n] = '{enable: 1'b0, weight: RST_WEIGHT, credit: RST_CREDIT};
+    end
+    for (int r = 0; r < 7; r++) begin
+      count[r] = 0;
+    end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "decide_sweep_force";
+    end
+    if (!$value$plusargs("LRB_TEST=%s", name)) begin
+      name = test;
+    end
+
+    scramble_table();
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    reset_cycle = cycle + 1;
+    @(posedge clk);
+
+    case (test)
+      "decide_sweep_force": test_force();
+      "decide_sweep_reassign": test_reassign();
+      "decide_sweep_no_candidate": test_no_candidate();
+      "decide_sweep_collide": test_collide();
+      "decide_sweep_fresh": test_fresh();
+      "decide_sweep_throughput": test_throughput();
+      "decide_sweep_backpressure": test_backpressure();
+      "decide_sweep_retry_room": test_retry_room();
+      "decide_sweep_random", "decide_sweep_random_formal": test_random(8);
+      default: check(1'b0, $sformatf("no test named %s", test));
+    endcase
+
+    wait_cycles(4);
+    if ((errors == 0) && (checks > 0)) begin
+      $display("LRB-TEST PASS %s checks=%0d", name, checks);
+    end else begin
+      $display("LRB-TEST FAIL %s checks=%0d errors=%0d", name, checks, errors);
+    end
+    $finish;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Credit conservation: the nodes' outstanding counts add up to the entries
+  // in use plus the grants not yet allocated.
+  int credit_sum;
+
+  always_comb begin
+    credit_sum = 0;
+    for (int n = 0; n < Nodes; n++) begin
+      credit_sum += int'(node_stat[n].outstanding);
+    end
+  end
+
+  a_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_sum == int'(used) + pending_grants)
+  else $error("lrb_decide_sweep_tb: %0d credits against %0d entries", credit_sum, used);
+
+  a_one_close :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {evt.forwarded, evt.forced, evt.reassigned}
+  ))
+  else $error("lrb_decide_sweep_tb: more than one close of an entry in one cycle");
+
+endmodule
