@@ -654,7 +654,9 @@ load, ties to the lowest node number, as seen by a selection pipeline of
 pick waits for that latency, so picks come at most once every five cycles at
 full size. The selection never uses a view that misses an earlier pick, and a
 node at its credit limit, or disabled, in the cycle of the pick never receives
-the record. When no node is eligible, records wait.
+the record. When no node is eligible, records wait. A reassignment (section
+8.3) counts as a pick for the selection latency, and records wait while a
+reassignment is pending.
 
 A weight change recomputes the node's load from its outstanding count with
 one shared multiplier, so the load never drifts. An idle node takes the new
@@ -742,17 +744,27 @@ entry of the next run.
 
 A sweep reads one entry per cycle when the decision path does not need the
 table, covering only handles already issued, so one pass over 16,384 entries
-takes about 34 us. An entry whose coarse dispatch time (units of 16,384
-cycles) is ``OVERDUE`` units old (1,464 at reset, about 50 ms) is overdue.
+takes about 34 us. The sweep and reassignments use only cycles in which no
+allocation or decision is presented. An entry is overdue when
+``(now - dispatch time) mod 4096`` reaches ``OVERDUE`` (1,464 at reset, about
+50 ms), with times in units of 16,384 cycles counted from the datapath
+reset.
 In reassign mode the entry moves to the eligible node of lowest load other
 than its own, its generation is incremented, a reassignment notice goes to the
-new node and the credit moves with it. If no other node is eligible, or after
+new node and the credit moves with it. The new node is the eligible node of
+lowest load other than the entry's own, ties to the lowest number. A
+reassignment restarts the dispatch time and counts against ``MAX_REASSIGN``.
+Notices wait in a two-entry buffer. If no other node is eligible, or after
 ``MAX_REASSIGN`` reassignments (2 at reset), or in force-accept mode, a forced
-accept is emitted (decision bits 4'b0001, forced set) and the entry is freed.
+accept is emitted and the entry is freed. The forced accept carries the
+entry's L1ID, handle, node, generation and epoch, decision bits 4'b0001 and
+forced set.
 Either way the old node's miss count is incremented. A node whose miss count
 reaches ``DEAD_MISSES`` (4 at reset) is declared dead and takes no new work
-until software revives it through ``NODE_REVIVE``. A forwarded decision from
-a node clears its miss count.
+until software revives it through ``NODE_REVIVE``. A ``DEAD_MISSES`` of zero
+declares a node dead at its first miss. The miss count saturates at 255. A
+forwarded decision from a node clears its miss count without reviving it, and
+a revival clears it too.
 
 8.4 Bounds
 ----------
@@ -872,6 +884,10 @@ below.
      - Section 5.5
    * - A link enable change and a completion test on one slot
      - The test uses the mask of the cycle in which the sweep visits the slot
+   * - A revival and a miss of one node in one cycle
+     - The revival wins
+   * - A reassignment and a record pick
+     - Never in one cycle. The record waits
 
 13 Registers
 ============
@@ -1021,7 +1037,7 @@ below.
      - ``NODE_STAT[n]``
      - RO, datapath
      - 0, alive
-     - 7:0 outstanding, 15:8 miss count, 16 alive
+     - 7:0 outstanding, 15:8 miss count (saturating), 16 alive
    * - 0x1000 + 64k + 4c
      - link counters
      - RO
