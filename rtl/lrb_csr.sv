@@ -36,6 +36,7 @@ module lrb_csr
     output logic      [   NODE_W-1:0]             node_wr_idx_o,
     output logic                                  revive_valid_o,
     output logic      [   NODE_W-1:0]             revive_node_o,
+    output mon_sel_t                              mon_sel_o,
 
     // Flush
     output logic quiesce_o,
@@ -92,6 +93,9 @@ module lrb_csr
   localparam int unsigned R_SLOTS_USED = 20;
   localparam int unsigned R_FREE_PAGES = 21;
   localparam int unsigned R_DEC_USED = 22;
+  localparam int unsigned R_MON_SEL = 24;
+  localparam int unsigned R_MON_PRESCALE = 25;
+  localparam int unsigned CtrlWords = 26;
 
   // Upper address bits of each window
   localparam logic [7:0] WIN_CONTROL = 8'h00;
@@ -108,11 +112,11 @@ module lrb_csr
   // ==========================================================================
 
   localparam logic [31:0] ID_VALUE = 32'h4C52_4201;
-  localparam logic [31:0] BUILD_VALUE = (32'(CFG.robreq) << 24) | (32'($clog2(
+  localparam logic [31:0] BUILD_VALUE = (32'(CFG.robreq) << 24) | ($clog2(
       PAGES
-  )) << 16) | (32'($clog2(
+  ) << 16) | ($clog2(
       SLOTS
-  )) << 8) | 32'(LINKS);
+  ) << 8) | LINKS;
 
   localparam int unsigned DecHiReset = (HANDLES > 64) ? HANDLES - 64 : HANDLES - 1;
   localparam int unsigned DecLoReset = (HANDLES > 256) ? HANDLES - 256 : DecHiReset - 1;
@@ -198,7 +202,8 @@ module lrb_csr
 
   assign ctrl_mapped = (addr_q[7] == 1'b0) &&
       ((32'(ctrl_idx) <= R_NODE_REVIVE) || (32'(ctrl_idx) == R_SLOTS_USED) ||
-       (32'(ctrl_idx) == R_FREE_PAGES) || (32'(ctrl_idx) == R_DEC_USED));
+       (32'(ctrl_idx) == R_FREE_PAGES) || (32'(ctrl_idx) == R_DEC_USED) ||
+       (32'(ctrl_idx) == R_MON_SEL) || (32'(ctrl_idx) == R_MON_PRESCALE));
   assign ctrl_datapath = (32'(ctrl_idx) == R_SLOTS_USED) ||
       (32'(ctrl_idx) == R_FREE_PAGES) || (32'(ctrl_idx) == R_DEC_USED);
 
@@ -237,6 +242,7 @@ module lrb_csr
   logic      [ NODE_W-1:0]             node_wr_idx_q;
   logic                                revive_valid_q;
   logic      [ NODE_W-1:0]             revive_node_q;
+  mon_sel_t                            mon_sel_q;
 
   logic                                flush_busy;
   logic                                flush_done;
@@ -256,10 +262,10 @@ module lrb_csr
   // Control register words
   // --------------------------------------------------------------------------
 
-  logic [31:0] ctrl_word[23];
+  logic [31:0] ctrl_word[CtrlWords];
 
   always_comb begin
-    for (int i = 0; i < 23; i++) begin
+    for (int i = 0; i < int'(CtrlWords); i++) begin
       ctrl_word[i] = '0;
     end
     ctrl_word[R_ID]                   = ID_VALUE;
@@ -292,18 +298,23 @@ module lrb_csr
     ctrl_word[R_SLOTS_USED][8:0]      = slots_used_i;
     ctrl_word[R_FREE_PAGES][13:0]     = free_pages_i;
     ctrl_word[R_DEC_USED][14:0]       = dec_used_i;
+    ctrl_word[R_MON_SEL][7:0]         = mon_sel_q.ttype_mask;
+    ctrl_word[R_MON_SEL][15:8]        = mon_sel_q.ttype_value;
+    ctrl_word[R_MON_SEL][16]          = mon_sel_q.errors;
+    ctrl_word[R_MON_SEL][17]          = mon_sel_q.enable;
+    ctrl_word[R_MON_PRESCALE][15:0]   = mon_sel_q.prescale;
   end
 
   // --------------------------------------------------------------------------
   // Control register writes
   // --------------------------------------------------------------------------
 
-  logic               ctrl_wr     [23];
-  logic [       31:0] ctrl_new    [23];
+  logic               ctrl_wr     [CtrlWords];
+  logic [       31:0] ctrl_new    [CtrlWords];
   logic [STAMP_W-1:0] timeout_new;
 
   always_comb begin
-    for (int i = 0; i < 23; i++) begin
+    for (int i = 0; i < int'(CtrlWords); i++) begin
       ctrl_wr[i]  = wr_fire && in_control && (32'(ctrl_idx) == i);
       ctrl_new[i] = merge(ctrl_word[i], wdata_q, strb_q);
     end
@@ -339,6 +350,7 @@ module lrb_csr
       overdue_q            <= RST_OVERDUE;
       max_reassign_q       <= RST_MAX_REASSIGN;
       dead_misses_q        <= RST_DEAD_MISSES;
+      mon_sel_q            <= '0;
     end else begin
       if (ctrl_wr[R_CTRL]) begin
         ctrl_mode_q <= ctrl_new[R_CTRL][1];
@@ -407,6 +419,18 @@ module lrb_csr
         max_reassign_q <= ctrl_new[R_DEC_CTRL][15:12];
         dead_misses_q  <= ctrl_new[R_DEC_CTRL][23:16];
       end
+
+      // Monitor selector, with a prescale restart on every write
+      if (ctrl_wr[R_MON_SEL]) begin
+        mon_sel_q.ttype_mask  <= ctrl_new[R_MON_SEL][7:0];
+        mon_sel_q.ttype_value <= ctrl_new[R_MON_SEL][15:8];
+        mon_sel_q.errors      <= ctrl_new[R_MON_SEL][16];
+        mon_sel_q.enable      <= ctrl_new[R_MON_SEL][17];
+      end
+      if (ctrl_wr[R_MON_PRESCALE]) begin
+        mon_sel_q.prescale <= ctrl_new[R_MON_PRESCALE][15:0];
+      end
+      mon_sel_q.restart <= ctrl_wr[R_MON_PRESCALE];
     end
   end
 
@@ -417,7 +441,7 @@ module lrb_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < int'(LINKS); k++) begin
-        src_id_q[k] <= WORD_W'(k);
+        src_id_q[k] <= k;
       end
     end else begin
       for (int k = 0; k < int'(LINKS); k++) begin
@@ -540,7 +564,7 @@ module lrb_csr
     ctrl_rdata_d      = '0;
     src_rdata_d       = '0;
     node_stat_rdata_d = '0;
-    for (int i = 0; i < 23; i++) begin
+    for (int i = 0; i < int'(CtrlWords); i++) begin
       ctrl_rdata_d |= ctrl_word[i] & {APB_DATA_W{32'(ctrl_idx) == i}};
     end
     for (int k = 0; k < int'(LINKS); k++) begin
@@ -614,6 +638,7 @@ module lrb_csr
   assign node_wr_idx_o          = node_wr_idx_q;
   assign revive_valid_o         = revive_valid_q;
   assign revive_node_o          = revive_node_q;
+  assign mon_sel_o              = mon_sel_q;
 
   assign dec_cfg_o.mode         = dec_mode_e'(ctrl_mode_q);
   assign dec_cfg_o.overdue      = overdue_q;

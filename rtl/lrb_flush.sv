@@ -55,7 +55,7 @@ module lrb_flush
       done_q       <= 1'b0;
     end else begin
       done_q <= 1'b0;
-      unique case (state_q)
+      case (state_q)
         FLUSH_IDLE: begin
           if (start_i) begin
             state_q   <= FLUSH_QUIESCE;

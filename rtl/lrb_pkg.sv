@@ -450,5 +450,19 @@ package lrb_pkg;
     logic [SLOT_W:0] events;
   } reserve_t;
 
+  // ==========================================================================
+  // Monitor selector
+  // ==========================================================================
+
+  // Restart is a one-cycle pulse on every prescale write
+  typedef struct packed {
+    logic               enable;
+    logic               errors;
+    logic [TTYPE_W-1:0] ttype_value;
+    logic [TTYPE_W-1:0] ttype_mask;
+    logic [15:0]        prescale;
+    logic               restart;
+  } mon_sel_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -52,9 +52,10 @@ module lrb_record
     output logic    notice_ready_o,
     input  notice_t notice_i,
 
-    input  logic [EPOCH_W-1:0] epoch_i,
-    input  logic               quiesce_i,
-    output logic               quiet_o,
+    input  logic     [EPOCH_W-1:0] epoch_i,
+    input  mon_sel_t               mon_sel_i,
+    input  logic                   quiesce_i,
+    output logic                   quiet_o,
 
     // Record stream
     output logic              rec_tvalid_o,
@@ -88,6 +89,8 @@ module lrb_record
   localparam int unsigned OutDepth = 4;
   localparam int unsigned ReleaseDepth = 2;
   localparam int unsigned PosW = 7;
+  localparam int unsigned MonDepth = 512;
+  localparam int unsigned MonCountW = $clog2(MonDepth + 1);
 
   typedef logic [JobW-1:0] job_t;
 
@@ -139,6 +142,7 @@ module lrb_record
   logic  [                 TTYPE_W-1:0]             job_ttype_q        [Jobs];
   logic  [                   LINKS-1:0]             job_bcmm_q         [Jobs];
   logic  [             REC_BEATS_W-1:0]             job_beats_q        [Jobs];
+  logic                                             job_err_q          [Jobs];
   logic  [                  NODE_W-1:0]             job_node_q         [Jobs];
   logic  [                HANDLE_W-1:0]             job_handle_q       [Jobs];
   logic  [                   GEN_W-1:0]             job_gen_q          [Jobs];
@@ -255,12 +259,23 @@ module lrb_record
       .beats_o  (major_beats)
   );
 
+  // Any error bit in the header, for the monitor selector
+  logic major_err;
+
+  always_comb begin
+    major_err = job_tout_q[major_job] || (major_bcmm != '0);
+    for (int k = 0; k < int'(LINKS); k++) begin
+      major_err |= (job_desc_q[major_job][k].err != '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (major_valid) begin
       job_bcid_q[major_job]  <= job_desc_q[major_job][major_winner].bcid;
       job_ttype_q[major_job] <= job_desc_q[major_job][major_winner].ttype;
       job_bcmm_q[major_job]  <= major_bcmm;
       job_beats_q[major_job] <= major_beats;
+      job_err_q[major_job]   <= major_err;
     end
   end
 
@@ -524,7 +539,7 @@ module lrb_record
       if (notice_fire) begin
         prefer_notice_q <= 1'b0;
       end
-      unique case (emit_state_q)
+      case (emit_state_q)
         EMIT_IDLE: begin
           if (emit_start) begin
             emit_state_q    <= EMIT_HDR1;
@@ -574,19 +589,19 @@ module lrb_record
   logic      [          PosW-1:0] word_pos;
 
   always_comb begin
-    hdr0         = '0;
-    hdr0.l1id    = job_l1id_q[emit_job_q];
-    hdr0.bcid    = job_bcid_q[emit_job_q];
-    hdr0.ttype   = job_ttype_q[emit_job_q];
-    hdr0.handle  = job_handle_q[emit_job_q];
-    hdr0.gen     = job_gen_q[emit_job_q];
-    hdr0.epoch   = epoch_i;
-    hdr0.tout    = job_tout_q[emit_job_q];
-    hdr0.node    = job_node_q[emit_job_q];
-    hdr0.present = MAX_LINKS'(job_present_q[emit_job_q]);
-    hdr0.missing = MAX_LINKS'(job_missing_q[emit_job_q]);
-    hdr0.kind    = KIND_RECORD;
-    hdr0.beats   = job_beats_q[emit_job_q];
+    hdr0                    = '0;
+    hdr0.l1id               = job_l1id_q[emit_job_q];
+    hdr0.bcid               = job_bcid_q[emit_job_q];
+    hdr0.ttype              = job_ttype_q[emit_job_q];
+    hdr0.handle             = job_handle_q[emit_job_q];
+    hdr0.gen                = job_gen_q[emit_job_q];
+    hdr0.epoch              = epoch_i;
+    hdr0.tout               = job_tout_q[emit_job_q];
+    hdr0.node               = job_node_q[emit_job_q];
+    hdr0.present[LINKS-1:0] = job_present_q[emit_job_q];
+    hdr0.missing[LINKS-1:0] = job_missing_q[emit_job_q];
+    hdr0.kind               = KIND_RECORD;
+    hdr0.beats              = job_beats_q[emit_job_q];
   end
 
   always_comb begin
@@ -612,7 +627,7 @@ module lrb_record
 
   always_comb begin
     for (int i = 0; i < int'(WORDS_PER_BEAT); i++) begin
-      word_pos                    = PosW'({frag_beat_q, 2'b00}) + PosW'(i);
+      word_pos                    = {frag_beat_q, 2'b00} + PosW'(i);
       frag_keep[i]                = !frag_last_beat || (i < int'(frag.last_words));
       frag_roi[i]                 = (word_pos >= frag.roi_lo) && (word_pos < frag.roi_hi);
       frag_data[WORD_W*i+:WORD_W] = frag_keep[i] ? rd_beat_i.data[WORD_W*i+:WORD_W] : '0;
@@ -699,14 +714,114 @@ module lrb_record
   assign side_valid_o = out_valid && rec_tready_i && out_head.record;
   assign side_o       = out_head.side;
 
-  assign quiet_o      = (out_count == '0) && (emit_state_q == EMIT_IDLE);
+  // ==========================================================================
+  // Monitor copies
+  // ==========================================================================
 
-  // The monitor selector is not part of this release, so the monitor stream
-  // never carries a copy.
-  assign mon_tvalid_o = 1'b0;
-  assign mon_tdata_o  = '0;
-  assign mon_tkeep_o  = '0;
-  assign mon_tlast_o  = 1'b0;
+  typedef struct packed {
+    logic [BEAT_W-1:0]         data;
+    logic [WORDS_PER_BEAT-1:0] keep;
+    logic                      last;
+  } mon_beat_t;
+
+  logic                      mon_match;
+  logic                      mon_select;
+  logic                      mon_room;
+  logic                      mon_take;
+  logic                      mon_skip;
+  logic                      mon_copy_q;
+  logic                      mon_push;
+  logic                      mon_push_ready;
+  mon_beat_t                 mon_in;
+  logic                      mon_valid;
+  logic                      mon_fire;
+  logic                      mon_open_q;
+  mon_beat_t                 mon_head;
+  logic      [MonCountW-1:0] mon_count;
+  logic      [MonCountW-1:0] mon_free_q;
+  logic      [         15:0] prescale_count;
+  logic      [         15:0] prescale_count_q;
+
+  // Selection, decided with the header beat
+  assign mon_match = mon_sel_i.enable &&
+      ((((job_ttype_q[emit_job_q] ^ mon_sel_i.ttype_value) & mon_sel_i.ttype_mask) == '0) ||
+       (mon_sel_i.errors && job_err_q[emit_job_q]));
+  assign prescale_count = mon_sel_i.restart ? '0 : prescale_count_q;
+  assign mon_select = mon_match && (prescale_count == '0);
+  assign mon_room = (MonCountW'(job_beats_q[emit_job_q]) <= mon_free_q);
+  assign mon_take = emit_start && mon_select && mon_room;
+  assign mon_skip = emit_start && mon_select && !mon_room;
+
+  // Space is reserved for the whole record when the copy is taken, so every
+  // later push finds room and the record stream never waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_count_q <= '0;
+      mon_free_q       <= MonCountW'(MonDepth);
+      mon_copy_q       <= 1'b0;
+    end else begin
+      if (emit_start && mon_match) begin
+        prescale_count_q <= ((prescale_count + 1'b1) >= mon_sel_i.prescale) ? '0 :
+            prescale_count + 1'b1;
+      end else begin
+        prescale_count_q <= prescale_count;
+      end
+      mon_free_q <= mon_free_q - (mon_take ? MonCountW'(job_beats_q[emit_job_q]) : '0) +
+          MonCountW'(mon_fire);
+      if (mon_take) begin
+        mon_copy_q <= 1'b1;
+      end else if (out_push && out_beat.last) begin
+        mon_copy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mon_push = mon_take || (mon_copy_q && out_push);
+  assign mon_in.data = out_beat.data;
+  assign mon_in.keep = out_beat.keep;
+  assign mon_in.last = out_beat.last;
+
+  lrb_fifo #(
+      .DEPTH (MonDepth),
+      .data_t(mon_beat_t)
+  ) u_mon_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(mon_push),
+      .push_ready_o(mon_push_ready),
+      .push_data_i (mon_in),
+      .pop_valid_o (mon_valid),
+      .pop_ready_i (mon_fire),
+      .pop_data_o  (mon_head),
+      .count_o     (mon_count)
+  );
+
+  // A copy counts as started once its first beat is presented. Under
+  // quiesce no copy starts, and one already started runs to TLAST.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_open_q <= 1'b0;
+    end else if (mon_fire) begin
+      mon_open_q <= !mon_head.last;
+    end else if (mon_tvalid_o) begin
+      mon_open_q <= 1'b1;
+    end
+  end
+
+  assign mon_tvalid_o = mon_valid && (mon_open_q || !quiesce_i);
+  assign mon_fire     = mon_tvalid_o && mon_tready_i;
+  assign mon_tdata_o  = mon_head.data;
+  assign mon_tlast_o  = mon_head.last;
+
+  always_comb begin
+    for (int i = 0; i < int'(WORDS_PER_BEAT); i++) begin
+      mon_tkeep_o[4*i+:4] = {4{mon_head.keep[i]}};
+    end
+  end
+
+  // With the record builder idle, an open copy has all its beats queued and
+  // holds TVALID, so the monitor stream needs no term of its own.
+  assign quiet_o = (out_count == '0) && (emit_state_q == EMIT_IDLE) && !mon_tvalid_o;
 
   // ==========================================================================
   // Events
@@ -720,10 +835,12 @@ module lrb_record
       evt_q      <= '0;
       link_evt_q <= '0;
     end else begin
-      evt_q        <= '0;
-      evt_q.record <= emit_start;
-      evt_q.tout   <= emit_start && job_tout_q[emit_job_q];
-      evt_q.notice <= notice_fire;
+      evt_q          <= '0;
+      evt_q.record   <= emit_start;
+      evt_q.tout     <= emit_start && job_tout_q[emit_job_q];
+      evt_q.notice   <= notice_fire;
+      evt_q.mon_copy <= mon_take;
+      evt_q.mon_skip <= mon_skip;
       for (int k = 0; k < int'(LINKS); k++) begin
         link_evt_q[k].bcmm    <= emit_start && job_bcmm_q[emit_job_q][k];
         link_evt_q[k].missing <= emit_start && job_missing_q[emit_job_q][k];
@@ -735,10 +852,10 @@ module lrb_record
   assign link_evt_o = link_evt_q;
 
   /* verilator lint_off UNUSED */
-  // Page counts in the descriptor and the close kind are not needed here,
-  // and the monitor ready waits for the selector.
+  // Page counts in the descriptor and the close kind are not needed here
   logic unused;
-  assign unused = mon_tready_i ^ release_push_ready ^ (^close_i) ^ (^rd_beat_i.last) ^ (^frag_count);
+  assign unused = release_push_ready ^ (^close_i) ^ (^rd_beat_i.last) ^ (^frag_count) ^
+      (^mon_count);
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -819,9 +936,73 @@ module lrb_record
   )))
   else $error("lrb_record: monitor beat changed before TREADY");
 
-  a_mon_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_tvalid_o)
-  else $error("lrb_record: monitor stream active");
+  // Monitor space and packet length
+  logic                        mon_in_copy_q;
+  logic      [REC_BEATS_W-1:0] mon_left_q;
+  logic      [REC_BEATS_W-1:0] mon_beats_q;
+  logic      [REC_BEATS_W-1:0] mon_length_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the length of a copy's first beat is checked
+  rec_hdr0_t                   mon_hdr0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mon_hdr0 = rec_hdr0_t'(mon_tdata_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_in_copy_q <= 1'b0;
+      mon_left_q <= '0;
+      mon_beats_q <= '0;
+      mon_length_q <= '0;
+    end else begin
+      if (mon_take) begin
+        mon_left_q <= job_beats_q[emit_job_q] - 1'b1;
+      end else if (mon_push) begin
+        mon_left_q <= mon_left_q - 1'b1;
+      end
+      if (mon_fire) begin
+        mon_in_copy_q <= !mon_tlast_o;
+        if (!mon_in_copy_q) begin
+          mon_length_q <= mon_hdr0.beats;
+          mon_beats_q  <= REC_BEATS_W'(1);
+        end else begin
+          mon_beats_q <= mon_beats_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_mon_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(mon_free_q) + 32'(mon_count) + 32'(mon_left_q) == MonDepth))
+  else $error("lrb_record: monitor space lost");
+
+  a_mon_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_push |-> mon_push_ready)
+  else $error("lrb_record: monitor copy would stall the record stream");
+
+  a_mon_from_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mon_push |-> (out_push && out_beat.record && out_ready))
+  else $error("lrb_record: monitor beat without a record beat");
+
+  a_mon_copy_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mon_push && !mon_take) |-> (mon_in.last == (mon_left_q == REC_BEATS_W'(1))))
+  else $error("lrb_record: monitor copy length disagrees with the record");
+
+  a_mon_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mon_fire && mon_tlast_o && mon_in_copy_q) |-> (mon_beats_q + 1'b1 == mon_length_q))
+  else $error("lrb_record: monitor TLAST disagrees with the record length");
+
+  a_mon_quiet_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> !mon_open_q)
+  else $error("lrb_record: quiet with a monitor copy open");
+
+  a_mon_one_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mon_take && mon_skip))
+  else $error("lrb_record: record both copied and skipped");
 
   a_page_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire |-> (rd_beat_i.last == frag_last_beat))

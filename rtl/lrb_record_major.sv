@@ -125,7 +125,7 @@ module lrb_record_major
   logic [Groups-1:0][GroupSumW-1:0] group_sum3_q;
 
   // Votes are counted in groups of four links, then the groups are added.
-  logic [       2:0]                group_votes;
+  logic [CountW-1:0]                group_votes;
 
   always_comb begin
     for (int i = 0; i < int'(LINKS); i++) begin
@@ -134,10 +134,10 @@ module lrb_record_major
         group_votes = '0;
         for (int j = 4 * g; j < 4 * g + 4; j++) begin
           if (j < int'(LINKS)) begin
-            group_votes = group_votes + 3'(eq2_q[i][j]);
+            group_votes = group_votes + CountW'(eq2_q[i][j]);
           end
         end
-        votes_d[i] = votes_d[i] + CountW'(group_votes);
+        votes_d[i] = votes_d[i] + group_votes;
       end
     end
   end

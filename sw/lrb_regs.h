@@ -44,6 +44,8 @@
 #define LRB_SLOTS_USED         0x0050u
 #define LRB_FREE_PAGES         0x0054u
 #define LRB_DEC_USED           0x0058u
+#define LRB_MON_SEL            0x0060u
+#define LRB_MON_PRESCALE       0x0064u
 
 #define LRB_SRC_ID(k)          (0x0100u + 4u * (uint32_t)(k))
 #define LRB_NODE_CFG(n)        (0x0400u + 4u * (uint32_t)(n))
@@ -156,6 +158,17 @@
 #define LRB_FREE_PAGES_MASK          0x00003FFFu
 #define LRB_DEC_USED_MASK            0x00007FFFu
 
+/* MON_SEL */
+#define LRB_MON_TTYPE_MASK_MASK      0x000000FFu
+#define LRB_MON_TTYPE_MASK_SHIFT     0u
+#define LRB_MON_TTYPE_VALUE_MASK     0x0000FF00u
+#define LRB_MON_TTYPE_VALUE_SHIFT    8u
+#define LRB_MON_ERRORS               0x00010000u
+#define LRB_MON_ENABLE               0x00020000u
+
+/* MON_PRESCALE, one copy of every N matching records (0 and 1 copy each) */
+#define LRB_MON_PRESCALE_MASK        0x0000FFFFu
+
 /* NODE_CFG[n] */
 #define LRB_NODE_CREDIT_MASK         0x000000FFu
 #define LRB_NODE_CREDIT_SHIFT        0u
@@ -203,6 +216,8 @@
 #define LRB_DEC_CTRL_RESET \
     ((4u << LRB_DEAD_MISSES_SHIFT) | (2u << LRB_MAX_REASSIGN_SHIFT) | (1464u << LRB_OVERDUE_SHIFT))
 #define LRB_SRC_ID_RESET(k)          ((uint32_t)(k))
+#define LRB_MON_SEL_RESET            0x00000000u
+#define LRB_MON_PRESCALE_RESET       0x00000000u
 #define LRB_NODE_CFG_RESET           ((1u << LRB_NODE_WEIGHT_SHIFT) | (3u << LRB_NODE_CREDIT_SHIFT))
 #define LRB_COUNT_RESET              0u
 

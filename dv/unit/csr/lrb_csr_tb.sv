@@ -55,6 +55,7 @@ module lrb_csr_tb
   logic          [    NODE_W-1:0]             node_wr_idx_o;
   logic                                       revive_valid_o;
   logic          [    NODE_W-1:0]             revive_node_o;
+  mon_sel_t                                   mon_sel_o;
   logic                                       quiesce_o;
   logic                                       rec_quiet_i;
   logic                                       dec_quiet_i;
@@ -98,6 +99,7 @@ module lrb_csr_tb
       .node_wr_idx_o (node_wr_idx_o),
       .revive_valid_o(revive_valid_o),
       .revive_node_o (revive_node_o),
+      .mon_sel_o     (mon_sel_o),
       .quiesce_o     (quiesce_o),
       .rec_quiet_i   (rec_quiet_i),
       .dec_quiet_i   (dec_quiet_i),
@@ -241,6 +243,8 @@ module lrb_csr_tb
     add('h0050, "SLOTS_USED", REG_DATAPATH, 32'h0, 32'h0);
     add('h0054, "FREE_PAGES", REG_DATAPATH, 32'h0, 32'h0);
     add('h0058, "DEC_USED", REG_DATAPATH, 32'h0, 32'h0);
+    add('h0060, "MON_SEL", REG_RW, 32'h0, 32'h0003_FFFF);
+    add('h0064, "MON_PRESCALE", REG_RW, 32'h0, 32'h0000_FFFF);
     for (int k = 0; k < LINKS; k++) begin
       add('h0100 + 4 * k, $sformatf("SRC_ID[%0d]", k), REG_RW, 32'(k), 32'hFFFF_FFFF);
     end
@@ -392,6 +396,9 @@ module lrb_csr_tb
     logic [31:0] merged;
     apb_write(addr, data, strb, err);
     check(!err, $sformatf("write to %h failed", addr));
+    if (addr == 'h0064) begin
+      restarts_expected++;
+    end
     merged = merge(model[addr], data, strb);
     foreach (regs[i]) begin
       if (regs[i].addr == addr) begin
@@ -400,6 +407,9 @@ module lrb_csr_tb
         end
         model[addr] = merged & regs[i].mask;
       end
+    end
+    if (addr == 'h0014) begin
+      epoch_model = int'(model['h0014]);
     end
   endtask
 
@@ -429,6 +439,11 @@ module lrb_csr_tb
     check(32'(dec_cfg_o.dead_misses) == ((model['h0044] >> 16) & 32'hFF), "dead misses output");
     check(dec_cfg_o.mode == dec_mode_e'(model['h0008][1]), "mode output");
     check(32'(dec_cfg_o.epoch) == model['h0014], "epoch output");
+    check(mon_sel_o.ttype_mask == model['h0060][7:0], "trigger type mask output");
+    check(mon_sel_o.ttype_value == model['h0060][15:8], "trigger type value output");
+    check(mon_sel_o.errors == model['h0060][16], "monitor errors output");
+    check(mon_sel_o.enable == model['h0060][17], "monitor enable output");
+    check(32'(mon_sel_o.prescale) == model['h0064], "prescale output");
     for (int k = 0; k < LINKS; k++) begin
       check(src_id_o[k] == model['h0100+4*k], $sformatf("source identifier output %0d", k));
     end
@@ -448,6 +463,8 @@ module lrb_csr_tb
 
   int node_writes[$];
   int revives[$];
+  int restarts = 0;
+  int restarts_expected = 0;
 
   always @(posedge clk) begin
     if (rst_n && node_wr_o) begin
@@ -458,6 +475,11 @@ module lrb_csr_tb
     end
     if (rst_n && revive_valid_o) begin
       revives.push_back(int'(revive_node_o));
+    end
+    // One prescale restart per write, with the new value
+    if (rst_n && mon_sel_o.restart) begin
+      restarts++;
+      check(32'(mon_sel_o.prescale) == model['h0064], "prescale with its restart pulse");
     end
   end
 
@@ -725,7 +747,8 @@ module lrb_csr_tb
     bad = '{
         'h004C,
         'h005C,
-        'h0060,
+        'h0068,
+        'h007C,
         'h00FC,
         'h0001,
         'h0002,
@@ -944,6 +967,8 @@ module lrb_csr_tb
       model_write('h0400 + 4 * pick(0, NODES - 1), rnd(), 4'hF);
       model_write('h0010 + 4 * pick(0, 13), rnd(), 4'hF);
     end
+    model_write('h0060, rnd() | 32'h0002_0000, 4'hF);
+    model_write('h0064, rnd() | 32'h0000_0100, 4'hF);
     drive_events = 1'b1;
     p_event = 30;
     quiet_delay_rec = 40;
@@ -965,6 +990,45 @@ module lrb_csr_tb
     read_all();
     check_outputs();
     check(!quiesce_o && !dp_rst_req_o, "flush outputs after the pin reset");
+  endtask
+
+  // Selector fields, and a restart pulse on every prescale write, strobes
+  // or not, in the cycle after the write
+  task automatic test_monitor();
+    bit err;
+    check_read('h0060, "MON_SEL");
+    check_read('h0064, "MON_PRESCALE");
+    check(mon_sel_o == '0, "monitor selector at reset");
+    for (int i = 0; i < 40; i++) begin
+      int restarts_before = restarts;
+      logic [3:0] strb = (i % 5 == 0) ? 4'h0 : 4'(rnd());
+      if (chance(50)) begin
+        model_write('h0064, rnd(), strb);
+        check(mon_sel_o.restart, "restart pulse after a prescale write");
+        @(posedge clk);
+        #1 check(!mon_sel_o.restart, "restart pulse of one cycle");
+        check(restarts == restarts_before + 1, "one restart per prescale write");
+        check_read('h0064, "MON_PRESCALE");
+      end else begin
+        model_write('h0060, rnd(), strb);
+        repeat (2) @(posedge clk);
+        check(restarts == restarts_before, "restart on a selector write");
+        check_read('h0060, "MON_SEL");
+      end
+      check_outputs();
+    end
+    // Single bits
+    for (int b = 0; b < 32; b++) begin
+      model_write('h0060, 32'h1 << b, 4'hF);
+      check_read('h0060, "MON_SEL");
+      model_write('h0064, 32'h1 << b, 4'hF);
+      check_read('h0064, "MON_PRESCALE");
+      check_outputs();
+    end
+    // A failed access makes no pulse
+    apb_write('h0066, rnd(), 4'hF, err);
+    check(err, "misaligned prescale write");
+    check_read('h0064, "MON_PRESCALE");
   endtask
 
   task automatic pin_reset();
@@ -1039,8 +1103,12 @@ module lrb_csr_tb
         "csr_counters":  test_counters();
         "csr_flush":     test_flush();
         "csr_pin_reset": test_pin_reset();
+        "csr_monitor":   test_monitor();
         default:         $fatal(1, "lrb_csr_tb: unknown scenario %s", scenarios[i]);
       endcase
+      repeat (2) @(posedge clk);
+      check(restarts == restarts_expected, $sformatf(
+            "%0d prescale restarts for %0d writes", restarts, restarts_expected));
     end
 
     if (errors == 0) begin

@@ -63,6 +63,7 @@ module lrb_record_tb
   notice_t                     notice_i;
   logic          [EPOCH_W-1:0] epoch_i;
   logic                        quiesce_i;
+  mon_sel_t                    mon_sel_i;
   logic                        quiet_o;
   logic                        rec_tvalid_o;
   logic                        rec_tready_i;
@@ -111,6 +112,7 @@ module lrb_record_tb
       .notice_ready_o (notice_ready_o),
       .notice_i       (notice_i),
       .epoch_i        (epoch_i),
+      .mon_sel_i      (mon_sel_i),
       .quiesce_i      (quiesce_i),
       .quiet_o        (quiet_o),
       .rec_tvalid_o   (rec_tvalid_o),
@@ -181,6 +183,9 @@ module lrb_record_tb
   int p_tout = 10;
   int page_latency_max = 2;
   int bcid_mode = 0;
+  int p_err = 30;
+  int ttype_mode = 0;
+  int p_mon_ready = 100;
 
   // ==========================================================================
   // Events
@@ -195,6 +200,9 @@ module lrb_record_tb
     desc_t                desc[MAX_LINKS];
     logic [WORD_W-1:0]    data[MAX_LINKS][MaxWords];
     logic [MAX_LINKS-1:0] bcmm;
+    int                   length;
+    logic [TTYPE_W-1:0]   ttype;
+    bit                   err_any;
   } event_t;
 
   typedef struct {
@@ -209,6 +217,7 @@ module lrb_record_tb
   } beat_exp_t;
 
   event_t events[Ring];
+  beat_exp_t copy_beats[Ring][$];
   int event_next = 0;
   int live = 0;
   logic [L1ID_W-1:0] l1id_next = 32'h00AB_0000;
@@ -301,8 +310,13 @@ module lrb_record_tb
         events[id].desc[k].status_count = WCNT_W'(chance(20) ? pick(0, 40) : pick(0, 4));
         events[id].desc[k].data_first = rnd() % 2;
         events[id].desc[k].bcid = use_bcids ? forced_bcid[k] : pick_bcid(k);
-        events[id].desc[k].ttype = TTYPE_W'(rnd());
-        events[id].desc[k].err = chance(70) ? '0 : err_sum_t'(rnd());
+        if (ttype_mode == 1) begin
+          // Few values, so every mask and value pair finds matches
+          events[id].desc[k].ttype = TTYPE_W'({4'(pick(1, 2)), 4'(pick(1, 2))});
+        end else begin
+          events[id].desc[k].ttype = TTYPE_W'(rnd());
+        end
+        events[id].desc[k].err = chance(100 - p_err) ? '0 : err_sum_t'(rnd());
         if (events[id].desc[k].words != 0) begin
           events[id].desc[k].head = head_next;
           frag_event[int'(head_next)] = id;
@@ -444,6 +458,17 @@ module lrb_record_tb
     beats[beats.size()-1].last = 1'b1;
     beats[beats.size()-1].side_last = 1'b1;
     check(beats.size() == length, "model record length");
+
+    // Fields the monitor selector looks at
+    events[id].length  = length;
+    events[id].ttype   = ttype;
+    events[id].err_any = events[id].tout;
+    for (int k = 0; k < int'(LINKS); k++) begin
+      if (events[id].present[k] && (events[id].desc[k].err != '0 || events[id].bcmm[k])) begin
+        events[id].err_any = 1'b1;
+      end
+    end
+    copy_beats[id] = beats;
 
     foreach (beats[i]) begin
       record_q.push_back(beats[i]);
@@ -805,7 +830,6 @@ module lrb_record_tb
       end
       check(side_valid_o == record_beat, "sideband only with record beats");
 
-      check(!mon_tvalid_o, "monitor stream active");
       rec_tready_i <= chance(p_ready);
     end
   end
@@ -820,8 +844,12 @@ module lrb_record_tb
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_seen <= 1'b0;
-      committed    <= 0;
+      quiesce_seen   <= 1'b0;
+      committed      <= 0;
+      mon_last_valid <= 1'b0;
+      mon_sel_q      <= mon_sel_i;
+      mon_open = 1'b0;
+      mon_in_packet = 1'b0;
     end else begin
       committed <= committed + int'(evt_o.record) + int'(evt_o.notice);
       // A packet committed in the cycle before quiesce shows its event in
@@ -830,6 +858,7 @@ module lrb_record_tb
       if (quiesce_i && quiesce_seen) begin
         check(!evt_o.record && !evt_o.notice, "packet committed under quiesce");
       end
+      last_record_id = -1;
       if (evt_o.record) begin
         record_events++;
         if (event_q.size() == 0) begin
@@ -837,6 +866,7 @@ module lrb_record_tb
         end else begin
           automatic int id;
           id = event_q.pop_front();
+          last_record_id = id;
           check(evt_o.tout == events[id].tout, "timed-out record event");
           for (int k = 0; k < int'(LINKS); k++) begin
             check(link_evt_o[k].bcmm == events[id].bcmm[k], $sformatf("BCMM event link %0d", k));
@@ -850,9 +880,139 @@ module lrb_record_tb
       if (evt_o.notice) begin
         notice_events++;
       end
-      check(!evt_o.mon_copy && !evt_o.mon_skip, "monitor events");
+      monitor_model();
+      monitor_stream();
+      mon_sel_q <= mon_sel_i;
     end
   end
+
+  // ==========================================================================
+  // Monitor model
+  // ==========================================================================
+
+  localparam int MonDepth = 512;
+
+  beat_exp_t mon_q[$];  // expected monitor beats
+  int mon_prescale = 0;  // matching records since the restart
+  int mon_reserved = 0;  // beats of every copy taken
+  int mon_popped = 0;  // beats taken, cycles before this one
+  int mon_popped_prev = 0;  // beats taken, up to two cycles back
+  int mon_copies = 0;
+  int mon_skips = 0;
+  int mon_matches = 0;
+  int mon_error_matches = 0;
+  int mon_error_unmatched = 0;
+  mon_sel_t mon_sel_q = '0;  // selector in the decision cycle
+  int mon_unmatched = 0;
+  int mon_records_out = 0;
+  bit mon_in_packet = 1'b0;
+  bit mon_open = 1'b0;
+  int last_record_id = -1;
+  logic mon_last_valid = 1'b0;
+  logic mon_last_ready = 1'b0;
+  logic [BEAT_W-1:0] mon_last_data;
+  logic [KEEP_W-1:0] mon_last_keep;
+  logic mon_last_last;
+
+  // The copy decision is made in the cycle of the header beat, from the
+  // monitor space known then, and shows on evt_o one cycle later. The space
+  // freed by the monitor port counts up to the cycle before the decision.
+  function automatic void monitor_model();
+    bit match;
+    bit selected;
+    int space;
+    int id;
+    // A restart in the decision cycle already applies to that decision
+    if (mon_sel_q.restart) begin
+      mon_prescale = 0;
+    end
+    if (!evt_o.record) begin
+      check(!evt_o.mon_copy && !evt_o.mon_skip, "monitor event without a record");
+      return;
+    end
+    if (last_record_id < 0) return;
+    id = last_record_id;
+    match = mon_sel_q.enable &&
+        ((((events[id].ttype ^ mon_sel_q.ttype_value) & mon_sel_q.ttype_mask) == '0) ||
+         (mon_sel_q.errors && events[id].err_any));
+    selected = match && (mon_prescale == 0);
+    if (match) begin
+      mon_matches++;
+      if (((events[id].ttype ^ mon_sel_q.ttype_value) & mon_sel_q.ttype_mask) != '0) begin
+        mon_error_matches++;
+      end
+      mon_prescale = (mon_sel_q.prescale <= 1) ? 0 : (mon_prescale + 1) % int'(mon_sel_q.prescale);
+    end else begin
+      mon_unmatched++;
+      if (mon_sel_q.enable && events[id].err_any) mon_error_unmatched++;
+    end
+    space = MonDepth - (mon_reserved - mon_popped_prev);
+    check(evt_o.mon_copy == (selected && events[id].length <= space), $sformatf(
+          "monitor copy %0d, expected %0d (match %0d length %0d space %0d)",
+          evt_o.mon_copy,
+          selected && events[id].length <= space,
+          match,
+          events[id].length,
+          space
+          ));
+    check(evt_o.mon_skip == (selected && events[id].length > space), $sformatf(
+          "monitor skip %0d, expected %0d", evt_o.mon_skip, selected && events[id].length > space));
+    if (evt_o.mon_copy) begin
+      mon_copies++;
+      mon_reserved += events[id].length;
+      for (int i = 0; i < copy_beats[id].size(); i++) begin
+        mon_q.push_back(copy_beats[id][i]);
+      end
+    end
+    if (evt_o.mon_skip) begin
+      mon_skips++;
+    end
+  endfunction
+
+  // Monitor port against the copies expected, bit for bit
+  function automatic void monitor_stream();
+    bit fire;
+    fire = mon_tvalid_o && mon_tready_i;
+    if (mon_last_valid && !mon_last_ready) begin
+      check(mon_tvalid_o, "monitor TVALID dropped before TREADY");
+      check(
+          mon_tdata_o == mon_last_data && mon_tkeep_o == mon_last_keep &&
+            mon_tlast_o == mon_last_last,
+          "monitor beat changed before TREADY");
+    end
+    mon_last_valid <= mon_tvalid_o;
+    mon_last_ready <= mon_tready_i;
+    mon_last_data  <= mon_tdata_o;
+    mon_last_keep  <= mon_tkeep_o;
+    mon_last_last  <= mon_tlast_o;
+    if (mon_tvalid_o && !mon_open && quiesce_i) begin
+      check(1'b0, "monitor copy started under quiesce");
+    end
+
+    mon_popped_prev = mon_popped;
+    if (fire) begin
+      mon_popped++;
+      if (mon_q.size() == 0) begin
+        check(1'b0, "monitor beat without a copy");
+      end else begin
+        automatic beat_exp_t exp;
+        exp = mon_q.pop_front();
+        check(mon_tdata_o == exp.data, $sformatf(
+              "monitor data %h, expected %h", mon_tdata_o, exp.data));
+        check(mon_tkeep_o == exp.keep, "monitor TKEEP");
+        check(mon_tlast_o == exp.last, "monitor TLAST");
+        if (exp.last) mon_records_out++;
+      end
+      mon_in_packet = !mon_tlast_o;
+    end
+    // A copy is open from its first presented beat to its TLAST transfer
+    if (fire) begin
+      mon_open = !mon_tlast_o;
+    end else if (mon_tvalid_o) begin
+      mon_open = 1'b1;
+    end
+    mon_tready_i <= chance(p_mon_ready);
+  endfunction
 
   // ==========================================================================
   // Latency and gaps
@@ -922,12 +1082,17 @@ module lrb_record_tb
     notice_events = 0;
     record_events = 0;
     packet_starts = 0;
+    mon_q.delete();
+    mon_prescale = 0;
+    mon_reserved = 0;
+    mon_popped = 0;
+    mon_popped_prev = 0;
   endfunction
 
   function automatic bit drained();
     return pending_q.size() == 0 && popped_q.size() == 0 && record_q.size() == 0 &&
         notice_q.size() == 0 && !notice_valid_i && !rec_tvalid_o && quiet_o &&
-        release_q.size() == 0 && event_q.size() == 0;
+        release_q.size() == 0 && event_q.size() == 0 && mon_q.size() == 0 && !mon_tvalid_o;
   endfunction
 
   task automatic wait_drained(int limit = 200000);
@@ -1163,6 +1328,220 @@ module lrb_record_tb
              best, worst, LatencyBudget);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Monitor tests
+  // --------------------------------------------------------------------------
+
+  // Selector write, with the prescale restart that every register write
+  // brings
+  task automatic set_monitor(bit enable, bit errors, logic [7:0] mask, logic [7:0] value,
+                             int prescale);
+    #1;
+    mon_sel_i.enable      = enable;
+    mon_sel_i.errors      = errors;
+    mon_sel_i.ttype_mask  = mask;
+    mon_sel_i.ttype_value = value;
+    mon_sel_i.prescale    = 16'(prescale);
+    mon_sel_i.restart     = 1'b1;
+    @(posedge clk);
+    #1 mon_sel_i.restart = 1'b0;
+  endtask
+
+  // Records leave the record stream, whatever the monitor does
+  task automatic wait_records(int limit = 100000);
+    int waited = 0;
+    while (!(pending_q.size() == 0 && popped_q.size() == 0 && record_q.size() == 0 &&
+             event_q.size() == 0 && !rec_tvalid_o)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "lrb_record_tb: records not out after %0d cycles", limit);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic test_mon_select();
+    int copies_before = mon_copies;
+    ttype_mode = 1;
+    for (int round = 0; round < 8; round++) begin
+      random_backpressure();
+      p_mon_ready = pick(40, 100);
+      case (round)
+        0: set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 0);
+        1: set_monitor(1'b1, 1'b0, 8'hFF, 8'h12, 1);
+        2: set_monitor(1'b1, 1'b0, 8'hF0, 8'h20, 0);
+        3: set_monitor(1'b1, 1'b0, 8'h0F, 8'h01, 1);
+        4: set_monitor(1'b1, 1'b0, 8'hFF, 8'h33, 0);
+        5: set_monitor(1'b1, 1'b0, 8'h00, 8'hFF, 0);
+        default: set_monitor(1'b1, 1'b0, 8'(rnd()) & 8'h33, 8'(rnd()), 0);
+      endcase
+      stream(50);
+    end
+    // Selector changed under traffic
+    for (int i = 0; i < 30; i++) begin
+      set_monitor(1'b1, chance(30), 8'(rnd()) & 8'h33, 8'(rnd()), pick(0, 2));
+      stream(pick(1, 8));
+    end
+    wait_drained();
+    check(mon_copies > copies_before, "records copied by trigger type");
+    check(mon_unmatched > 0 && mon_matches > 0, "records both matched and not matched");
+    $display("lrb_record_tb: %0d matched, %0d not matched, %0d copies, %0d skips", mon_matches,
+             mon_unmatched, mon_copies, mon_skips);
+  endtask
+
+  task automatic test_mon_errors();
+    ttype_mode = 1;
+    for (int round = 0; round < 6; round++) begin
+      random_backpressure();
+      p_mon_ready = pick(50, 100);
+      p_err = (round % 2 == 0) ? 2 : 20;
+      p_tout = (round < 3) ? 5 : 30;
+      bcid_mode = (round % 3 == 0) ? 2 : 1;
+      set_monitor(1'b1, 1'b1, 8'hFF, 8'h33, 0);
+      stream(50, (round % 2 == 0) ? pick(1, 2) : 0);
+    end
+    // Errors or a trigger type
+    p_err = 5;
+    set_monitor(1'b1, 1'b1, 8'hF0, 8'h10, 0);
+    stream(60, 1);
+    // Without ERRORS an error record is copied only by its trigger type
+    set_monitor(1'b1, 1'b0, 8'hFF, 8'h33, 0);
+    stream(40);
+    wait_drained();
+    check(mon_error_matches > 0, "records copied for their errors alone");
+    check(mon_error_unmatched > 0, "error records not copied without ERRORS");
+    check(mon_unmatched > 0, "records without errors not copied");
+  endtask
+
+  // One copy for each N matching records, first one included
+  task automatic test_mon_prescale();
+    int values[6] = '{0, 1, 3, 2, 7, 3};
+    foreach (values[v]) begin
+      int matches_before = mon_matches;
+      int copies_before = mon_copies;
+      int skips_before = mon_skips;
+      int n = (values[v] <= 1) ? 1 : values[v];
+      random_backpressure();
+      set_monitor(1'b1, 1'b0, 8'h00, 8'h00, values[v]);
+      stream(pick(40, 70), pick(1, 3));
+      wait_drained();
+      check(mon_skips == skips_before, "no skip with the monitor ready");
+      check(mon_copies - copies_before == (mon_matches - matches_before + n - 1) / n, $sformatf(
+            "prescale %0d: %0d copies of %0d matches",
+            values[v],
+            mon_copies - copies_before,
+            mon_matches - matches_before
+            ));
+    end
+    // A prescale write restarts the count under traffic
+    set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 3);
+    for (int i = 0; i < 20; i++) begin
+      stream(pick(1, 5));
+      set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 3);
+    end
+    wait_drained();
+  endtask
+
+  task automatic test_mon_off();
+    int copies_before = mon_copies;
+    int matches_before = mon_matches;
+    p_err  = 60;
+    p_tout = 30;
+    for (int round = 0; round < 4; round++) begin
+      random_backpressure();
+      set_monitor(1'b0, 1'b1, 8'h00, 8'h00, round);
+      stream(40);
+    end
+    wait_drained();
+    check(mon_copies == copies_before && mon_matches == matches_before, "copies with ENABLE clear");
+  endtask
+
+  // The monitor port stalls: records still leave one beat per cycle, copies
+  // stop when the FIFO cannot take a whole record, and skips are counted.
+  task automatic test_mon_full();
+    int skips_before = mon_skips;
+    int copies_before = mon_copies;
+    int made = 0;
+    all_ready();
+    p_tout = 0;
+    set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 0);
+    p_mon_ready = 0;
+    repeat (2) @(posedge clk);
+    check_gaps = 1'b1;
+    while (mon_skips - skips_before < 6) begin
+      void'(new_event((made % 3 == 0) ? int'(LINKS) : 0));
+      wait_records();
+      made++;
+      if (made > 400) $fatal(1, "lrb_record_tb: monitor FIFO never filled");
+    end
+    check_gaps = 1'b0;
+    check(mon_copies > copies_before, "copies before the monitor FIFO filled");
+    check(!mon_tready_i && mon_tvalid_o, "monitor stalled with a copy waiting");
+
+    // Under load with backpressure
+    for (int round = 0; round < 3; round++) begin
+      random_backpressure();
+      stream(40);
+    end
+    wait_records();
+    check(mon_reserved - mon_popped <= MonDepth, "monitor FIFO within its depth");
+
+    // Release and drain
+    p_mon_ready = 70;
+    wait_drained();
+    check(mon_records_out == mon_copies, "every copy delivered");
+    $display("lrb_record_tb: monitor stalled, %0d copies and %0d skips over %0d records",
+             mon_copies - copies_before, mon_skips - skips_before, made);
+  endtask
+
+  function automatic int mon_copies_queued();
+    int count = 0;
+    foreach (mon_q[i]) begin
+      if (mon_q[i].last) count++;
+    end
+    return count;
+  endfunction
+
+  // Quiesce with a copy open on the monitor port
+  task automatic test_mon_quiesce();
+    set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 0);
+    for (int i = 0; i < 8; i++) begin
+      int waited = 0;
+      random_backpressure();
+      p_mon_ready = pick(5, 30);
+      p_notice = 10;
+      // Another copy waits behind the open one
+      while (!(mon_open && in_record && pending_q.size() > 0 && mon_copies_queued() >= 2)) begin
+        @(posedge clk);
+        if (live < Ring / 2 && pending_q.size() < 4) void'(new_event(0));
+        waited++;
+        if (waited > 50000) $fatal(1, "lrb_record_tb: no copy in flight to quiesce");
+      end
+      #1 quiesce_i = 1'b1;
+      @(posedge clk);
+      waited = 0;
+      while (!quiet_o) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 20000) $fatal(1, "lrb_record_tb: quiet never asserted");
+      end
+      check(!mon_open && !mon_in_packet, "quiet before the copy reached TLAST");
+      check(!in_packet && !rec_tvalid_o, "quiet before the record ended");
+      repeat (100) begin
+        @(posedge clk);
+        check(!mon_tvalid_o && !rec_tvalid_o && quiet_o, "output moved under quiesce");
+      end
+      if (i % 2 == 1) begin
+        reset_dut();
+        #1 quiesce_i = 1'b0;
+        set_monitor(1'b1, 1'b0, 8'h00, 8'h00, 0);
+      end else begin
+        #1 quiesce_i = 1'b0;
+      end
+      p_notice = 0;
+      wait_drained();
+    end
+  endtask
+
   function automatic void defaults();
     all_ready();
     p_notice = 0;
@@ -1170,6 +1549,10 @@ module lrb_record_tb
     bcid_mode = 0;
     check_gaps = 1'b0;
     latency_armed = 1'b0;
+    p_err = 30;
+    ttype_mode = 0;
+    p_mon_ready = 100;
+    mon_sel_i = '0;
   endfunction
 
   function automatic void split(input string list, ref string parts[$]);
@@ -1207,6 +1590,7 @@ module lrb_record_tb
     debug = $test$plusargs("debug");
     quiesce_i = 1'b0;
     mon_tready_i = 1'b1;
+    mon_sel_i = '0;
     epoch_i = EPOCH_W'(rnd());
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1221,14 +1605,20 @@ module lrb_record_tb
       defaults();
       $display("lrb_record_tb: scenario %s", scenarios[i]);
       case (scenarios[i])
-        "record_single":   test_single();
-        "record_majority": test_majority();
-        "record_random":   test_random(1200);
-        "record_notice":   test_notice();
-        "record_quiesce":  test_quiesce();
-        "record_reset":    test_reset();
-        "record_latency":  test_latency();
-        default: $fatal(1, "lrb_record_tb: unknown scenario %s", scenarios[i]);
+        "record_single":       test_single();
+        "record_majority":     test_majority();
+        "record_random":       test_random(1200);
+        "record_notice":       test_notice();
+        "record_quiesce":      test_quiesce();
+        "record_reset":        test_reset();
+        "record_latency":      test_latency();
+        "record_mon_select":   test_mon_select();
+        "record_mon_errors":   test_mon_errors();
+        "record_mon_prescale": test_mon_prescale();
+        "record_mon_off":      test_mon_off();
+        "record_mon_full":     test_mon_full();
+        "record_mon_quiesce":  test_mon_quiesce();
+        default:               $fatal(1, "lrb_record_tb: unknown scenario %s", scenarios[i]);
       endcase
     end
 
