@@ -627,11 +627,23 @@ are merged into the record stream between records, never inside one.
 6.5 Monitor stream
 ------------------
 
-Records matching the monitor selector are copied beat for beat to the monitor
-stream, without TDEST. A copy is made only when the monitor FIFO can hold the
-whole record, so the monitor stream never stalls the record stream, and a
-skipped copy is counted. At reset the selector copies nothing. The monitor
-selector is not part of this release, and the monitor stream stays idle.
+Records that match the monitor selector are copied beat for beat to the
+monitor stream, with their TDATA, TKEEP and TLAST and without TDEST.
+Reassignment notices are never copied, and copies leave in record order. A
+record matches when ``MON_SEL.ENABLE`` is set and either its trigger type AND
+``TTYPE_MASK`` equals ``TTYPE_VALUE`` AND ``TTYPE_MASK``, or ``MON_SEL.ERRORS``
+is set and the record has TOUT or a nonzero error summary byte. A prescale
+counter counts matching records and selects the first of every N
+(``MON_PRESCALE.N``, where 0 and 1 select every match). It restarts at reset,
+at a flush and at every write to ``MON_PRESCALE``. The decision is made when
+header beat 0 is formed, with the selector of that cycle.
+
+The monitor FIFO holds 512 beats, and a selected record is copied only if the
+FIFO can take the whole record, counting space promised to copies in
+progress. The monitor stream therefore never stalls the record stream. A
+selected record that does not fit is counted in ``MON_SKIPS``, and every copy
+in ``MON_COPIES``. A match passed over by the prescale counter is counted in
+neither. At reset the selector copies nothing.
 
 6.6 Latency
 -----------
@@ -832,7 +844,9 @@ as below.
 1. XOFF is raised on every link, the decision input holds TREADY low, and no
    new record, notice or decision beat is started.
 2. Every packet already started on an output runs to TLAST. Decisions queued
-   but not yet presented are discarded.
+   but not yet presented are discarded. On the monitor stream no new copy is
+   presented, a copy whose first beat has been presented runs to TLAST, and
+   copies still queued are discarded by the datapath reset.
 3. The datapath is reset for four cycles and leaves reset.
 4. ``STATUS.FLUSH_DONE`` is set, ``CTRL.FLUSH`` reads zero again and
    ``EPOCH`` is incremented.
@@ -1023,6 +1037,17 @@ below.
      - RO, datapath
      - 0
      - 14:0 decision entries in use
+   * - 0x0060
+     - ``MON_SEL``
+     - RW
+     - 0
+     - 7:0 TTYPE_MASK, 15:8 TTYPE_VALUE, 16 ERRORS, 17 ENABLE (section 6.5)
+   * - 0x0064
+     - ``MON_PRESCALE``
+     - RW
+     - 0
+     - 15:0 N, one copy of every N matching records (0 and 1 copy every
+       match). Every write restarts the count
    * - 0x0100 + 4k
      - ``SRC_ID[k]``
      - RW
@@ -1063,5 +1088,4 @@ duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 bit, whether the block found the fault or the fragment's first status word
 reported it. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
-The monitor selector, the error log and the per-node counters are not part
-of this release.
+The error log and the per-node counters are not part of this release.
