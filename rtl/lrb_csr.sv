@@ -642,7 +642,9 @@ module lrb_csr
 
   assign dec_cfg_o.mode         = dec_mode_e'(ctrl_mode_q);
   assign dec_cfg_o.overdue      = overdue_q;
-  assign dec_cfg_o.max_reassign = max_reassign_q;
+  // The generation has eight values, so more than seven reassignments could
+  // bring back an old generation on the same node.
+  assign dec_cfg_o.max_reassign = (max_reassign_q > 4'd7) ? 4'd7 : max_reassign_q;
   assign dec_cfg_o.dead_misses  = dead_misses_q;
   assign dec_cfg_o.epoch        = epoch_q;
 

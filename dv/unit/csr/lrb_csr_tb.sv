@@ -435,7 +435,10 @@ module lrb_csr_tb
     check(32'(reserve_o.pages) == (model['h0040] & 32'h3FFF), "reserve pages output");
     check(32'(reserve_o.events) == (model['h0040] >> 16), "reserve events output");
     check(32'(dec_cfg_o.overdue) == (model['h0044] & 32'hFFF), "overdue output");
-    check(32'(dec_cfg_o.max_reassign) == ((model['h0044] >> 12) & 32'hF), "reassign output");
+    check(
+        32'(dec_cfg_o.max_reassign) == ((((model['h0044] >> 12) & 32'hF) > 7) ? 32'd7 :
+                                          ((model['h0044] >> 12) & 32'hF)),
+        "reassign output");
     check(32'(dec_cfg_o.dead_misses) == ((model['h0044] >> 16) & 32'hFF), "dead misses output");
     check(dec_cfg_o.mode == dec_mode_e'(model['h0008][1]), "mode output");
     check(32'(dec_cfg_o.epoch) == model['h0014], "epoch output");
