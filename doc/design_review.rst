@@ -1,0 +1,192 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work,
+by working concrete cases through it and by recomputing its budgets. Rows 1
+to 11 come from the first review and rows 12 to 15 from a second one. Each
+fault that was shown is listed in the table below with its failing case,
+its severity, the fix or the reason for none, and the test or run that
+covers it. Tests marked "not built yet" do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 29 18 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - 1
+     - After a reset or a flush the fresh-index counter starts at 0, but the
+       decision RAM still holds old or random entries. A sweep over the
+       whole table force-accepts events that do not exist, takes a node's
+       outstanding count below zero and puts a handle on the free list a
+       second time. The per-node counter RAM also starts with random
+       values.
+     - high
+     - The sweep and the decision path read only handles below the
+       fresh-index counter. A pass clears the counter RAM after either reset,
+       and APB accesses to it wait until the pass is done.
+     - ``top_reset_mid_traffic``, ``top_flush_mid_record``; ``make model``
+       (``decision``, ``decision_sweep_all``)
+     - model passed; tests not yet run
+   * - 2
+     - In RoIB-R an event sets about 2,000 of the 2,048 dedupe bits. A walk
+       of one ROB per cycle needs about 2,000 cycles per event against 480,
+       so RoIB-R runs at about a quarter of the rate, and a find-first over
+       2,048 bits in one cycle cannot meet 480 MHz.
+     - high
+     - The walk emits one request per readout server per cycle. Server
+       spans are contiguous and at most 64 ROBs long, and their boundaries
+       are kept in flops, so the loop holds neither a RAM read nor a
+       2,048-bit search.
+     - ``robreq_*`` (RoIB-R throughput run, timing of ``lrb_robreq``), not
+       built yet
+     - not yet run
+   * - 3
+     - A data-first fragment with 20 data words and 2 status words: the
+       descriptor had no status count or data-first flag, so the first
+       status word was taken as an RoI and requested ROBs.
+     - high
+     - The descriptor carries the status count and the data-first flag, and
+       the record builder marks the RoI words in its sideband.
+     - ``robreq_*`` (data-first and status-first fragments whose status
+       words would map to ROBs), not built yet
+     - not yet run
+   * - 4
+     - All 16 links deliver one event together at one word per cycle. With
+       one page-write port the first record beat came 85 to 107 cycles after
+       the last end marker, and about 200 with maximum fragments, against a
+       limit of 48.
+     - high
+     - The page store has four banks, one per beat position, and the writer
+       moves up to four beats per cycle from four links.
+     - ``top_latency_all_links`` (empty, average and maximum fragments, and
+       an isolated fragment)
+     - not yet run
+   * - 5
+     - 256 nodes at the default limit of 3 credits allow 768 decisions
+       outstanding. At a 10 ms mean decision time dispatch runs at 77 kHz,
+       the slots fill and BUSY rises.
+     - high
+     - None to the default, which the requirements set to 3. The
+       specification states that outstanding decisions are bounded by the
+       sum of the credit limits, and the throughput run uses 64 credits per
+       node at a 10 ms mean.
+     - ``top_throughput``, ``top_capacity_decisions``
+     - not yet run
+   * - 6
+     - A link loses its first fragment after an ECR, and its next fragment,
+       about 2\ :sup:`24` ahead, was forced onto stale L1IDs that opened
+       phantom events and held the other links. A low-bit flip to
+       X + 2\ :sup:`b` made the good fragments X + 1 to X + 2\ :sup:`b` look
+       like duplicates, losing up to 128 of them.
+     - high
+     - A fragment is placed by its own L1ID within a window around the last
+       in-sequence L1ID. A forward jump in the window is held until the
+       link's next fragment tells a skip from damage, an L1ID outside the
+       window is placed at the link's next L1ID with EVMM, and duplicates
+       are found by the present bit. The specification states that the low
+       24 bits wrap only with an ECR and that a backward step needs a flush.
+     - ``assemble_seq_*``, not built yet; ``top_robustness``
+     - not yet run
+   * - 7
+     - A flush while a 100-beat record waits at beat 40 with TREADY low
+       dropped TVALID without a handshake or TLAST. The node's next record
+       was appended to the broken one, and a TDEST router kept the old
+       route.
+     - high
+     - A flush first raises XOFF, holds the decision TREADY low, starts no
+       new packet and lets every started packet run to TLAST. Only then is
+       the datapath reset, and a status bit reports completion.
+     - ``top_flush_mid_record``, ``top_reset_mid_traffic``
+     - not yet run
+   * - 8
+     - An average event takes about 48 pages, so the store holds about 168
+       of them. One silent link at 1 MHz with a 150 µs timeout keeps about
+       150 events open and needs 6,800 to 9,000 pages, more than the store.
+     - medium
+     - The specification states the capacity. The default water marks raise
+       XOFF and BUSY well before the page reserve, so normal throttling
+       truncates no good fragment, and truncation with DOFL stays for real
+       exhaustion.
+     - ``top_silent_link_pages``, not built yet
+     - not yet run
+   * - 9
+     - The sweep read open times through the tag RAM port only in cycles
+       without a commit. Two links sending 5-word fragments back to back
+       took the port one cycle in three, so one round over 256 slots took
+       384 cycles and the stated closure bound was false.
+     - high
+     - Open times have their own array, read only by the sweep, and close
+       requests have first priority in the slot pipeline. The bound is the
+       timeout plus the slot count plus a fixed pipeline depth.
+     - ``assemble_min_frag_timeout``; formal slot-closure property, not
+       built yet
+     - not yet run
+   * - 10
+     - A node with 3 events outstanding changes weight from 4 to 1. Its load
+       was raised at the old cost and lowered at the new one, underflowed,
+       and the node was never picked again.
+     - medium
+     - A weight change recomputes the load as the outstanding count times
+       the new cost.
+     - ``dispatch_weight_change``
+     - not yet run
+   * - 11
+     - An event becomes overdue in reassign mode while every other node is
+       dead or at its credit limit, so it has nowhere to go.
+     - medium
+     - The event is force-accepted.
+     - ``decide_reassign_no_node``, not built yet; ``make model``
+       (``decision``, ``decision_no_fallback``)
+     - model passed; test not yet run
+   * - 12
+     - Two ECRs without a trigger between them (L = G = 0x05000064, next
+       event 0x07000000) put every link's good fragments outside the window,
+       so they are placed at L + 1 with EVMM for ever and dropped once L + 1
+       leaves the window. A damaged high L1ID bit in the first fragment
+       after reset locks the links in the same way.
+     - high
+     - G is acquired from the agreement of most enabled links after reset,
+       and again whenever their L1IDs leave the window together. Each link's
+       L is then reloaded and those fragments are placed without EVMM.
+     - ``assemble_seq_*``, not built yet; ``top_robustness``
+     - not yet run
+   * - 13
+     - A released slot that no later event reuses keeps its tag. After 128
+       ECRs the serial compare sees that tag as newer than the current
+       L1IDs, so good fragments for the slot are dropped as late and the
+       slot stays blocked.
+     - high
+     - Once per ECR the sweep sends an ageing request for every released
+       slot through the slot pipeline, and a slot whose tag is more than 64
+       ECRs behind G is freed.
+     - ``make model`` (``slot_pipe``, ``slot_pipe_no_ageing``);
+       ``assemble_seq_*`` with 129 ECRs of one trigger each, not built yet
+     - model passed; test not yet run
+   * - 14
+     - At a low trigger rate a fragment with a damaged L1ID (0x1021 for
+       0x1001) is placed at its own L1ID when the hold time-out expires. It
+       opens a slot in the future, which times out before event 0x1021
+       arrives, so every real fragment of that event is dropped as late.
+     - high
+     - There is no fixed hold time-out. A held fragment waits for its link's
+       next fragment, or is placed when an open slot with the held L1ID
+       nears its own timeout.
+     - ``assemble_seq_*``, not built yet
+     - not yet run
+   * - 15
+     - After a flush and a run restart, a decision from the old run can
+       carry the handle, generation, node and L1ID of a new event, and is
+       forwarded for it.
+     - high
+     - A 2-bit epoch register, stepped with each flush, is carried in the
+       record header, the reassignment notice and the decision word, and a
+       decision is forwarded only with the current epoch.
+     - ``make model`` (``decision``, ``decision_no_epoch``);
+       ``top_flush_mid_record``
+     - model passed; test not yet run
