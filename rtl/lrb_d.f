@@ -16,6 +16,8 @@ rtl/lrb_assemble_oldest.sv
 rtl/lrb_assemble.sv
 rtl/lrb_timeout.sv
 rtl/lrb_record_major.sv
+rtl/lrb_record_cmd.sv
+rtl/lrb_record_mon.sv
 rtl/lrb_record.sv
 rtl/lrb_cost_table.sv
 rtl/lrb_dispatch.sv

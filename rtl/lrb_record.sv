@@ -90,18 +90,8 @@ module lrb_record
   localparam int unsigned ReleaseDepth = 2;
   localparam int unsigned PosW = 7;
   localparam int unsigned MonDepth = 512;
-  localparam int unsigned MonCountW = $clog2(MonDepth + 1);
 
   typedef logic [JobW-1:0] job_t;
-
-  typedef struct packed {
-    logic [LINK_W-1:0]       link;
-    logic [FRAG_BEATS_W-1:0] beats;
-    logic [2:0]              last_words;
-    logic [PosW-1:0]         roi_lo;
-    logic [PosW-1:0]         roi_hi;
-    logic                    last_frag;
-  } frag_t;
 
   typedef struct packed {
     logic [BEAT_W-1:0]         data;
@@ -330,106 +320,50 @@ module lrb_record
   // Page read commands
   // ==========================================================================
 
-  logic               cmd_valid_q;
-  cmd_t               cmd_q;
-  logic               cmd_load;
-  logic               cmd_active;
-  logic               cmd_skip;
-  logic               cmd_done;
-  logic  [ LINKS-1:0] cmd_left;
-  logic  [ LINKS-1:0] cmd_pick;
-  logic  [ LINKS-1:0] cmd_left_next;
-  logic  [LINK_W-1:0] cmd_link;
-  desc_t              cmd_desc;
-  frag_t              cmd_frag;
-  logic               frag_push_ready;
-  logic  [       7:0] data_words;
+  logic                    cmd_active;
+  logic                    cmd_load;
+  logic                    cmd_done;
+  logic [       LINKS-1:0] cmd_left_next;
+  logic                    frag_valid;
+  logic                    frag_pop;
+  logic [      LINK_W-1:0] frag_link;
+  logic [FRAG_BEATS_W-1:0] frag_beats;
+  logic [             2:0] frag_last_words;
+  logic [        PosW-1:0] frag_roi_lo;
+  logic [        PosW-1:0] frag_roi_hi;
+  logic                    frag_last;
 
-  // A record without fragment beats passes the issuer in one cycle.
   assign cmd_active = job_valid_q[cmd_job_q] && job_desc_done_q[cmd_job_q] &&
       !job_cmds_done_q[cmd_job_q];
-  assign cmd_left = job_left_q[cmd_job_q];
-  assign cmd_pick = cmd_left & (~cmd_left + 1'b1);
-  assign cmd_left_next = cmd_left & ~cmd_pick;
-  assign cmd_skip = cmd_active && (cmd_left == '0);
-  assign cmd_load = cmd_active && (cmd_left != '0) && (!cmd_valid_q || rd_cmd_ready_i) &&
-      frag_push_ready;
-  assign cmd_done = cmd_skip || (cmd_load && (cmd_left_next == '0));
 
-  always_comb begin
-    cmd_link = '0;
-    cmd_desc = '0;
-    for (int k = 0; k < int'(LINKS); k++) begin
-      cmd_link |= LINK_W'(k) & {LINK_W{cmd_pick[k]}};
-      cmd_desc |= job_desc_q[cmd_job_q][k] & {$bits(desc_t) {cmd_pick[k]}};
-    end
-  end
-
-  // RoI data words sit at stored positions 8 to 8+D-1 when data come first,
-  // otherwise just after the status words. A damaged fragment can leave D
-  // zero or negative, and then it has no RoI word.
-  assign data_words = 8'(cmd_desc.words) - 8'(FRAG_HDR_WORDS + FRAG_TRL_WORDS) -
-      8'(cmd_desc.status_count);
-
-  always_comb begin
-    cmd_frag            = '0;
-    cmd_frag.link       = cmd_link;
-    cmd_frag.beats      = FRAG_BEATS_W'((7'(cmd_desc.words) + 7'd3) >> 2);
-    cmd_frag.last_words = (cmd_desc.words[1:0] == 2'b00) ? 3'd4 : {1'b0, cmd_desc.words[1:0]};
-    cmd_frag.last_frag  = (cmd_left_next == '0);
-    if (!data_words[7] && (data_words != '0)) begin
-      cmd_frag.roi_lo = cmd_desc.data_first ? PosW'(FRAG_HDR_WORDS) :
-          PosW'(FRAG_HDR_WORDS) + PosW'(cmd_desc.status_count);
-      cmd_frag.roi_hi = cmd_frag.roi_lo + PosW'(data_words);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_valid_q <= 1'b0;
-      cmd_job_q   <= '0;
-    end else begin
-      if (cmd_load) begin
-        cmd_valid_q <= 1'b1;
-      end else if (rd_cmd_ready_i) begin
-        cmd_valid_q <= 1'b0;
-      end
-      if (cmd_done) begin
-        cmd_job_q <= cmd_job_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cmd_load) begin
-      cmd_q       <= '0;
-      cmd_q.head  <= cmd_desc.head;
-      cmd_q.beats <= cmd_frag.beats;
-    end
-  end
-
-  assign rd_cmd_valid_o = cmd_valid_q;
-  assign rd_cmd_o       = cmd_q;
-
-  // Fragment queue, one entry per command in flight
-  logic                              frag_valid;
-  logic                              frag_pop;
-  frag_t                             frag;
-  logic  [$clog2(FragDepth + 1)-1:0] frag_count;
-
-  lrb_fifo #(
+  lrb_record_cmd #(
+      .CFG   (CFG),
+      .TAG_W (JobW),
       .DEPTH (FragDepth),
-      .data_t(frag_t)
-  ) u_frag_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cmd_load),
-      .push_ready_o(frag_push_ready),
-      .push_data_i (cmd_frag),
-      .pop_valid_o (frag_valid),
-      .pop_ready_i (frag_pop),
-      .pop_data_o  (frag),
-      .count_o     (frag_count)
+      .POS_W (PosW),
+      .desc_t(desc_t),
+      .cmd_t (cmd_t)
+  ) u_cmd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (cmd_active),
+      .left_i           (job_left_q[cmd_job_q]),
+      .desc_i           (job_desc_q[cmd_job_q]),
+      .job_o            (cmd_job_q),
+      .load_o           (cmd_load),
+      .left_o           (cmd_left_next),
+      .done_o           (cmd_done),
+      .rd_cmd_valid_o   (rd_cmd_valid_o),
+      .rd_cmd_ready_i   (rd_cmd_ready_i),
+      .rd_cmd_o         (rd_cmd_o),
+      .frag_valid_o     (frag_valid),
+      .frag_pop_i       (frag_pop),
+      .frag_link_o      (frag_link),
+      .frag_beats_o     (frag_beats),
+      .frag_last_words_o(frag_last_words),
+      .frag_roi_lo_o    (frag_roi_lo),
+      .frag_roi_hi_o    (frag_roi_hi),
+      .frag_last_o      (frag_last)
   );
 
   // ==========================================================================
@@ -525,7 +459,7 @@ module lrb_record
 
   assign rd_ready_o = (emit_state_q == EMIT_FRAG) && out_ready && frag_valid;
   assign rd_fire = rd_valid_i && rd_ready_o;
-  assign frag_last_beat = (frag_beat_q == frag.beats - 1'b1);
+  assign frag_last_beat = (frag_beat_q == frag_beats - 1'b1);
   assign frag_pop = rd_fire && frag_last_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -562,7 +496,7 @@ module lrb_record
           if (rd_fire) begin
             if (frag_last_beat) begin
               frag_beat_q <= '0;
-              if (frag.last_frag) begin
+              if (frag_last) begin
                 emit_state_q <= EMIT_IDLE;
               end
             end else begin
@@ -628,8 +562,8 @@ module lrb_record
   always_comb begin
     for (int i = 0; i < int'(WORDS_PER_BEAT); i++) begin
       word_pos                    = {frag_beat_q, 2'b00} + PosW'(i);
-      frag_keep[i]                = !frag_last_beat || (i < int'(frag.last_words));
-      frag_roi[i]                 = (word_pos >= frag.roi_lo) && (word_pos < frag.roi_hi);
+      frag_keep[i]                = !frag_last_beat || (i < int'(frag_last_words));
+      frag_roi[i]                 = (word_pos >= frag_roi_lo) && (word_pos < frag_roi_hi);
       frag_data[WORD_W*i+:WORD_W] = frag_keep[i] ? rd_beat_i.data[WORD_W*i+:WORD_W] : '0;
     end
   end
@@ -668,12 +602,12 @@ module lrb_record
       out_push           = 1'b1;
       out_beat.data      = frag_data;
       out_beat.keep      = frag_keep;
-      out_beat.last      = frag_last_beat && frag.last_frag;
+      out_beat.last      = frag_last_beat && frag_last;
       out_beat.dest      = emit_node_q;
       out_beat.record    = 1'b1;
       out_beat.side.roi  = frag_roi;
-      out_beat.side.link = frag.link;
-      out_beat.side.last = frag_last_beat && frag.last_frag;
+      out_beat.side.link = frag_link;
+      out_beat.side.last = frag_last_beat && frag_last;
     end
   end
 
@@ -718,110 +652,38 @@ module lrb_record
   // Monitor copies
   // ==========================================================================
 
-  typedef struct packed {
-    logic [BEAT_W-1:0]         data;
-    logic [WORDS_PER_BEAT-1:0] keep;
-    logic                      last;
-  } mon_beat_t;
+  logic mon_copy;
+  logic mon_skip;
+  logic rec_idle;
 
-  logic                      mon_match;
-  logic                      mon_select;
-  logic                      mon_room;
-  logic                      mon_take;
-  logic                      mon_skip;
-  logic                      mon_copy_q;
-  logic                      mon_push;
-  logic                      mon_push_ready;
-  mon_beat_t                 mon_in;
-  logic                      mon_valid;
-  logic                      mon_fire;
-  logic                      mon_open_q;
-  mon_beat_t                 mon_head;
-  logic      [MonCountW-1:0] mon_count;
-  logic      [MonCountW-1:0] mon_free_q;
-  logic      [         15:0] prescale_count;
-  logic      [         15:0] prescale_count_q;
+  assign rec_idle = (out_count == '0) && (emit_state_q == EMIT_IDLE);
 
-  // Selection, decided with the header beat
-  assign mon_match = mon_sel_i.enable &&
-      ((((job_ttype_q[emit_job_q] ^ mon_sel_i.ttype_value) & mon_sel_i.ttype_mask) == '0) ||
-       (mon_sel_i.errors && job_err_q[emit_job_q]));
-  assign prescale_count = mon_sel_i.restart ? '0 : prescale_count_q;
-  assign mon_select = mon_match && (prescale_count == '0);
-  assign mon_room = (MonCountW'(job_beats_q[emit_job_q]) <= mon_free_q);
-  assign mon_take = emit_start && mon_select && mon_room;
-  assign mon_skip = emit_start && mon_select && !mon_room;
-
-  // Space is reserved for the whole record when the copy is taken, so every
-  // later push finds room and the record stream never waits.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prescale_count_q <= '0;
-      mon_free_q       <= MonCountW'(MonDepth);
-      mon_copy_q       <= 1'b0;
-    end else begin
-      if (emit_start && mon_match) begin
-        prescale_count_q <= ((prescale_count + 1'b1) >= mon_sel_i.prescale) ? '0 :
-            prescale_count + 1'b1;
-      end else begin
-        prescale_count_q <= prescale_count;
-      end
-      mon_free_q <= mon_free_q - (mon_take ? MonCountW'(job_beats_q[emit_job_q]) : '0) +
-          MonCountW'(mon_fire);
-      if (mon_take) begin
-        mon_copy_q <= 1'b1;
-      end else if (out_push && out_beat.last) begin
-        mon_copy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign mon_push = mon_take || (mon_copy_q && out_push);
-  assign mon_in.data = out_beat.data;
-  assign mon_in.keep = out_beat.keep;
-  assign mon_in.last = out_beat.last;
-
-  lrb_fifo #(
-      .DEPTH (MonDepth),
-      .data_t(mon_beat_t)
-  ) u_mon_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(mon_push),
-      .push_ready_o(mon_push_ready),
-      .push_data_i (mon_in),
-      .pop_valid_o (mon_valid),
-      .pop_ready_i (mon_fire),
-      .pop_data_o  (mon_head),
-      .count_o     (mon_count)
+  lrb_record_mon #(
+      .DEPTH(MonDepth)
+  ) u_mon (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mon_sel_i    (mon_sel_i),
+      .quiesce_i    (quiesce_i),
+      .start_i      (emit_start),
+      .ttype_i      (job_ttype_q[emit_job_q]),
+      .err_i        (job_err_q[emit_job_q]),
+      .beats_i      (job_beats_q[emit_job_q]),
+      .copy_o       (mon_copy),
+      .skip_o       (mon_skip),
+      .beat_valid_i (out_push),
+      .beat_record_i(out_beat.record),
+      .beat_data_i  (out_beat.data),
+      .beat_keep_i  (out_beat.keep),
+      .beat_last_i  (out_beat.last),
+      .idle_i       (rec_idle),
+      .quiet_o      (quiet_o),
+      .mon_tvalid_o (mon_tvalid_o),
+      .mon_tready_i (mon_tready_i),
+      .mon_tdata_o  (mon_tdata_o),
+      .mon_tkeep_o  (mon_tkeep_o),
+      .mon_tlast_o  (mon_tlast_o)
   );
-
-  // A copy counts as started once its first beat is presented. Under
-  // quiesce no copy starts, and one already started runs to TLAST.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mon_open_q <= 1'b0;
-    end else if (mon_fire) begin
-      mon_open_q <= !mon_head.last;
-    end else if (mon_tvalid_o) begin
-      mon_open_q <= 1'b1;
-    end
-  end
-
-  assign mon_tvalid_o = mon_valid && (mon_open_q || !quiesce_i);
-  assign mon_fire     = mon_tvalid_o && mon_tready_i;
-  assign mon_tdata_o  = mon_head.data;
-  assign mon_tlast_o  = mon_head.last;
-
-  always_comb begin
-    for (int i = 0; i < int'(WORDS_PER_BEAT); i++) begin
-      mon_tkeep_o[4*i+:4] = {4{mon_head.keep[i]}};
-    end
-  end
-
-  // With the record builder idle, an open copy has all its beats queued and
-  // holds TVALID, so the monitor stream needs no term of its own.
-  assign quiet_o = (out_count == '0) && (emit_state_q == EMIT_IDLE) && !mon_tvalid_o;
 
   // ==========================================================================
   // Events
@@ -839,7 +701,7 @@ module lrb_record
       evt_q.record   <= emit_start;
       evt_q.tout     <= emit_start && job_tout_q[emit_job_q];
       evt_q.notice   <= notice_fire;
-      evt_q.mon_copy <= mon_take;
+      evt_q.mon_copy <= mon_copy;
       evt_q.mon_skip <= mon_skip;
       for (int k = 0; k < int'(LINKS); k++) begin
         link_evt_q[k].bcmm    <= emit_start && job_bcmm_q[emit_job_q][k];
@@ -854,8 +716,7 @@ module lrb_record
   /* verilator lint_off UNUSED */
   // Page counts in the descriptor and the close kind are not needed here
   logic unused;
-  assign unused = release_push_ready ^ (^close_i) ^ (^rd_beat_i.last) ^ (^frag_count) ^
-      (^mon_count);
+  assign unused = release_push_ready ^ (^close_i) ^ (^rd_beat_i.last);
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -925,95 +786,9 @@ module lrb_record
       ((head_hdr0.kind == KIND_RECORD) || (head_hdr0.kind == KIND_NOTICE)))
   else $error("lrb_record: packet does not start with a header");
 
-  a_mon_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (mon_tvalid_o && !mon_tready_i) |=> (mon_tvalid_o && $stable(
-      mon_tdata_o
-  ) && $stable(
-      mon_tkeep_o
-  ) && $stable(
-      mon_tlast_o
-  )))
-  else $error("lrb_record: monitor beat changed before TREADY");
-
-  // Monitor space and packet length
-  logic                        mon_in_copy_q;
-  logic      [REC_BEATS_W-1:0] mon_left_q;
-  logic      [REC_BEATS_W-1:0] mon_beats_q;
-  logic      [REC_BEATS_W-1:0] mon_length_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the length of a copy's first beat is checked
-  rec_hdr0_t                   mon_hdr0;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign mon_hdr0 = rec_hdr0_t'(mon_tdata_o);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mon_in_copy_q <= 1'b0;
-      mon_left_q <= '0;
-      mon_beats_q <= '0;
-      mon_length_q <= '0;
-    end else begin
-      if (mon_take) begin
-        mon_left_q <= job_beats_q[emit_job_q] - 1'b1;
-      end else if (mon_push) begin
-        mon_left_q <= mon_left_q - 1'b1;
-      end
-      if (mon_fire) begin
-        mon_in_copy_q <= !mon_tlast_o;
-        if (!mon_in_copy_q) begin
-          mon_length_q <= mon_hdr0.beats;
-          mon_beats_q  <= REC_BEATS_W'(1);
-        end else begin
-          mon_beats_q <= mon_beats_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  a_mon_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (32'(mon_free_q) + 32'(mon_count) + 32'(mon_left_q) == MonDepth))
-  else $error("lrb_record: monitor space lost");
-
-  a_mon_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_push |-> mon_push_ready)
-  else $error("lrb_record: monitor copy would stall the record stream");
-
-  a_mon_from_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mon_push |-> (out_push && out_beat.record && out_ready))
-  else $error("lrb_record: monitor beat without a record beat");
-
-  a_mon_copy_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (mon_push && !mon_take) |-> (mon_in.last == (mon_left_q == REC_BEATS_W'(1))))
-  else $error("lrb_record: monitor copy length disagrees with the record");
-
-  a_mon_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (mon_fire && mon_tlast_o && mon_in_copy_q) |-> (mon_beats_q + 1'b1 == mon_length_q))
-  else $error("lrb_record: monitor TLAST disagrees with the record length");
-
-  a_mon_quiet_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> !mon_open_q)
-  else $error("lrb_record: quiet with a monitor copy open");
-
-  a_mon_one_decision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mon_take && mon_skip))
-  else $error("lrb_record: record both copied and skipped");
-
   a_page_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire |-> (rd_beat_i.last == frag_last_beat))
   else $error("lrb_record: page store fragment end disagrees with the word count");
-
-  a_cmd_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rd_cmd_valid_o && !rd_cmd_ready_i) |=> (rd_cmd_valid_o && $stable(
-      rd_cmd_o
-  )))
-  else $error("lrb_record: page read command changed before it was taken");
 
   a_alloc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
