@@ -77,6 +77,10 @@ module lrb_assemble
   typedef struct packed {
     op_kind_e kind;
     logic     tout;
+    logic     seq;
+    logic     novote;
+    logic     drop;
+    logic     refcand;
     link_t    link;
     slot_t    slot;
     l1id_t    l1id;
@@ -101,9 +105,14 @@ module lrb_assemble
     logic stale_prev;
   } rel_t;
 
+  // A fragment and how it is still to be judged
   typedef struct packed {
     l1id_t l1id;
     desc_t desc;
+    logic  seq;
+    logic  novote;
+    logic  drop;
+    logic  refcand;
   } entry_t;
 
   typedef enum logic [2:0] {
@@ -172,7 +181,6 @@ module lrb_assemble
   logic        [          SLOT_W:0] used_count_q;
   l1id_t                            newest_q;
   logic                             newest_valid_q;
-  l1id_t                            last_l1id_q      [Links];
   logic                             any_open;
 
   slot_t                            ptr_slot;
@@ -186,6 +194,13 @@ module lrb_assemble
   link_t                            retry_link;
   entry_t                           retry_entry;
   mask_t                            busy;
+
+  act_e                             act;
+  logic                             evmm;
+  logic                             held_valid;
+  link_t                            held_link;
+  entry_t                           held_entry;
+  logic                             hold_ahead;
 
   logic        [ FreeCountBits-1:0] free_count;
   logic                             free_push_ready;
@@ -207,6 +222,7 @@ module lrb_assemble
   logic        take_release;
   logic        take_retry;
   logic        take_commit;
+  logic        take_held;
   logic        s0_valid;
   op_t         s0;
   l1id_t       tag_rdata;
@@ -219,17 +235,19 @@ module lrb_assemble
   assign tclose_ready_o = active_q;
   assign release_ready_o = active_q && !tclose_valid_i;
   assign commit_turn = active_q && !tclose_valid_i && !release_valid_i && free_room;
-  assign commit_ready_o = commit_turn && !retry_valid;
+  assign commit_ready_o = commit_turn && !retry_valid && !held_valid;
   assign take_release = release_valid_i && release_ready_o;
   assign take_retry = commit_turn && retry_valid;
+  assign take_held = commit_turn && !retry_valid && held_valid;
   assign take_commit = commit_valid_i && commit_ready_o;
 
   always_comb begin
     s0 = '0;
     s0_valid = 1'b0;
     if (tclose_valid_i && tclose_ready_o) begin
-      s0_valid = 1'b1;
-      s0.kind  = OP_CLOSE;
+      // An aged slot is looked at only while some link holds a fragment
+      s0_valid = (tclose_i.kind != close_kind_e'(CLOSE_AGED)) || hold_ahead;
+      s0.kind  = (tclose_i.kind == close_kind_e'(CLOSE_AGED)) ? OP_AGED : OP_CLOSE;
       s0.tout  = (tclose_i.kind == CLOSE_TIMEOUT);
       s0.slot  = slot_t'(tclose_i.slot);
     end else if (take_release) begin
@@ -238,14 +256,30 @@ module lrb_assemble
       s0.slot  = slot_t'(release_slot_i);
     end else if (take_retry) begin
       s0_valid = 1'b1;
-      s0.kind  = OP_COMMIT;
-      s0.link  = retry_link;
-      s0.l1id  = retry_entry.l1id;
-      s0.slot  = slot_t'(retry_entry.l1id);
-      s0.desc  = retry_entry.desc;
+      s0.kind = OP_COMMIT;
+      s0.link = retry_link;
+      s0.l1id = retry_entry.l1id;
+      s0.slot = slot_t'(retry_entry.l1id);
+      s0.desc = retry_entry.desc;
+      s0.seq = retry_entry.seq;
+      s0.novote = retry_entry.novote;
+      s0.drop = retry_entry.drop;
+      s0.refcand = retry_entry.refcand;
+    end else if (take_held) begin
+      s0_valid = 1'b1;
+      s0.kind = OP_COMMIT;
+      s0.link = held_link;
+      s0.l1id = held_entry.l1id;
+      s0.slot = slot_t'(held_entry.l1id);
+      s0.desc = held_entry.desc;
+      s0.seq = held_entry.seq;
+      s0.novote = held_entry.novote;
+      s0.drop = held_entry.drop;
+      s0.refcand = held_entry.refcand;
     end else if (take_commit) begin
       s0_valid             = 1'b1;
       s0.kind              = OP_COMMIT;
+      s0.seq               = 1'b1;
       s0.link              = link_t'(commit_i.link);
       s0.l1id              = commit_i.l1id;
       s0.slot              = slot_t'(commit_i.l1id);
@@ -420,6 +454,7 @@ module lrb_assemble
   slot_state_e state;
   outcome_e    outcome;
   logic        is_commit;
+  logic        is_place;
   logic        is_close;
   logic        is_release;
   logic        placed;
@@ -451,6 +486,7 @@ module lrb_assemble
   assign state = ((d_state_q == SLOT_RELEASED) && stale) ? SLOT_FREE : d_state_q;
 
   assign is_commit = d_valid_q && (d_q.kind == OP_COMMIT);
+  assign is_place = is_commit && (act == ACT_SLOT);
   assign is_close = d_valid_q && (d_q.kind == OP_CLOSE) && (d_state_q == SLOT_OPEN);
   assign is_release = d_valid_q && (d_q.kind == OP_RELEASE) && (d_state_q == SLOT_QUEUED);
 
@@ -476,8 +512,8 @@ module lrb_assemble
     end
   end
 
-  assign opened = is_commit && (outcome == OUT_OPEN);
-  assign placed = opened || (is_commit && (outcome == OUT_JOIN));
+  assign opened = is_place && (outcome == OUT_OPEN);
+  assign placed = opened || (is_place && (outcome == OUT_JOIN));
   assign link_bit = mask_t'(1) << d_q.link;
   assign new_present = opened ? link_bit : (d_present_q | (placed ? link_bit : '0));
   assign new_expected = opened ? link_en_i : d_expected_q;
@@ -505,6 +541,7 @@ module lrb_assemble
     wb_d.slot = d_q.slot;
     wb_d.l1id = d_q.l1id;
     wb_d.desc = d_q.desc;
+    wb_d.desc.err.evmm = d_q.desc.err.evmm | evmm;
     wb_d.tag_write = opened;
     wb_d.stamp = open_now;
     wb_d.placed = placed;
@@ -516,12 +553,15 @@ module lrb_assemble
     wb_d.close.present = MAX_LINKS'(new_present);
     wb_d.close.missing = MAX_LINKS'(missing);
     wb_d.close.tout = is_close && d_q.tout;
-    wb_d.free_push = is_commit && (outcome inside {OUT_DUP, OUT_LATE}) && (d_q.desc.pages != '0);
+    wb_d.free_push = ((is_place && (outcome inside {OUT_DUP, OUT_LATE})) ||
+                      (is_commit && (act == ACT_DROP))) && (d_q.desc.pages != '0);
     wb_d.evt.frag = placed;
     wb_d.evt.idte = placed && d_q.desc.err.idte;
     wb_d.evt.dofl = placed && d_q.desc.err.dofl;
-    wb_d.evt.dup = is_commit && (outcome == OUT_DUP);
-    wb_d.evt.late = is_commit && (outcome == OUT_LATE);
+    wb_d.evt.evmm = placed && (d_q.desc.err.evmm || evmm);
+    wb_d.evt.dup = is_place && (outcome == OUT_DUP);
+    wb_d.evt.late = is_place && (outcome == OUT_LATE);
+    wb_d.evt.window_drop = is_commit && (act == ACT_DROP);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -550,16 +590,61 @@ module lrb_assemble
     end
   end
 
-  // Last placed L1ID of each link, kept for the sequence rules
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      foreach (last_l1id_q[k]) begin
-        last_l1id_q[k] <= '0;
-      end
-    end else if (placed) begin
-      last_l1id_q[d_q.link] <= d_q.l1id;
-    end
-  end
+  // ==========================================================================
+  // Sequence rules
+  // ==========================================================================
+
+  logic   park;
+  logic   park_ready;
+  logic   park_vote;
+  entry_t park_entry;
+  logic   aged_valid;
+  mask_t  wake_vote;
+
+  assign aged_valid = d_valid_q && (d_q.kind == OP_AGED) && (d_state_q == SLOT_OPEN);
+
+  lrb_assemble_seq #(
+      .CFG    (CFG),
+      .entry_t(entry_t)
+  ) u_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_en_i(link_en_i),
+      .cmp_link_i(s2_q.link),
+      .cmp_l1id_i(s2_q.l1id),
+      .dec_valid_i(is_commit),
+      .dec_seq_i(d_q.seq),
+      .dec_link_i(d_q.link),
+      .dec_entry_i(entry_t
+'{
+          l1id: d_q.l1id,
+          desc: d_q.desc,
+          seq: d_q.seq,
+          novote: d_q.novote,
+          drop: d_q.drop,
+          refcand: d_q.refcand
+      }
+      ),
+      .dec_wait_i(outcome == OUT_WAIT),
+      .dec_placed_i(placed),
+      .act_o(act),
+      .evmm_o(evmm),
+      .park_o(park),
+      .park_ready_o(park_ready),
+      .park_vote_o(park_vote),
+      .park_entry_o(park_entry),
+      .aged_valid_i(aged_valid),
+      .aged_tag_i(tag_value),
+      .busy_i(busy),
+      .offer_valid_i(commit_valid_i),
+      .offer_link_i(link_t'(commit_i.link)),
+      .rel_valid_o(held_valid),
+      .rel_link_o(held_link),
+      .rel_entry_o(held_entry),
+      .rel_take_i(take_held),
+      .wake_o(wake_vote),
+      .hold_ahead_o(hold_ahead)
+  );
 
   // ==========================================================================
   // Oldest open slot and waiting commits
@@ -605,20 +690,23 @@ module lrb_assemble
   ) u_park (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .accept_i         (take_commit),
-      .accept_link_i    (link_t'(commit_i.link)),
+      .accept_i         (take_commit || take_held),
+      .accept_link_i    (take_held ? held_link : link_t'(commit_i.link)),
       .retry_valid_o    (retry_valid),
       .retry_take_i     (take_retry),
       .retry_link_o     (retry_link),
       .retry_entry_o    (retry_entry),
       .resolve_i        (is_commit),
       .resolve_link_i   (d_q.link),
-      .resolve_wait_i   (outcome == OUT_WAIT),
-      .resolve_slot_i   (d_q.slot),
-      .resolve_entry_i  (entry_t'{l1id: d_q.l1id, desc: d_q.desc}),
+      .resolve_wait_i   (park),
+      .resolve_ready_i  (park_ready),
+      .resolve_vote_i   (park_vote),
+      .resolve_slot_i   (slot_t'(park_entry.l1id)),
+      .resolve_entry_i  (park_entry),
       .wake_all_i       (wake_all),
       .wake_slot_valid_i(is_release),
       .wake_slot_i      (d_q.slot),
+      .wake_vote_i      (wake_vote),
       .busy_o           (busy)
   );
 
@@ -705,7 +793,7 @@ module lrb_assemble
   /* verilator lint_off UNUSED */
   logic unused;
   assign unused = ^{commit_i.check, commit_i.link, tclose_i.slot, release_slot_i, desc_slot_i,
-                    close_count, last_l1id_q[0]};
+                    close_count};
   /* verilator lint_on UNUSED */
 
   // ==========================================================================

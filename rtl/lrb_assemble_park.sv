@@ -14,7 +14,7 @@ module lrb_assemble_park
     input logic clk_i,
     input logic rst_ni,
 
-    // New commit taken into the pipeline
+    // New commit or held fragment taken into the pipeline
     input logic                accept_i,
     input logic [LinkBits-1:0] accept_link_i,
 
@@ -28,13 +28,16 @@ module lrb_assemble_park
     input logic                  resolve_i,
     input logic   [LinkBits-1:0] resolve_link_i,
     input logic                  resolve_wait_i,
+    input logic                  resolve_ready_i,
+    input logic                  resolve_vote_i,
     input logic   [SlotBits-1:0] resolve_slot_i,
     input entry_t                resolve_entry_i,
 
     // Events that may let a waiting commit go
-    input logic                wake_all_i,
-    input logic                wake_slot_valid_i,
-    input logic [SlotBits-1:0] wake_slot_i,
+    input logic                 wake_all_i,
+    input logic                 wake_slot_valid_i,
+    input logic [ SlotBits-1:0] wake_slot_i,
+    input logic [CFG.links-1:0] wake_vote_i,
 
     output logic [CFG.links-1:0] busy_o
 );
@@ -47,6 +50,7 @@ module lrb_assemble_park
   logic   [Links-1:0] busy_q;
   logic   [Links-1:0] parked_q;
   logic   [Links-1:0] ready_q;
+  logic   [Links-1:0] vote_q;
   slot_t              slot_q      [Links];
   entry_t             entry_q     [Links];
   logic   [Links-1:0] grant;
@@ -82,6 +86,7 @@ module lrb_assemble_park
       busy_q   <= '0;
       parked_q <= '0;
       ready_q  <= '0;
+      vote_q   <= '0;
     end else begin
       for (int k = 0; k < int'(Links); k++) begin
         if (accept_i && (accept_link_i == link_t'(k))) begin
@@ -93,16 +98,18 @@ module lrb_assemble_park
           // lets this commit go before it is parked.
           if (resolve_wait_i) begin
             parked_q[k] <= 1'b1;
-            ready_q[k]  <= 1'b0;
+            ready_q[k]  <= resolve_ready_i;
+            vote_q[k]   <= resolve_vote_i;
           end else begin
             busy_q[k] <= 1'b0;
           end
         end else if (retry_take_i && grant[k]) begin
           parked_q[k] <= 1'b0;
           ready_q[k]  <= 1'b0;
-        end else if (parked_q[k] &&
-                     (wake_all_i || (wake_slot_valid_i && (wake_slot_i == slot_q[k])))) begin
+        end else if (parked_q[k] && (vote_q[k] ? wake_vote_i[k] :
+                     (wake_all_i || (wake_slot_valid_i && (wake_slot_i == slot_q[k]))))) begin
           ready_q[k] <= 1'b1;
+          vote_q[k]  <= 1'b0;
         end
       end
     end

@@ -13,6 +13,7 @@ rtl/lrb_page_buf.sv
 rtl/lrb_assemble_table.sv
 rtl/lrb_assemble_park.sv
 rtl/lrb_assemble_oldest.sv
+rtl/lrb_assemble_seq.sv
 rtl/lrb_assemble.sv
 rtl/lrb_timeout.sv
 rtl/lrb_record_major.sv

@@ -122,6 +122,8 @@ module lrb_timeout
   logic                fresh_age;
   logic                fresh_check;
   logic                overdue;
+  logic                aged;
+  logic  [STAMP_W-1:0] aged_limit_q;
   logic                close_open;
   logic                close_cover;
 
@@ -142,16 +144,21 @@ module lrb_timeout
   end
 
   always_ff @(posedge clk_i) begin
-    age_fresh_q   <= fresh_read;
+    aged_limit_q  <= ((timeout_i >> 2) > STAMP_W'(Slots)) ? timeout_i - (timeout_i >> 2) :
+        (timeout_i > STAMP_W'(Slots)) ? timeout_i - STAMP_W'(Slots) : '0;
+    age_fresh_q <= fresh_read;
     check_fresh_q <= fresh_age;
-    check_age_q   <= now_q - stamp;
+    check_age_q <= now_q - stamp;
   end
 
   assign overdue     = !fresh_check && (check_age_q >= timeout_i);
+  assign aged        = !fresh_check && (check_age_q >= aged_limit_q);
   assign close_open  = slot_open_i[check_slot_q];
   assign close_cover = slot_cover_i[check_slot_q];
 
-  // Close request
+  // Close request. A slot is aged from three quarters of its timeout, or a
+  // round before it for short timeouts, so that at least one visit finds it
+  // aged before it is overdue.
   tclose_t tclose_q;
   logic    tclose_valid_q;
 
@@ -160,9 +167,16 @@ module lrb_timeout
       tclose_valid_q <= 1'b0;
       tclose_q       <= '0;
     end else begin
-      tclose_valid_q <= close_open && (close_cover || overdue);
+      tclose_valid_q <= close_open && (close_cover || aged);
       tclose_q.slot  <= SLOT_W'(check_slot_q);
-      tclose_q.kind  <= close_cover ? CLOSE_COMPLETE : CLOSE_TIMEOUT;
+      if (close_cover) begin
+        tclose_q.kind <= CLOSE_COMPLETE;
+      end else if (overdue) begin
+        tclose_q.kind <= CLOSE_TIMEOUT;
+      end else begin
+        // Three quarters of the timeout, for held fragments of that event
+        tclose_q.kind <= close_kind_e'(lrb_assemble_pkg::CLOSE_AGED);
+      end
     end
   end
 

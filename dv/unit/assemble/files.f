@@ -7,6 +7,7 @@ rtl/lrb_rr_arb.sv
 rtl/lrb_assemble_table.sv
 rtl/lrb_assemble_oldest.sv
 rtl/lrb_assemble_park.sv
+rtl/lrb_assemble_seq.sv
 rtl/lrb_assemble.sv
 rtl/lrb_timeout.sv
 dv/unit/assemble/lrb_assemble_tb.sv

@@ -171,7 +171,8 @@ module lrb_assemble_tb
   typedef enum int {
     K_COMMIT,
     K_CLOSE,
-    K_RELEASE
+    K_RELEASE,
+    K_AGED
   } kind_e;
 
   typedef struct {
@@ -181,14 +182,36 @@ module lrb_assemble_tb
     desc_t       desc;
     int          slot;
     bit          tout;
+    bit          seq;
+    bit          novote;
+    bit          drop;
+    bit          refcand;
+    logic [31:0] own;
     longint      issue;
   } mop_t;
+
+  // Sequence state of a link, kept by the model
+  typedef enum int {
+    H_NONE,
+    H_AHEAD,
+    H_VOTE,
+    H_TAKEN,
+    H_LAPSED,
+    H_NEXT
+  } mhold_e;
+
+  typedef struct {
+    logic [Links-1:0] links;
+    longint           since;
+  } mvote_t;
 
   typedef struct {
     logic [31:0] l1id;
     int          link;
     result_e     result;
     longint      at;
+    bit          evmm;
+    logic [31:0] own;
   } outcome_t;
 
   typedef struct {
@@ -196,46 +219,65 @@ module lrb_assemble_tb
     longint at;
   } close_log_t;
 
-  mstate_e                m_state        [Slots];
-  logic       [     31:0] m_tag          [Slots];
-  logic       [Links-1:0] m_present      [Slots];
-  logic       [Links-1:0] m_expected     [Slots];
-  desc_t                  m_desc         [Slots]          [Links];
-  longint                 m_open_at      [Slots];
-  longint                 m_cover_since  [Slots];
-  longint                 m_cover_last   [Slots];
-  longint                 m_closed_at    [logic   [31:0]];
+  mstate_e                m_state         [Slots];
+  logic       [     31:0] m_tag           [Slots];
+  logic       [Links-1:0] m_present       [Slots];
+  logic       [Links-1:0] m_expected      [Slots];
+  desc_t                  m_desc          [Slots]           [Links];
+  longint                 m_open_at       [Slots];
+  longint                 m_cover_since   [Slots];
+  longint                 m_cover_last    [Slots];
+  longint                 m_closed_at     [logic    [31:0]];
   logic       [     31:0] m_newest;
   bit                     m_newest_valid;
-  logic       [     31:0] m_last         [Links];
-  bit                     m_busy         [Links];
-  bit                     m_parked       [Links];
-  mop_t                   m_park         [Links];
-  longint                 m_park_at      [Links];
-  bit                     m_wake_seen    [Links];
+  logic       [     31:0] m_last          [Links];
+  bit                     m_busy          [Links];
+  bit                     m_parked        [Links];
+  mop_t                   m_park          [Links];
+  longint                 m_park_at       [Links];
+  bit                     m_wake_seen     [Links];
   longint                 m_oldest_moved;
-  mop_t                   pending        [    $];
-  close_t                 exp_close      [    $];
-  chain_t                 exp_free       [    $];
-  bit                     hist_valid     [    $];
-  logic       [     31:0] hist_l1id      [    $];
+  mop_t                   pending         [    $];
+  close_t                 exp_close       [    $];
+  chain_t                 exp_free        [    $];
+  bit                     hist_valid      [    $];
+  logic       [     31:0] hist_l1id       [    $];
   logic       [Slots-1:0] m_cover_prev;
   logic       [Links-1:0] link_en_prev;
-  outcome_t               outcomes       [    $];
-  close_log_t             closes         [    $];
-  int                     n_result       [    5];
+  outcome_t               outcomes        [    $];
+  close_log_t             closes          [    $];
+  int                     n_result        [    5];
   int                     n_tout;
   int                     n_complete;
   int                     n_window_lag;
+  int                     p_corrupt = 0;
+  bit                     m_first         [Links];
+  mhold_e                 m_hold_kind     [Links];
+  mop_t                   m_hold          [Links];
+  bit                     m_aged          [Links];
+  logic       [Links-1:0] m_en_hist       [    2];
+  logic       [     31:0] m_ref;
+  bit                     m_ref_valid;
+  logic       [     31:0] m_ref_old;
+  bit                     m_ref_old_valid;
+  mvote_t                 m_votes         [logic    [31:0]];
+  int                     n_seq           [string];
+  logic       [Links-1:0] m_link_en_seen;
+  longint                 m_edge;
+  logic       [Links-1:0] m_rise_prev;
 
   function automatic mop_t new_op(kind_e kind);
     mop_t o;
-    o.kind  = kind;
-    o.link  = 0;
-    o.l1id  = '0;
-    o.desc  = '0;
-    o.slot  = 0;
-    o.tout  = 1'b0;
+    o.kind = kind;
+    o.link = 0;
+    o.l1id = '0;
+    o.desc = '0;
+    o.slot = 0;
+    o.tout = 1'b0;
+    o.seq = 1'b0;
+    o.novote = 1'b0;
+    o.drop = 1'b0;
+    o.refcand = 1'b0;
     o.issue = cycle;
     return o;
   endfunction
@@ -294,10 +336,22 @@ module lrb_assemble_tb
     end
     m_closed_at.delete();
     for (int k = 0; k < Links; k++) begin
-      m_last[k]   = '0;
-      m_busy[k]   = 1'b0;
-      m_parked[k] = 1'b0;
+      m_last[k]      = '0;
+      m_busy[k]      = 1'b0;
+      m_parked[k]    = 1'b0;
+      m_first[k]     = 1'b1;
+      m_hold_kind[k] = H_NONE;
+      m_aged[k]      = 1'b0;
     end
+    m_ref           = '0;
+    m_ref_valid     = 1'b0;
+    m_ref_old       = '0;
+    m_ref_old_valid = 1'b0;
+    m_votes.delete();
+    m_link_en_seen = '0;
+    m_rise_prev    = '0;
+    m_en_hist[0]   = '0;
+    m_en_hist[1]   = '0;
     m_newest       = '0;
     m_newest_valid = 1'b0;
     m_oldest_moved = -1000;
@@ -361,7 +415,280 @@ module lrb_assemble_tb
     exp_close.push_back(c);
   endfunction
 
+  // ==========================================================================
+  // Reference model of the sequence rules
+  // ==========================================================================
+
+  typedef enum int {
+    A_SLOT,
+    A_HOLD,
+    A_VOTE,
+    A_PARK,
+    A_BLOCK,
+    A_DROP
+  } mact_e;
+
+  function automatic bit m_window(logic [31:0] a, logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return (d < 32'(Slots)) || (-d < 32'(Slots));
+  endfunction
+
+  // The window of the reference, and of the one before the last ECR step
+  function automatic bit m_in_window(logic [31:0] a);
+    return m_window(a, m_ref) || (m_ref_old_valid && m_window(a, m_ref_old));
+  endfunction
+
+  // For an incoming L1ID the window also holds the start of the next ECR
+  function automatic bit m_in_window_x(logic [31:0] a);
+    return m_in_window(a) ||
+        (m_ref_valid && a[31:24] == m_ref[31:24] + 8'd1 && a[23:0] < 24'(Slots));
+  endfunction
+
+  function automatic void m_count(string what);
+    if (n_seq.exists(what)) n_seq[what]++;
+    else n_seq[what] = 1;
+  endfunction
+
+  // Judges a fragment by the link's sequence. A_PARK puts the returned
+  // fragment in the park register, ready at once.
+  function automatic mact_e m_sequence(mop_t op, output mop_t park_op, output bit evmm);
+    int          k;
+    logic [31:0] x;
+    logic [31:0] last;
+    logic [31:0] step;
+    mop_t        held;
+    bit          fresh;
+    bit          in_seq;
+    k    = op.link;
+    x    = op.l1id;
+    last = m_last[k];
+    if ($test$plusargs("seqdebug"))
+      $display(
+          "seq cycle %0d link %0d x %08h seq %b last %08h first %b hold %s %08h ref %08h/%b old %08h/%b",
+          cycle,
+          op.link,
+          op.l1id,
+          op.seq,
+          m_last[op.link],
+          m_first[op.link],
+          m_hold_kind[op.link].name(),
+          m_hold[op.link].l1id,
+          m_ref,
+          m_ref_valid,
+          m_ref_old,
+          m_ref_old_valid
+      );
+    step    = last + 1;
+    held    = m_hold[k];
+    park_op = op;
+    evmm    = 1'b0;
+    if (op.drop) begin
+      m_count("drop");
+      return A_DROP;
+    end
+    if (!op.seq) return A_SLOT;
+
+    case (m_hold_kind[k])
+      H_AHEAD, H_TAKEN, H_LAPSED: begin
+        park_op        = held;
+        park_op.seq    = 1'b0;
+        park_op.novote = 1'b0;
+        if (m_hold_kind[k] == H_LAPSED) begin
+          m_count("lapsed");
+          park_op.seq    = 1'b1;
+          park_op.novote = 1'b1;
+        end else if (m_hold_kind[k] == H_TAKEN || x == held.l1id + 1) begin
+          m_count(m_hold_kind[k] == H_TAKEN ? "taken" : "skip");
+        end else if (x == last + 2) begin
+          m_count("damaged");
+          park_op.l1id          = step;
+          park_op.desc.err.evmm = 1'b1;
+        end else begin
+          m_count("other");
+          park_op.desc.err.evmm = 1'b1;
+        end
+        if (m_hold_kind[k] != H_LAPSED) begin
+          m_last[k]  = park_op.l1id;
+          m_first[k] = 1'b0;
+        end
+        park_op.slot   = slot_of(park_op.l1id);
+        m_hold[k]      = op;
+        m_hold_kind[k] = H_NEXT;
+        m_aged[k]      = 1'b0;
+        return A_PARK;
+      end
+      H_VOTE: begin
+        if (x == held.l1id + 1 || !m_ref_valid) begin
+          m_count("block");
+          return A_BLOCK;
+        end
+        m_votes[held.l1id].links[k] = 1'b0;
+        if (m_votes[held.l1id].links == '0) m_votes.delete(held.l1id);
+        m_count("unvote");
+        // Judged again without a vote
+        park_op        = held;
+        park_op.seq    = 1'b1;
+        park_op.novote = 1'b1;
+        m_hold[k]      = op;
+        m_hold_kind[k] = H_NEXT;
+        return A_PARK;
+      end
+      default: ;
+    endcase
+
+    fresh = m_first[k] || !m_ref_valid || !m_in_window(last);
+    in_seq = (!m_first[k] && (x == step || x == {last[31:24] + 8'd1, 24'd0})) ||
+        (fresh && m_ref_valid && m_in_window_x(x)) || (op.novote && !m_ref_valid);
+    if (in_seq) begin
+      m_count("in sequence");
+      m_last[k] = x;
+      m_first[k] = 1'b0;
+      // The reference moves when the fragment is placed
+      park_op.refcand = 1'b1;
+      return A_SLOT;
+    end
+    if (!m_ref_valid || !m_in_window_x(x)) begin
+      if (!op.novote && m_hold_kind[k] == H_NONE && (m_votes.exists(
+              x
+          ) || m_votes.size() < 4) && m_en_hist[0][k] && (!m_ref_valid || newer(
+              x, m_ref
+          ))) begin
+        int votes;
+        votes = m_votes.exists(x) ? $countones(m_votes[x].links) : 0;
+        if (2 * (votes + 1) > $countones(m_en_hist[1])) begin
+          m_count("acquired");
+          m_ref           = x;
+          m_ref_valid     = 1'b1;
+          m_ref_old_valid = 1'b0;
+          m_last[k]       = x;
+          m_first[k]      = 1'b0;
+          // Every other candidate lapses and is judged again
+          foreach (m_votes[c]) begin
+            for (int j = 0; j < Links; j++) begin
+              if (m_votes[c].links[j] && m_hold_kind[j] == H_VOTE) begin
+                m_hold_kind[j] = (c == x) ? H_TAKEN : H_LAPSED;
+                if (m_parked[j]) m_wake_seen[j] = 1'b1;
+              end
+            end
+          end
+          m_votes.delete();
+          return A_SLOT;
+        end
+        m_count("vote");
+        if (!m_votes.exists(x)) begin
+          m_votes[x].links = '0;
+          m_votes[x].since = m_edge - 1;
+        end
+        m_votes[x].links[k] = 1'b1;
+        m_hold[k]           = op;
+        m_hold_kind[k]      = H_VOTE;
+        return A_VOTE;
+      end
+      if (m_in_window(step)) begin
+        m_count("step");
+        park_op.seq           = 1'b0;
+        park_op.l1id          = step;
+        park_op.slot          = slot_of(step);
+        park_op.desc.err.evmm = 1'b1;
+        m_last[k]             = step;
+        m_first[k]            = 1'b0;
+        return A_PARK;
+      end
+      m_count("window drop");
+      return A_DROP;
+    end
+    if (!op.novote && m_hold_kind[k] == H_NONE && newer(x, step)) begin
+      m_count("hold");
+      m_hold[k]      = op;
+      m_hold_kind[k] = H_AHEAD;
+      m_aged[k]      = 1'b0;
+      return A_HOLD;
+    end
+    if (newer(x, step)) begin
+      m_count("ahead");
+      evmm       = 1'b1;
+      m_last[k]  = x;
+      m_first[k] = 1'b0;
+    end
+    return A_SLOT;
+  endfunction
+
+  // Candidates age in units of 480 cycles counted from reset, and one
+  // older than the slot count of units lapses
+  function automatic void m_lapse();
+    logic [31:0] gone[$];
+    foreach (m_votes[x]) begin
+      if ((m_edge - 1) / lrb_assemble_pkg::EVENT_CYCLES - m_votes[x].since /
+          lrb_assemble_pkg::EVENT_CYCLES >= Slots) begin
+        gone.push_back(x);
+        for (int j = 0; j < Links; j++) begin
+          if (m_votes[x].links[j] && m_hold_kind[j] == H_VOTE) begin
+            m_hold_kind[j] = H_LAPSED;
+            if (m_parked[j]) m_wake_seen[j] = 1'b1;
+          end
+        end
+        m_count("lapse");
+      end
+    end
+    foreach (gone[i]) m_votes.delete(gone[i]);
+  endfunction
+
+  function automatic void m_park_op(int k, mop_t op, bit ready, bit vote = 1'b0);
+    m_parked[k]    = 1'b1;
+    m_park[k]      = op;
+    m_park_at[k]   = cycle;
+    m_wake_seen[k] = ready;
+  endfunction
+
+  // Sends the fragment waiting behind a placed one back to be judged
+  function automatic void m_next(int k);
+    if (m_hold_kind[k] == H_NEXT) begin
+      m_park_op(k, m_hold[k], 1'b1);
+      m_hold_kind[k] = H_NONE;
+    end
+  endfunction
+
   function automatic void m_commit(mop_t op);
+    mact_e act;
+    mop_t  park_op;
+    bit    evmm;
+    act = m_sequence(op, park_op, evmm);
+    if (act != A_SLOT) begin
+      asm_evt_t want;
+      want = '0;
+      want.window_drop = (act == A_DROP);
+      check(evt[op.link] == want, $sformatf(
+            "link %0d L1ID %08h: events %b, sequence model %s wants %b",
+            op.link,
+            op.l1id,
+            evt[op.link],
+            act.name(),
+            want
+            ));
+      check(open_valid == 1'b0, "open reported for a fragment not placed");
+      case (act)
+        A_DROP: begin
+          if (op.desc.pages != '0) begin
+            exp_free.push_back('{head: op.desc.head, pages: op.desc.pages});
+          end
+          m_busy[op.link] = 1'b0;
+          m_next(op.link);
+          if (m_parked[op.link]) m_busy[op.link] = 1'b1;
+        end
+        A_HOLD, A_VOTE: m_busy[op.link] = 1'b0;
+        A_PARK: m_park_op(op.link, park_op, 1'b1);
+        A_BLOCK: m_park_op(op.link, op, 1'b0, 1'b1);
+        default: ;
+      endcase
+      return;
+    end
+    if (evmm) op.desc.err.evmm = 1'b1;
+    op.refcand = op.refcand || park_op.refcand;
+    m_place(op);
+  endfunction
+
+  function automatic void m_place(mop_t op);
     result_e              r;
     int                   s;
     int                   k;
@@ -390,12 +717,16 @@ module lrb_assemble_tb
     want.frag = (r == R_OPEN) || (r == R_JOIN);
     want.idte = want.frag && op.desc.err.idte;
     want.dofl = want.frag && op.desc.err.dofl;
+    want.evmm = want.frag && op.desc.err.evmm;
     want.dup  = (r == R_DUP);
     want.late = (r == R_LATE);
     check(got == want, $sformatf(
           "link %0d L1ID %08h: events %b, model %s wants %b", k, op.l1id, got, r.name(), want));
     n_result[r]++;
-    outcomes.push_back('{l1id: op.l1id, link: k, result: r, at: cycle});
+    if ($test$plusargs("seqdebug"))
+      $display("place cycle %0d link %0d %08h %s", cycle, k, op.l1id, r.name());
+    outcomes.push_back('{l1id: op.l1id, link: k, result: r, at: cycle, evmm: op.desc.err.evmm,
+                       own: op.own});
 
     complete = 1'b0;
     case (r)
@@ -432,7 +763,14 @@ module lrb_assemble_tb
 
     if (r == R_OPEN || r == R_JOIN) begin
       m_desc[s][k] = op.desc;
-      m_last[k]    = op.l1id;
+      if (op.refcand && (!m_ref_valid || newer(op.l1id, m_ref))) begin
+        if (m_ref_valid && op.l1id[31:24] != m_ref[31:24]) begin
+          m_ref_old       = m_ref;
+          m_ref_old_valid = 1'b1;
+        end
+        m_ref = op.l1id;
+      end
+      if (op.refcand) m_ref_valid = 1'b1;
     end
     if (complete) begin
       expect_close(s, op.l1id, 1'b0);
@@ -444,9 +782,13 @@ module lrb_assemble_tb
     if (r == R_WAIT) begin
       m_parked[k]  = 1'b1;
       m_park[k]    = op;
+      m_park[k].seq = 1'b0;
+      m_park[k].novote = 1'b0;
       m_park_at[k] = cycle;
       // A pointer still catching up with a recent move may wake it
       m_wake_seen[k] = lagged || (cycle - m_oldest_moved <= LagCycles);
+    end else if (m_hold_kind[k] == H_NEXT) begin
+      m_next(k);
     end else begin
       m_busy[k] = 1'b0;
     end
@@ -469,6 +811,14 @@ module lrb_assemble_tb
     m_closed_at[m_tag[s]] = cycle;
     expect_close(s, m_tag[s], op.tout);
     m_state[s] = MS_QUEUED;
+  endfunction
+
+  // A held fragment whose event is open at three quarters of its timeout
+  function automatic void m_aged_slot(mop_t op);
+    if (m_state[op.slot] != MS_OPEN) return;
+    for (int k = 0; k < Links; k++) begin
+      if (m_hold_kind[k] == H_AHEAD && m_hold[k].l1id == m_tag[op.slot]) m_aged[k] = 1'b1;
+    end
   endfunction
 
   function automatic void m_release(mop_t op);
@@ -604,7 +954,10 @@ module lrb_assemble_tb
       offering   = 1'b0;
       releasing  = 1'b0;
       desc_check = 1'b0;
+      m_edge     = 0;
     end else begin
+      m_edge++;
+      m_lapse();
       // Results of the operation issued four cycles ago
       if (pending.size() != 0 && pending[0].issue + IssueToResult == cycle) begin
         op = pending.pop_front();
@@ -612,6 +965,7 @@ module lrb_assemble_tb
           K_COMMIT:  m_commit(op);
           K_CLOSE:   m_close(op);
           K_RELEASE: m_release(op);
+          K_AGED:    m_aged_slot(op);
           default:   ;
         endcase
         if (op.kind != K_COMMIT) check(open_valid == 1'b0, "open reported for a close or release");
@@ -628,6 +982,9 @@ module lrb_assemble_tb
       end
       if (pending.size() != 0) begin
         check(pending[0].issue + IssueToResult > cycle, "operation result missed");
+      end
+      for (int k = 0; k < Links; k++) begin
+        if (m_rise_prev[k]) m_first[k] = 1'b1;
       end
 
       // State outputs against the model
@@ -648,8 +1005,8 @@ module lrb_assemble_tb
       for (int k = 0; k < Links; k++) begin
         check(commit_block[k] == m_busy[k], $sformatf(
               "commit block %b on link %0d, model %b", commit_block[k], k, m_busy[k]));
-        check(u_assemble.last_l1id_q[k] == m_last[k], $sformatf(
-              "last L1ID %08h on link %0d, model %08h", u_assemble.last_l1id_q[k], k, m_last[k]));
+        check(u_assemble.u_seq.last_q[k] == m_last[k], $sformatf(
+              "last L1ID %08h on link %0d, model %08h", u_assemble.u_seq.last_q[k], k, m_last[k]));
       end
       begin
         bit          valid;
@@ -726,17 +1083,78 @@ module lrb_assemble_tb
               "retry on link %0d with no release or move since it waited", k));
         check(
             u_assemble.retry_entry.l1id == m_park[k].l1id &&
-              u_assemble.retry_entry.desc == m_park[k].desc,
-            $sformatf("retry on link %0d carries another commit", k));
+              u_assemble.retry_entry.desc == m_park[k].desc &&
+              u_assemble.retry_entry.seq == m_park[k].seq &&
+              u_assemble.retry_entry.novote == m_park[k].novote &&
+              u_assemble.retry_entry.drop == m_park[k].drop &&
+              u_assemble.retry_entry.refcand == m_park[k].refcand,
+            $sformatf(
+            "retry on link %0d carries %08h %b%b%b%b, model %08h %b%b%b%b",
+            k,
+            u_assemble.retry_entry.l1id,
+            u_assemble.retry_entry.seq,
+            u_assemble.retry_entry.novote,
+            u_assemble.retry_entry.drop,
+            u_assemble.retry_entry.refcand,
+            m_park[k].l1id,
+            m_park[k].seq,
+            m_park[k].novote,
+            m_park[k].drop,
+            m_park[k].refcand
+            ));
         m_parked[k] = 1'b0;
         op = m_park[k];
         op.issue = cycle;
         pending.push_back(op);
       end
 
+      // Held fragment sent back by the design
+      if (u_assemble.take_held) begin
+        int k;
+        k = int'(u_assemble.held_link);
+        check(
+            !m_busy[k] && ((m_hold_kind[k] == H_AHEAD && m_aged[k]) ||
+                             m_hold_kind[k] inside {H_TAKEN, H_LAPSED}),
+            $sformatf("held fragment of link %0d sent in %s", k, m_hold_kind[k].name()));
+        op        = m_hold[k];
+        op.seq    = (m_hold_kind[k] == H_LAPSED);
+        op.novote = (m_hold_kind[k] == H_LAPSED);
+        op.drop   = 1'b0;
+        op.issue  = cycle;
+        check(
+            u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc,
+            $sformatf(
+            "held fragment of link %0d is %08h, model %08h", k, u_assemble.held_entry.l1id, op.l1id
+            ));
+        if (m_hold_kind[k] != H_LAPSED) begin
+          m_last[k]  = op.l1id;
+          m_first[k] = 1'b0;
+          m_count(m_hold_kind[k] == H_AHEAD ? "aged release" : "taken release");
+        end
+        m_hold_kind[k] = H_NONE;
+        m_aged[k]      = 1'b0;
+        m_busy[k]      = 1'b1;
+        pending.push_back(op);
+      end
+      // Enables as the decision of the next cycle sees them
+      m_en_hist[1] = m_en_hist[0];
+      m_en_hist[0] = link_en;
+      // Enable rises seen at this edge count from the next decision on
+      m_rise_prev    = link_en & ~m_link_en_seen;
+      m_link_en_seen = link_en;
+
       // Handshakes of this cycle
-      issues = int'(u_assemble.take_retry);
-      if (tclose_valid && tclose_ready) begin
+      issues = int'(u_assemble.take_retry) + int'(u_assemble.take_held);
+      if (tclose_valid && tclose_ready && tclose.kind == close_kind_e'(lrb_assemble_pkg::CLOSE_AGED))
+          begin
+        // Looked at only while a fragment is held
+        if (u_assemble.s0_valid) begin
+          op      = new_op(K_AGED);
+          op.slot = int'(tclose.slot);
+          pending.push_back(op);
+          issues++;
+        end
+      end else if (tclose_valid && tclose_ready) begin
         op      = new_op(K_CLOSE);
         op.slot = int'(tclose.slot);
         op.tout = (tclose.kind == CLOSE_TIMEOUT);
@@ -756,6 +1174,8 @@ module lrb_assemble_tb
         op.l1id = commit.l1id;
         op.slot = slot_of(commit.l1id);
         op.desc = link_q[op.link][0].desc;
+        op.seq  = 1'b1;
+        op.own  = op.l1id;
         pending.push_back(op);
         check(!m_busy[op.link], $sformatf("commit accepted for busy link %0d", op.link));
         m_busy[op.link] = 1'b1;
@@ -894,6 +1314,23 @@ module lrb_assemble_tb
     end
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
+      for (int k = 0; k < Links; k++) begin
+        $display(
+            "lrb_assemble_tb: link %0d queued %0d busy %b block %b hold %s parked %b woken %b last %08h",
+            k, link_q[k].size(), m_busy[k], commit_block[k], m_hold_kind[k].name(), m_parked[k],
+            m_wake_seen[k], m_last[k]);
+      end
+      foreach (m_votes[x])
+      $display(
+          "lrb_assemble_tb: vote %08h links %b since %0d", x, m_votes[x].links, m_votes[x].since
+      );
+      for (int e = 0; e < 4; e++)
+      $display(
+          u_assemble.u_seq.vote_valid_q[e],
+          u_assemble.u_seq.vote_l1id_q[e],
+          u_assemble.u_seq.vote_links_q[e],
+          u_assemble.u_seq.vote_age_q[e]
+      );
       $fatal(1, "lrb_assemble_tb: watchdog expired at cycle %0d", cycle);
     end
   end
@@ -991,6 +1428,7 @@ module lrb_assemble_tb
         "lrb_assemble_tb: open %0d join %0d dup %0d late %0d wait %0d (lag %0d), closes %0d on time %0d complete",
         n_result[R_OPEN], n_result[R_JOIN], n_result[R_DUP], n_result[R_LATE], n_result[R_WAIT],
         n_window_lag, n_tout, n_complete);
+    foreach (n_seq[what]) $display("lrb_assemble_tb: sequence %s %0d", what, n_seq[what]);
     $finish;
   end
 

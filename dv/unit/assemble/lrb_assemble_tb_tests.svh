@@ -43,6 +43,91 @@ function automatic int closes_of(logic [31:0] l1id);
   return n;
 endfunction
 
+// After a reset the reference is set by the first event that most links
+// agree on. One event from every link sets it to the L1ID given, and every
+// link then takes its next fragment in the window as in sequence, as the
+// slot rule tests expect.
+task automatic prime(logic [31:0] l1id);
+  send_event(l1id, link_en, cycle + 1);
+  drain(4000, 1'b0);
+  fresh('1);
+  outcomes.delete();
+  closes.delete();
+endtask
+
+task automatic restart(logic [31:0] l1id);
+  reset_dut();
+  prime(l1id);
+endtask
+
+// Disables the links for two cycles, so that each takes its next fragment
+// in the window as in sequence
+task automatic fresh(logic [Links-1:0] mask);
+  logic [Links-1:0] saved;
+  saved = link_en;
+  @(negedge clk);
+  link_en = saved & ~mask;
+  wait_cycles(2);
+  link_en = saved;
+  wait_cycles(2);
+endtask
+
+// First placement of a fragment by its own L1ID: the L1ID it was placed at
+// and its EVMM bit, or -1 when it was not placed
+function automatic void placed_as(int link, logic [31:0] own, output longint at, output bit evmm);
+  at   = -1;
+  evmm = 1'b0;
+  foreach (outcomes[i]) begin
+    if (outcomes[i].link == link && outcomes[i].own == own &&
+        outcomes[i].result inside {R_OPEN, R_JOIN} && at < 0) begin
+      at   = longint'(outcomes[i].l1id);
+      evmm = outcomes[i].evmm;
+    end
+  end
+endfunction
+
+function automatic void expect_placed(int link, logic [31:0] own, logic [31:0] at, bit evmm,
+                                      string what);
+  longint got_at;
+  bit     got_evmm;
+  placed_as(link, own, got_at, got_evmm);
+  check(got_at == longint'(at) && got_evmm == evmm, $sformatf(
+        "%s: link %0d fragment %08h placed at %0h EVMM %b, expected %08h EVMM %b",
+        what,
+        link,
+        own,
+        got_at,
+        got_evmm,
+        at,
+        evmm
+        ));
+endfunction
+
+function automatic int seq_count(string what);
+  return n_seq.exists(what) ? n_seq[what] : 0;
+endfunction
+
+// Records of a range of events: complete ones, and ones with an EVMM
+// fragment
+function automatic void record_range(logic [31:0] lo, int n, output int complete,
+                                     output int with_evmm);
+  complete  = 0;
+  with_evmm = 0;
+  foreach (closes[i]) begin
+    logic [31:0] d;
+    d = closes[i].close.l1id - lo;
+    if (d < 32'(n)) begin
+      complete += int'(!closes[i].close.tout &&
+                       closes[i].close.present == MAX_LINKS'({Links{1'b1}}));
+    end
+  end
+  foreach (outcomes[i]) begin
+    logic [31:0] d;
+    d = outcomes[i].l1id - lo;
+    if (d < 32'(n) && outcomes[i].evmm) with_evmm++;
+  end
+endfunction
+
 task automatic wait_decided(int link);
   longint start;
   start = cycle;
@@ -85,6 +170,11 @@ task automatic random_traffic(int events, int gap, int skew, int p_miss, int p_d
       t += $urandom_range(1, gap);
       id = (ecr_at >= 0 && e >= ecr_at) ? {base[31:24] + 8'd1, 24'(e - ecr_at)} : base + e;
       if ($urandom_range(0, 99) < p_miss) continue;
+      if ($urandom_range(0, 99) < p_corrupt) begin
+        // One flipped bit, low or high
+        id = id ^
+            (32'(1) << ($urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(20, 31)));
+      end
       send(k, id, t);
       if ($urandom_range(0, 99) < p_dup) send(k, id, t + 1);
       if (e > 4 && $urandom_range(0, 99) < p_late) send(k, id - $urandom_range(1, 4), t + 2);
@@ -95,6 +185,262 @@ endtask
 // ==========================================================================
 // Scenarios
 // ==========================================================================
+
+// --------------------------------------------------------------------------
+// Sequence rules, one at a time on link 1 of an otherwise clean stream
+// --------------------------------------------------------------------------
+
+// Ten events on every link, with link 1's fragment of event 4 replaced
+function automatic void stream_with(logic [31:0] base, logic [31:0] fourth, bit drop_fifth = 0);
+  for (int e = 0; e < 10; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k == 1 && e == 4) send(k, fourth, cycle + 30 * e + k);
+      else if (!(k == 1 && e == 5 && drop_fifth)) send(k, base + e, cycle + 30 * e + k);
+    end
+  end
+endfunction
+
+// A lost fragment: the next one is held and placed as a skip
+task automatic t_seq_skip();
+  logic [31:0] base;
+  base = 32'h1100_0100;
+  stream_with(base, base + 5, 1'b1);
+  drain(20000, 1'b0);
+  expect_placed(1, base + 5, base + 5, 1'b0, "skip");
+  expect_placed(1, base + 6, base + 6, 1'b0, "after the skip");
+  check(seq_count("hold") == 1 && seq_count("skip") == 1, "skip not taken as a skip");
+  check(closes_of(base + 4) == 0 && closes_of(base + 5) == 1, "events around the skip");
+endtask
+
+// Damaged low bits: the next fragment is L + 2, so the held one is placed
+// at L + 1 with EVMM
+task automatic t_seq_damaged();
+  logic [31:0] base;
+  base = 32'h1200_0100;
+  stream_with(base, base + 4 + 8);
+  drain(20000, 1'b0);
+  expect_placed(1, base + 12, base + 4, 1'b1, "damaged");
+  expect_placed(1, base + 5, base + 5, 1'b0, "after the damaged one");
+  check(seq_count("damaged") == 1, "damage not found");
+  for (int e = 0; e < 10; e++) begin
+    check(closes_of(base + e) == 1, $sformatf("event %0d not complete", e));
+  end
+endtask
+
+// Any other next L1ID places the held fragment at its own L1ID with EVMM
+task automatic t_seq_other();
+  logic [31:0] base;
+  base = 32'h1300_0100;
+  // Link 1 sends base + 7 in place of base + 4 and loses base + 5
+  stream_with(base, base + 7, 1'b1);
+  drain(20000, 1'b0);
+  expect_placed(1, base + 7, base + 7, 1'b1, "other");
+  check(seq_count("other") == 1, "other next L1ID not taken");
+  // Base + 6 is now behind the link's last L1ID, and the slot rules place it
+  expect_placed(1, base + 6, base + 6, 1'b0, "next after other");
+  // The link's own base + 7 then finds its place taken
+  check(result_of(1, base + 7) == int'(R_DUP), "second fragment of base + 7 not a duplicate");
+  check(closes_of(base + 4) == 0 && closes_of(base + 5) == 0 && closes_of(base + 7) == 1,
+        "events around the held fragment");
+endtask
+
+// Outside the window: placed at L + 1 with EVMM once the next fragment
+// shows no other link following it
+task automatic t_seq_outside();
+  logic [31:0] base;
+  base = 32'h1400_0100;
+  stream_with(base, base ^ 32'h0040_0000 + 4);
+  drain(20000, 1'b0);
+  expect_placed(1, base ^ 32'h0040_0000 + 4, base + 4, 1'b1, "outside");
+  check(seq_count("unvote") == 1, "outside fragment not judged by the next one");
+  for (int e = 0; e < 10; e++) begin
+    check(closes_of(base + e) == 1, $sformatf("event %0d not complete", e));
+  end
+endtask
+
+// Outside the window with L + 1 outside too: dropped and counted
+task automatic t_seq_drop();
+  logic [31:0] base;
+  base = 32'h1500_0100;
+  timeout = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  // Link 1 delivers event 0 and falls silent for two slot counts
+  for (int e = 0; e < 2 * Slots + 4; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k != 1 || e == 0) send(k, base + e, cycle + 4 * e + k);
+    end
+  end
+  drain(40000);
+  // Its return starts with a fragment outside the window, followed by one
+  // that does not follow it
+  send(1, 32'h7700_0000, cycle + 2);
+  send(1, base + 2 * Slots + 6, cycle + 40);
+  for (int k = 0; k < Links; k++) begin
+    if (k != 1) send(k, base + 2 * Slots + 4, cycle + 30);
+    if (k != 1) send(k, base + 2 * Slots + 5, cycle + 31);
+    send(k, base + 2 * Slots + 6, cycle + 45);
+  end
+  drain(40000);
+  check(seq_count("window drop") == 1, "outside fragment not dropped");
+  placed_as_none(1, 32'h7700_0000);
+  check(closes_of(base + 2 * Slots + 6) == 1, "event after the drop not complete");
+endtask
+
+function automatic void placed_as_none(int link, logic [31:0] own);
+  longint at;
+  bit     evmm;
+  placed_as(link, own, at, evmm);
+  check(at < 0, $sformatf("fragment %08h of link %0d placed at %0h", own, link, at));
+endfunction
+
+// 100 kHz events with the reset timeout. A lost fragment makes link 1 hold
+// its next one while the link then pauses; the held fragment joins its
+// event at three quarters of the timeout instead of holding it open. A
+// damaged one later is placed by the next fragment and never opens the
+// event of its damaged L1ID.
+task automatic t_seq_aged();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1600_0200;
+  timeout = RST_TIMEOUT;
+  use_sweep = 1'b1;
+  for (int e = 0; e < 6; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k == 1 && e == 2) continue;
+      if (k == 1 && e == 3) send(k, base + e, cycle + 4800 * e);
+      else if (k == 1 && e > 3) send(k, base + e, cycle + 4800 * e + 80000);
+      else send(k, base + e, cycle + 4800 * e + 7 * k);
+    end
+  end
+  drain(300000, 1'b0);
+  expect_placed(1, base + 3, base + 3, 1'b0, "aged release");
+  check(seq_count("aged release") == 1, "held fragment not released at three quarters");
+  record_range(base + 3, 1, complete, with_evmm);
+  check(complete == 1, "event of the held fragment timed out");
+  record_range(base + 2, 1, complete, with_evmm);
+  check(complete == 0 && closes_of(base + 2) == 1, "event of the lost fragment not timed out");
+
+  // A damaged L1ID inside the window at the same rate
+  base = base + 16;
+  for (int e = 0; e < 8; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      send(k, (k == 1 && e == 2) ? base + 6 : base + e, cycle + 4800 * e + 7 * k);
+    end
+  end
+  drain(300000, 1'b0);
+  expect_placed(1, base + 6, base + 2, 1'b1, "damaged at 100 kHz");
+  record_range(base, 8, complete, with_evmm);
+  check(complete == 8 && with_evmm == 1, $sformatf(
+        "%0d of 8 events complete, %0d with EVMM", complete, with_evmm));
+endtask
+
+// Two ECRs with no trigger between them: every link jumps from 0x05000064
+// to 0x07000000, and the reference is taken again by the vote
+task automatic t_seq_two_ecr();
+  int complete;
+  int with_evmm;
+  int acquired;
+  for (int e = 0; e <= 8'h64; e++) send_event(32'h0500_0000 + e, '1, cycle + 2 * e);
+  drain(40000, 1'b0);
+  check(u_assemble.u_seq.ref_q == 32'h0500_0064, "reference before the ECRs");
+  acquired = seq_count("acquired");
+  for (int e = 0; e < 3 * Slots / 2; e++) begin
+    for (int k = 0; k < Links; k++) send(k, 32'h0700_0000 + e, cycle + (Links + 4) * e + k);
+  end
+  drain(40000, 1'b0);
+  check(seq_count("acquired") == acquired + 1, "reference not taken by the vote");
+  record_range(32'h0700_0000, 3 * Slots / 2, complete, with_evmm);
+  check(
+      complete == 3 * Slots / 2 && with_evmm == 0, $sformatf(
+      "after the ECRs %0d of %0d events complete, %0d with EVMM", complete, 3 * Slots / 2, with_evmm
+      ));
+endtask
+
+// The first fragment after reset of link 0 has a damaged high bit, and sets
+// the reference. The other links take it back by the vote.
+task automatic t_seq_reset_damage();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1800_0040;
+  timeout = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  send(0, base ^ 32'h2000_0000, cycle + 2);
+  for (int e = 0; e < 2 * Slots; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k != 0 || e != 0) send(k, base + e, cycle + 20 + (Links + 4) * e + k);
+    end
+  end
+  drain(40000);
+  check(seq_count("acquired") == 1, "reference not taken back");
+  record_range(base + 1, 2 * Slots - 1, complete, with_evmm);
+  check(complete == 2 * Slots - 1 && with_evmm == 0, $sformatf(
+        "%0d of %0d events complete, %0d with EVMM", complete, 2 * Slots - 1, with_evmm));
+  check(closes_of(base) == 1, "first event not closed");
+endtask
+
+// The first fragment after an ECR is lost on link 2
+task automatic t_seq_lost_ecr();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  timeout   = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  for (int e = 0; e < 20; e++) send_event(32'h1900_0030 + e, '1, cycle + 4 * e);
+  base = 32'h1A00_0000;
+  for (int e = 0; e < 20; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k != 2 || e != 0) send(k, base + e, cycle + 100 + 4 * e + k);
+    end
+  end
+  drain(40000);
+  expect_placed(2, base + 1, base + 1, 1'b0, "after the lost ECR");
+  record_range(base + 1, 19, complete, with_evmm);
+  check(complete == 19 && with_evmm == 0, $sformatf(
+        "%0d of 19 events complete, %0d with EVMM", complete, with_evmm));
+  record_range(base, 1, complete, with_evmm);
+  check(complete == 0 && closes_of(base) == 1, "event of the lost fragment");
+endtask
+
+// Link 3 is silent for more than the slot count of events
+task automatic t_seq_silent();
+  logic [31:0] base;
+  int          events;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1B00_0010;
+  events = 3 * Slots;
+  timeout = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  for (int e = 0; e < events; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k != Links - 1 || e < 4 || e >= Slots + 20) send(k, base + e, cycle + 8 * e + k);
+    end
+  end
+  drain(100000);
+  record_range(base + Slots + 20, events - Slots - 20, complete, with_evmm);
+  check(complete == events - Slots - 20 && with_evmm == 0, $sformatf(
+        "%0d of %0d events complete after the silence, %0d with EVMM",
+        complete,
+        events - Slots - 20,
+        with_evmm
+        ));
+endtask
+
+// Random traffic with low and high L1ID bits corrupted
+task automatic t_seq_random(int events);
+  timeout = STAMP_W'(Slots + 30 + $urandom_range(0, 40));
+  use_sweep = 1'b1;
+  p_offer = $urandom_range(50, 100);
+  p_close_ready = $urandom_range(40, 100);
+  release_delay = $urandom_range(0, 8);
+  p_corrupt = 3;
+  random_traffic(events, 2 + Slots / 8, Slots / 2, 3, 2, 3, 32'h1C00_0000, events / 2);
+  drain(200000);
+  check(seq_count("damaged") + seq_count("other") + seq_count("unvote") > 0,
+        "no corrupted L1ID judged");
+endtask
 
 // Complete events from every link in random order
 task automatic t_basic();
@@ -123,6 +469,7 @@ task automatic t_close_meet();
   longint        c0;
   int            variant;
   id = 32'h0200_0010;
+  prime(id - 1);
   for (int v = 0; v < 3; v++) begin
     for (int off = -3; off <= 3; off++) begin
       variant = v;
@@ -149,7 +496,7 @@ task automatic t_close_meet();
       send(1, id, cycle + 1);
       drain(2000, 1'b0);
       check(result_of(1, id) == int'(R_LATE), "commit after the record is not late");
-      id = id + 32'(Slots) + 1;
+      id = id + 1;
     end
   end
 endtask
@@ -158,6 +505,7 @@ endtask
 task automatic t_forward();
   logic [31:0] id;
   id = 32'h0300_0004;
+  prime(id - 1);
   for (int gap = 0; gap < 4; gap++) begin
     for (int k = 0; k < Links; k++) send(k, id, cycle + 2 + k * (gap + 1));
     drain(2000, 1'b0);
@@ -166,10 +514,14 @@ task automatic t_forward();
     id = id + 1;
   end
 
-  // Every link waits on a queued slot and all retry when it is released
+  // Every link waits on a queued slot and all retry when it is released.
+  // The event after it brings the reference close enough to take the
+  // waiting L1ID in the window.
   hold_records = 1'b1;
   for (int k = 0; k < Links; k++) send(k, id, cycle + 2);
+  for (int k = 0; k < Links; k++) send(k, id + 1, cycle + 3);
   wait_cycles(30);
+  fresh('1);
   for (int k = 0; k < Links; k++) send(k, id + 32'(Slots), cycle + 2 + k);
   for (int k = 0; k < Links; k++) wait_parked(k);
   check(closes_of(id + 32'(Slots)) == 0, "event opened over a queued slot");
@@ -182,19 +534,32 @@ task automatic t_forward();
           "link %0d not placed after the release", k));
   end
 
-  // A late fragment right behind the opening of its slot by a newer event:
-  // one equal to the tag before, one between that tag and the new one
+  // A late fragment right behind the opening of its slot by a newer event,
+  // equal to the tag before, on two links. Links 1 and 2 skipped that tag,
+  // so their fragments are in sequence. A fragment between the two tags
+  // cannot reach the slot rules, because the window holds only one of them.
   for (int d = 1; d <= 4; d++) begin
     logic [31:0] t0;
     t0 = id + 32'(8 * d);
-    send_event(t0, '1, cycle + 2);
+    reset_dut();
+    prime(t0 - 4);
+    send(1, t0 - 1, cycle + 2);
+    send(2, t0 - 1, cycle + 2);
+    send(0, t0, cycle + 3);
+    send(3, t0, cycle + 3);
+    send(0, t0 + 1, cycle + 4);
+    send(3, t0 + 1, cycle + 4);
     drain(2000, 1'b0);
-    send(0, t0 + 32'(2 * Slots), cycle + 4);
-    send(1, t0 + 32'(Slots), cycle + 4 + d);
+    for (int e = -1; e <= 1; e++) plan_close(cycle + 2 + e, slot_of(t0 + e));
+    drain(2000, 1'b0);
+    fresh(1);
+    send(0, t0 + 32'(Slots), cycle + 4);
+    send(1, t0, cycle + 4 + d);
     send(2, t0, cycle + 5 + d);
     drain(2000, 1'b0);
-    check(result_of(1, t0 + 32'(Slots)) == int'(R_LATE) && result_of(2, t0) == int'(R_LATE),
-          $sformatf("distance %0d: fragment behind a newer opening not late", d));
+    check(result_of(0, t0 + 32'(Slots)) == int'(R_OPEN) && result_of(1, t0
+          ) == int'(R_LATE) && result_of(2, t0) == int'(R_LATE), $sformatf(
+          "distance %0d: fragment behind a newer opening not late", d));
     plan_close(cycle + 2, slot_of(t0));
     drain(2000, 1'b0);
   end
@@ -204,6 +569,12 @@ task automatic t_forward();
   // from the newest L1ID, directly or with a placement of an older L1ID
   // between the two
   for (int d = 1; d <= 4; d++) begin
+    // Link 2 is one event behind, so its next fragment is in sequence
+    restart(id - 8);
+    send(2, id - 3, cycle + 2);
+    drain(2000, 1'b0);
+    plan_close(cycle + 2, slot_of(id - 3));
+    drain(2000, 1'b0);
     send(0, id, cycle + 2);
     drain(2000, 1'b0);
     send(1, id + 32'(Slots) - 1, cycle + 4);
@@ -220,6 +591,7 @@ task automatic t_forward();
   end
 
   // A close request right behind the opening of its slot
+  restart(id - 1);
   for (int d = 1; d <= 4; d++) begin
     send(0, id, cycle + 2);
     plan_close(cycle + 2 + d, slot_of(id));
@@ -230,6 +602,7 @@ task automatic t_forward();
 
   // A close request right behind each of the four joins
   id = id + 2 * Slots + 1;
+  restart(id - 1);
   for (int d = 0; d < 4; d++) begin
     send(0, id, cycle + 2);
     drain(2000, 1'b0);
@@ -265,7 +638,8 @@ task automatic t_min_frag();
     @(negedge clk);
     waiting = 0;
     for (int k = 0; k < Links; k++) waiting += int'(link_q[k].size() > 1);
-    if (waiting >= 5 && !tclose_valid && !release_valid && !u_assemble.retry_valid) begin
+    if (waiting >= 5 && !tclose_valid && !release_valid && !u_assemble.retry_valid &&
+        !u_assemble.held_valid) begin
       check(commit_valid && commit_ready, "commit port idle under full load");
     end
   end
@@ -325,6 +699,7 @@ task automatic t_dup();
   logic  [31:0] id;
   desc_t        d;
   id = 32'h0500_0020;
+  prime(id - 1);
   send(0, id, cycle + 1);
   send(0, id, cycle + 3);
   d = random_desc();
@@ -391,15 +766,18 @@ task automatic t_wait();
   int          placed_before;
   bit          blocked;
   id = 32'h0700_0008;
+  prime(id - 1);
   // Links 0 and 1 open the event, link 0 then sends one a slot count ahead
   send(0, id, cycle + 1);
   send(1, id, cycle + 2);
+  send(1, id + 1, cycle + 3);
   drain(2000, 1'b0);
+  fresh(1);
   send(0, id + 32'(Slots), cycle + 1);
   wait_parked(0);
   placed_before = n_result[R_OPEN] + n_result[R_JOIN];
   for (int e = 1; e <= 5; e++) begin
-    for (int k = 1; k < Links; k++) send(k, id + e, cycle + e);
+    for (int k = 1; k < Links; k++) if (k > 1 || e > 1) send(k, id + e, cycle + e);
   end
   blocked = 1'b1;
   while (!links_idle()) begin
@@ -408,7 +786,7 @@ task automatic t_wait();
   end
   wait_cycles(10);
   check(blocked && m_parked[0], "waiting link unblocked early");
-  check(n_result[R_OPEN] + n_result[R_JOIN] == placed_before + 5 * (Links - 1),
+  check(n_result[R_OPEN] + n_result[R_JOIN] == placed_before + 5 * (Links - 1) - 1,
         "other links stopped behind the waiting one");
   for (int k = 2; k < Links; k++) send(k, id, cycle + 1);
   drain(2000, 1'b0);
@@ -416,6 +794,7 @@ task automatic t_wait();
 
   // Window: events id+1 to id+5 and id+Slots are open, so the oldest is
   // id+1 and a free slot a slot count past it waits
+  fresh(4);
   send(2, id + 32'(Slots) + 10, cycle + 1);
   wait_parked(2);
   wait_cycles(20);
@@ -431,6 +810,7 @@ task automatic t_wait_move();
   id = 32'h0710_0000;
   for (int off = -3; off <= 4; off++) begin
     longint c0;
+    restart(id - 1);
     send(0, id, cycle + 1);
     send(1, id + 2, cycle + 1);
     drain(2000, 1'b0);
@@ -474,35 +854,39 @@ task automatic t_stale();
   logic [Links-1:0] one;
   int               base;
   one = (Links)'(1);
-  set_link_en(one);
   for (int round = 0; round < 2; round++) begin
     base = (round == 0) ? 8'h05 : 8'hA0;
-    for (int n = 0; n < Slots; n++) send(0, l1id_of(base, n), cycle + n);
-    drain(20000);
     for (int behind = 64; behind <= 65; behind++) begin
       logic [31:0] newest;
       logic [31:0] later;
+      reset_dut();
+      set_link_en(one);
+      for (int n = 0; n < Slots; n++) send(0, l1id_of(base, n), cycle + n);
+      drain(20000);
+      // One event after each ECR up to the newest L1ID, all in sequence
+      for (int ecr = 1; ecr < behind; ecr++) send(0, l1id_of(base + ecr, 0), cycle + 1);
+      for (int n = 0; n < behind - 63; n++) send(0, l1id_of(base + behind, n), cycle + 1);
       newest = l1id_of(base + behind, behind - 63);
       later  = l1id_of(base + 8'h8C, behind - 61);
+      // The jump to the later L1ID is taken over by the vote of the only
+      // enabled link
       if (round == 0) begin
         send(0, newest, cycle + 1);
-        drain(2000);
-        send(1, later, cycle + 1);
+        drain(20000);
+        send(0, later, cycle + 1);
       end else begin
         send(0, newest, cycle + 4);
-        send(1, later, cycle + 5);
+        send(0, later, cycle + 5);
       end
-      drain(2000, 1'b0);
-      check(result_of(1, later) == int'((behind == 64) ? R_LATE : R_OPEN), $sformatf(
+      drain(20000, 1'b0);
+      check(result_of(0, later) == int'((behind == 64) ? R_LATE : R_OPEN), $sformatf(
             "round %0d: tag %0d ECRs behind the newest L1ID taken wrongly", round, behind));
       if (behind == 65) plan_close(cycle + 2, slot_of(later));
-      drain(2000);
+      drain(20000);
     end
   end
-  // A fragment for an event 65 ECRs old finds its slot free again
-  send(0, l1id_of(8'hA0, 9), cycle + 1);
-  drain(2000);
-  check(result_of(0, l1id_of(8'hA0, 9)) == int'(R_OPEN), "stale tag of the same L1ID kept");
+  // A fragment for the same L1ID as a released tag 65 ECRs old is reached
+  // only by a step back, which the sequence rules refuse without a flush.
 endtask
 
 // Exact time of a close on time, and a round start that must not move back
@@ -516,6 +900,7 @@ task automatic t_timeout_exact();
   use_sweep = 1'b1;
   id = 32'h0E00_0000 + 32'(Slots / 2);
   for (int pass = 0; pass < 2; pass++) begin
+    restart(id - 4);
     sl = slot_of(id);
     send(0, id, cycle + 1);
     drain(2000, 1'b0);
@@ -610,8 +995,9 @@ task automatic t_release_order();
   id = 32'h0900_0000;
   hold_records = 1'b1;
   max_popped = 64;
-  for (int e = 0; e < Links; e++) send_event(id + e, '1, cycle + e);
+  for (int e = 0; e <= Links; e++) send_event(id + e, '1, cycle + e);
   wait_cycles(60);
+  fresh('1);
   for (int k = 0; k < Links; k++) send(k, id + 32'(Slots) + k, cycle + 1);
   for (int k = 0; k < Links; k++) wait_parked(k);
   release_random = 1'b1;
@@ -661,9 +1047,24 @@ task automatic t_timeout_burst();
   // L1IDs in the upper half of the serial space, across the slot wrap,
   // opened in scrambled order
   id = 32'hF000_0000 + 32'(Slots - Slots / 4);
+  prime(id - 1);
   for (int e = 0; e < Slots / 2; e++) order.push_back(e);
   order.shuffle();
-  foreach (order[i]) send(i % Links, id + order[i], cycle + 2 * i);
+  // Each link sends a run of consecutive L1IDs, so that every fragment is
+  // in sequence, and the runs interleave in scrambled order after the first
+  // fragment of the oldest run
+  begin
+    int run;
+    int next[Links];
+    run = (Slots / 2 + Links - 1) / Links;
+    foreach (order[i]) begin
+      int k;
+      k = (i == 0) ? 0 : order[i] % Links;
+      while (next[k] >= run || k * run + next[k] >= Slots / 2) k = (k + 1) % Links;
+      send(k, id + 32'(k * run + next[k]), cycle + 2 * i);
+      next[k]++;
+    end
+  end
   drain(4000, 1'b0);
   wait_cycles(Slots + 8);
   // Lower the timeout just as a round starts at the oldest slot
@@ -763,28 +1164,41 @@ endtask
 
 task automatic run_scenario(string name);
   case (name)
-    "assemble_basic":          t_basic();
-    "assemble_close_meet":     t_close_meet();
-    "assemble_forward":        t_forward();
-    "assemble_min_frag":       t_min_frag();
-    "assemble_wrap":           t_wrap();
-    "assemble_ecr128":         t_ecr128();
-    "assemble_dup":            t_dup();
-    "assemble_late":           t_late();
-    "assemble_wait":           t_wait();
-    "assemble_mask":           t_mask();
-    "assemble_release_order":  t_release_order();
-    "assemble_timeout_order":  t_timeout_order();
-    "assemble_timeout_exact":  t_timeout_exact();
-    "assemble_timeout_burst":  t_timeout_burst();
-    "assemble_free_full":      t_free_full();
-    "assemble_wait_move":      t_wait_move();
-    "assemble_stale":          t_stale();
-    "assemble_idle_gap":       t_idle_gap();
-    "assemble_reset":          t_reset();
-    "assemble_random_formal":  t_random(400);
-    "assemble_random_reduced": t_random(300);
-    "assemble_random_full":    t_random(150);
-    default:                   check(1'b0, {"unknown scenario ", name});
+    "assemble_basic":              t_basic();
+    "assemble_close_meet":         t_close_meet();
+    "assemble_forward":            t_forward();
+    "assemble_min_frag":           t_min_frag();
+    "assemble_wrap":               t_wrap();
+    "assemble_ecr128":             t_ecr128();
+    "assemble_dup":                t_dup();
+    "assemble_late":               t_late();
+    "assemble_wait":               t_wait();
+    "assemble_mask":               t_mask();
+    "assemble_release_order":      t_release_order();
+    "assemble_timeout_order":      t_timeout_order();
+    "assemble_timeout_exact":      t_timeout_exact();
+    "assemble_timeout_burst":      t_timeout_burst();
+    "assemble_free_full":          t_free_full();
+    "assemble_wait_move":          t_wait_move();
+    "assemble_stale":              t_stale();
+    "assemble_idle_gap":           t_idle_gap();
+    "assemble_seq_skip":           t_seq_skip();
+    "assemble_seq_damaged":        t_seq_damaged();
+    "assemble_seq_other":          t_seq_other();
+    "assemble_seq_outside":        t_seq_outside();
+    "assemble_seq_drop":           t_seq_drop();
+    "assemble_seq_aged":           t_seq_aged();
+    "assemble_seq_two_ecr":        t_seq_two_ecr();
+    "assemble_seq_reset_damage":   t_seq_reset_damage();
+    "assemble_seq_lost_ecr":       t_seq_lost_ecr();
+    "assemble_seq_silent":         t_seq_silent();
+    "assemble_seq_random_reduced": t_seq_random(400);
+    "assemble_seq_random_full":    t_seq_random(200);
+    "assemble_seq_random_formal":  t_seq_random(400);
+    "assemble_reset":              t_reset();
+    "assemble_random_formal":      t_random(400);
+    "assemble_random_reduced":     t_random(300);
+    "assemble_random_full":        t_random(150);
+    default:                       check(1'b0, {"unknown scenario ", name});
   endcase
 endtask

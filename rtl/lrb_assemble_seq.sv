@@ -1,0 +1,619 @@
+// ============================================================================
+// lrb_assemble_seq.sv
+// L1ID sequence rules of the links
+// ============================================================================
+
+module lrb_assemble_seq
+  import lrb_pkg::*;
+  import lrb_assemble_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FULL,
+    parameter type entry_t = logic,
+    localparam int unsigned LinkBits = (CFG.links > 1) ? $clog2(CFG.links) : 1
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [CFG.links-1:0] link_en_i,
+
+    // Compare stage
+    input logic [LinkBits-1:0] cmp_link_i,
+    input logic [  L1ID_W-1:0] cmp_l1id_i,
+
+    // Decision stage
+    input  logic                  dec_valid_i,
+    input  logic                  dec_seq_i,
+    input  logic   [LinkBits-1:0] dec_link_i,
+    input  entry_t                dec_entry_i,
+    input  logic                  dec_wait_i,
+    input  logic                  dec_placed_i,
+    output act_e                  act_o,
+    output logic                  evmm_o,
+    output logic                  park_o,
+    output logic                  park_ready_o,
+    output logic                  park_vote_o,
+    output entry_t                park_entry_o,
+
+    // Open slot at three quarters of its timeout
+    input logic              aged_valid_i,
+    input logic [L1ID_W-1:0] aged_tag_i,
+
+    // Held fragments sent back into the pipeline
+    input  logic   [CFG.links-1:0] busy_i,
+    input  logic                   offer_valid_i,
+    input  logic   [ LinkBits-1:0] offer_link_i,
+    output logic                   rel_valid_o,
+    output logic   [ LinkBits-1:0] rel_link_o,
+    output entry_t                 rel_entry_o,
+    input  logic                   rel_take_i,
+
+    output logic [CFG.links-1:0] wake_o,
+    output logic                 hold_ahead_o
+);
+
+  localparam int unsigned Links = CFG.links;
+  localparam int unsigned Slots = CFG.slots;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned Entries = VOTE_ENTRIES;
+  localparam int unsigned EntryBits = $clog2(Entries);
+  localparam int unsigned CountBits = $clog2(Links + 1);
+  localparam int unsigned TickBits = $clog2(EVENT_CYCLES);
+  localparam int unsigned AgeBits = SlotBits + 1;
+
+  typedef logic [L1ID_W-1:0] l1id_t;
+  typedef logic [LinkBits-1:0] link_t;
+  typedef logic [Links-1:0] mask_t;
+  typedef logic [EntryBits-1:0] index_t;
+
+  // Relations of a commit's L1ID, found one stage ahead of the decision
+  typedef struct packed {
+    logic  next;
+    logic  ecr;
+    logic  ahead;
+    logic  skip2;
+    logic  held_next;
+    logic  in_window;
+    logic  in_window_prev;
+    logic  step_window;
+    logic  step_window_prev;
+    logic  last_window;
+    logic  last_window_prev;
+    logic  in_window_old;
+    logic  ecr_start;
+    logic  ecr_start_prev;
+    logic  step_window_old;
+    logic  last_window_old;
+    logic  ref_newer;
+    logic  ref_newer_prev;
+    l1id_t step;
+  } rel_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  l1id_t                      last_q          [  Links];
+  mask_t                      first_q;
+  mask_t                      link_en_q;
+  hold_kind_e                 hold_kind_q     [  Links];
+  entry_t                     hold_q          [  Links];
+  index_t                     hold_vote_q     [  Links];
+  mask_t                      release_q;
+  l1id_t                      ref_q;
+  logic                       ref_valid_q;
+  logic                       ref_set_q;
+  logic                       ref_cross_q;
+  l1id_t                      ref_old_q;
+  logic                       ref_old_valid_q;
+  logic       [  Entries-1:0] vote_valid_q;
+  l1id_t                      vote_l1id_q     [Entries];
+  mask_t                      vote_links_q    [Entries];
+  logic       [CountBits-1:0] vote_count_q    [Entries];
+  logic       [  AgeBits-1:0] vote_age_q      [Entries];
+  logic       [CountBits-1:0] enabled_q;
+  logic       [ TickBits-1:0] tick_q;
+  rel_t                       rel_q;
+
+  // ==========================================================================
+  // Compare stage
+  // ==========================================================================
+
+  function automatic logic in_window(l1id_t a, l1id_t b);
+    l1id_t d;
+    d = a - b;
+    return (d[L1ID_W-1:SlotBits] == '0) ||
+        ((d[L1ID_W-1:SlotBits] == '1) && (d[SlotBits-1:0] != '0));
+  endfunction
+
+  // The first slot count of L1IDs after the next ECR
+  function automatic logic ecr_start(logic [7:0] a_ecr, logic [L1ID_W-9:SlotBits] a_count,
+                                     logic [7:0] b_ecr);
+    return (a_ecr == b_ecr + 8'd1) && (a_count == '0);
+  endfunction
+
+  l1id_t cmp_last;
+  l1id_t cmp_held;
+  l1id_t cmp_step;
+  l1id_t dist_last;
+  l1id_t dist_ref;
+  l1id_t dist_prev;
+  rel_t  rel_d;
+
+  assign cmp_last  = last_q[cmp_link_i];
+  assign cmp_held  = hold_q[cmp_link_i].l1id;
+  assign cmp_step  = cmp_last + 1'b1;
+  assign dist_last = cmp_l1id_i - cmp_last;
+  assign dist_ref  = cmp_l1id_i - ref_q;
+  assign dist_prev = cmp_l1id_i - dec_entry_i.l1id;
+
+  always_comb begin
+    rel_d.next = (dist_last == l1id_t'(1));
+    rel_d.ecr = (cmp_l1id_i == {cmp_last[L1ID_W-1-:8] + 8'd1, 24'd0});
+    rel_d.ahead = !dist_last[L1ID_W-1] && (dist_last[L1ID_W-2:1] != '0);
+    rel_d.skip2 = (dist_last == l1id_t'(2));
+    rel_d.held_next = (cmp_l1id_i == cmp_held + 1'b1);
+    rel_d.in_window = in_window(cmp_l1id_i, ref_q);
+    rel_d.in_window_prev = in_window(cmp_l1id_i, dec_entry_i.l1id);
+    rel_d.step_window = in_window(cmp_step, ref_q);
+    rel_d.step_window_prev = in_window(cmp_step, dec_entry_i.l1id);
+    rel_d.last_window = in_window(cmp_last, ref_q);
+    rel_d.last_window_prev = in_window(cmp_last, dec_entry_i.l1id);
+    rel_d.in_window_old = in_window(cmp_l1id_i, ref_old_q);
+    rel_d.ecr_start =
+        ecr_start(cmp_l1id_i[L1ID_W-1-:8], cmp_l1id_i[L1ID_W-9:SlotBits], ref_q[L1ID_W-1-:8]);
+    rel_d.ecr_start_prev = ecr_start(cmp_l1id_i[L1ID_W-1-:8], cmp_l1id_i[L1ID_W-9:SlotBits],
+                                     dec_entry_i.l1id[L1ID_W-1-:8]);
+    rel_d.step_window_old = in_window(cmp_step, ref_old_q);
+    rel_d.last_window_old = in_window(cmp_last, ref_old_q);
+    rel_d.ref_newer = !dist_ref[L1ID_W-1] && (dist_ref != '0);
+    rel_d.ref_newer_prev = !dist_prev[L1ID_W-1] && (dist_prev != '0);
+    rel_d.step = cmp_step;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rel_q <= rel_d;
+  end
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+
+  // The reference moved by the decision before this one is taken from that
+  // decision's L1ID, which the compare stage saw as the previous entry.
+  logic                     in_win;
+  logic                     step_win;
+  logic                     last_win;
+  logic                     ref_newer;
+  logic                     fresh;
+  logic                     in_seq;
+  hold_kind_e               kind;
+  entry_t                   held;
+  logic       [Entries-1:0] hit;
+  logic       [Entries-1:0] free;
+  logic                     vote_hit;
+  logic                     vote_room;
+  index_t                   vote_idx;
+  index_t                   free_idx;
+  logic                     majority;
+  logic                     set_last;
+  l1id_t                    new_last;
+  logic                     set_ref;
+  logic                     ref_cand;
+  logic                     take_vote;
+  logic                     acquire;
+  logic                     withdraw;
+  hold_kind_e               new_kind;
+  logic                     write_hold;
+  entry_t                   target;
+  entry_t                   op;
+  link_t                    link;
+
+  assign op   = dec_entry_i;
+  assign link = dec_link_i;
+  assign kind = hold_kind_q[link];
+  assign held = hold_q[link];
+  // Across an ECR the window also covers the reference before it, so the
+  // links still behind the ECR keep their own window.
+  logic old_win;
+  logic old_step_win;
+  logic old_last_win;
+
+  always_comb begin
+    if (ref_set_q && ref_cross_q) begin
+      old_win      = rel_q.in_window;
+      old_step_win = rel_q.step_window;
+      old_last_win = rel_q.last_window;
+    end else begin
+      old_win      = ref_old_valid_q && rel_q.in_window_old;
+      old_step_win = ref_old_valid_q && rel_q.step_window_old;
+      old_last_win = ref_old_valid_q && rel_q.last_window_old;
+    end
+  end
+
+  assign in_win   = (ref_set_q ? rel_q.in_window_prev : rel_q.in_window) || old_win ||
+      (ref_set_q ? rel_q.ecr_start_prev : rel_q.ecr_start);
+  assign step_win = (ref_set_q ? rel_q.step_window_prev : rel_q.step_window) || old_step_win;
+  assign last_win = (ref_set_q ? rel_q.last_window_prev : rel_q.last_window) || old_last_win;
+  assign ref_newer = ref_set_q ? rel_q.ref_newer_prev : rel_q.ref_newer;
+  assign fresh = first_q[link] || !ref_valid_q || !last_win;
+  // Until the first vote after a reset sets the reference, only a fragment
+  // judged without a vote is placed at once.
+  assign in_seq   = (!first_q[link] && (rel_q.next || rel_q.ecr)) ||
+      (fresh && ref_valid_q && in_win) || (op.novote && !ref_valid_q);
+
+  always_comb begin
+    hit  = '0;
+    free = '0;
+    for (int e = 0; e < int'(Entries); e++) begin
+      hit[e]  = vote_valid_q[e] && (vote_l1id_q[e] == op.l1id);
+      free[e] = !vote_valid_q[e];
+    end
+    vote_idx = '0;
+    free_idx = '0;
+    for (int e = int'(Entries) - 1; e >= 0; e--) begin
+      if (hit[e]) vote_idx = index_t'(e);
+      if (free[e]) free_idx = index_t'(e);
+    end
+    vote_hit  = (hit != '0);
+    vote_room = vote_hit || (free != '0);
+    if (!vote_hit) vote_idx = free_idx;
+    majority = (2 * (32'(vote_hit ? vote_count_q[vote_idx] : '0) + 1) > 32'(enabled_q));
+  end
+
+  always_comb begin
+    act_o        = ACT_SLOT;
+    evmm_o       = 1'b0;
+    park_o       = 1'b0;
+    park_ready_o = 1'b0;
+    park_vote_o  = 1'b0;
+    park_entry_o = op;
+    target       = held;
+    target.seq   = 1'b0;
+    set_last     = 1'b0;
+    new_last     = op.l1id;
+    ref_cand     = dec_valid_i && op.refcand;
+    take_vote    = 1'b0;
+    acquire      = 1'b0;
+    withdraw     = 1'b0;
+    new_kind     = kind;
+    write_hold   = 1'b0;
+
+    if (dec_valid_i && op.drop) begin
+      act_o = ACT_DROP;
+    end else if (dec_valid_i && dec_seq_i) begin
+      case (kind)
+        HOLD_AHEAD, HOLD_TAKEN, HOLD_LAPSED: begin
+          // A held fragment is placed before the next one is judged
+          act_o = ACT_RESOLVE;
+          if (kind == HOLD_LAPSED) begin
+            // Judged again, without a vote, before the next one
+            target.seq    = 1'b1;
+            target.novote = 1'b1;
+          end else if (kind == HOLD_TAKEN || rel_q.held_next) begin
+            target.l1id = held.l1id;
+          end else if (rel_q.skip2) begin
+            target.l1id = rel_q.step;
+            target.desc.err.evmm = 1'b1;
+          end else begin
+            target.desc.err.evmm = 1'b1;
+          end
+          set_last = (kind != HOLD_LAPSED);
+          new_last = target.l1id;
+        end
+        HOLD_VOTE: begin
+          if (rel_q.held_next || !ref_valid_q) begin
+            // The link follows its own candidate, or there is no reference
+            // yet to judge it by, so it waits for the vote
+            act_o = ACT_BLOCK;
+          end else begin
+            // The candidate is judged again without a vote
+            act_o         = ACT_RESOLVE;
+            withdraw      = 1'b1;
+            target.seq    = 1'b1;
+            target.novote = 1'b1;
+          end
+        end
+        default: begin
+          if (in_seq) begin
+            set_last = 1'b1;
+            ref_cand = 1'b1;
+          end else if (!ref_valid_q || !in_win) begin
+            // Only an enabled link votes, and only for an L1ID ahead of the
+            // reference, because a step back needs a flush
+            if (!op.novote && vote_room && (kind == HOLD_NONE) && link_en_i[link] &&
+                (!ref_valid_q || ref_newer)) begin
+              take_vote = 1'b1;
+              if (majority) begin
+                acquire  = 1'b1;
+                set_last = 1'b1;
+              end else begin
+                act_o = ACT_VOTE;
+              end
+            end else if (step_win) begin
+              act_o    = ACT_STEP;
+              target   = op;
+              target.seq = 1'b0;
+              target.l1id = rel_q.step;
+              target.desc.err.evmm = 1'b1;
+              set_last = 1'b1;
+              new_last = rel_q.step;
+            end else begin
+              act_o = ACT_DROP;
+            end
+          end else if (rel_q.ahead) begin
+            if (op.novote || (kind != HOLD_NONE)) begin
+              evmm_o   = 1'b1;
+              set_last = 1'b1;
+            end else begin
+              act_o = ACT_HOLD;
+            end
+          end
+        end
+      endcase
+    end
+
+    // Parking by this decision
+    case (act_o)
+      ACT_RESOLVE, ACT_STEP: begin
+        park_o       = 1'b1;
+        park_ready_o = 1'b1;
+        park_entry_o = target;
+      end
+      ACT_BLOCK: begin
+        park_o      = 1'b1;
+        park_vote_o = 1'b1;
+      end
+      ACT_SLOT: begin
+        if (dec_valid_i && dec_wait_i) begin
+          park_o = 1'b1;
+          park_entry_o.seq = 1'b0;
+          park_entry_o.novote = 1'b0;
+          park_entry_o.refcand = ref_cand;
+          park_entry_o.desc.err.evmm = op.desc.err.evmm | evmm_o;
+        end else if (dec_valid_i && (kind == HOLD_NEXT)) begin
+          park_o       = 1'b1;
+          park_ready_o = 1'b1;
+          park_entry_o = held;
+        end
+      end
+      ACT_DROP: begin
+        if (kind == HOLD_NEXT) begin
+          park_o       = 1'b1;
+          park_ready_o = 1'b1;
+          park_entry_o = held;
+        end
+      end
+      default: ;
+    endcase
+
+    // Hold register
+    case (act_o)
+      ACT_HOLD: begin
+        write_hold = 1'b1;
+        new_kind   = HOLD_AHEAD;
+      end
+      ACT_VOTE: begin
+        write_hold = 1'b1;
+        new_kind   = HOLD_VOTE;
+      end
+      ACT_RESOLVE: begin
+        write_hold = 1'b1;
+        new_kind   = HOLD_NEXT;
+      end
+      ACT_SLOT, ACT_DROP: begin
+        if (dec_valid_i && (kind == HOLD_NEXT) && !(act_o == ACT_SLOT && dec_wait_i)) begin
+          new_kind = HOLD_NONE;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // The reference moves only with a fragment placed in sequence, so it stays
+  // among the open events and the window covers all of them.
+  assign set_ref = ref_cand && (act_o == ACT_SLOT) && dec_placed_i && (!ref_valid_q || ref_newer);
+
+  // ==========================================================================
+  // Releases of held fragments
+  // ==========================================================================
+
+  // An open slot holding a held L1ID at three quarters of its timeout lets
+  // that fragment go at its own L1ID. Taken and lapsed candidates of idle
+  // links go the same way.
+  mask_t aged_match;
+  mask_t ready;
+  mask_t offer_mask;
+  logic  rel_found;
+  link_t rel_link;
+
+  always_comb begin
+    aged_match = '0;
+    ready      = '0;
+    for (int k = 0; k < int'(Links); k++) begin
+      aged_match[k] = aged_valid_i && (hold_kind_q[k] == HOLD_AHEAD) &&
+          (hold_q[k].l1id == aged_tag_i);
+      ready[k] = (release_q[k] && (hold_kind_q[k] == HOLD_AHEAD)) ||
+          (hold_kind_q[k] inside {HOLD_TAKEN, HOLD_LAPSED});
+    end
+    offer_mask = '0;
+    if (offer_valid_i) offer_mask[offer_link_i] = 1'b1;
+    ready = ready & ~busy_i & ~offer_mask;
+    if (dec_valid_i) ready[link] = 1'b0;
+    rel_found = 1'b0;
+    rel_link  = '0;
+    for (int k = int'(Links) - 1; k >= 0; k--) begin
+      if (ready[k]) begin
+        rel_found = 1'b1;
+        rel_link  = link_t'(k);
+      end
+    end
+  end
+
+  assign rel_valid_o = rel_found;
+  assign rel_link_o  = rel_link;
+
+  always_comb begin
+    rel_entry_o         = hold_q[rel_link];
+    rel_entry_o.seq     = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.novote  = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.drop    = 1'b0;
+    rel_entry_o.refcand = 1'b0;
+  end
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  mask_t wake;
+  mask_t enabled_rise;
+  mask_t held_ahead;
+
+  assign enabled_rise = link_en_i & ~link_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (last_q[k]) begin
+        last_q[k]      <= '0;
+        hold_kind_q[k] <= HOLD_NONE;
+        hold_vote_q[k] <= '0;
+      end
+      first_q         <= '1;
+      link_en_q       <= '0;
+      release_q       <= '0;
+      ref_q           <= '0;
+      ref_valid_q     <= 1'b0;
+      ref_set_q       <= 1'b0;
+      ref_cross_q     <= 1'b0;
+      ref_old_q       <= '0;
+      ref_old_valid_q <= 1'b0;
+      vote_valid_q    <= '0;
+      foreach (vote_links_q[e]) begin
+        vote_links_q[e] <= '0;
+        vote_count_q[e] <= '0;
+        vote_age_q[e]   <= '0;
+        vote_l1id_q[e]  <= '0;
+      end
+      enabled_q <= '0;
+      tick_q    <= '0;
+      wake      <= '0;
+    end else begin
+      link_en_q <= link_en_i;
+      enabled_q <= CountBits'($countones(link_en_i));
+      tick_q <= (32'(tick_q) == EVENT_CYCLES - 1) ? '0 : tick_q + 1'b1;
+      ref_set_q <= set_ref || acquire;
+      ref_cross_q <= set_ref && !acquire && ref_valid_q &&
+          (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8]);
+      wake <= '0;
+
+      // Decision of this cycle
+      if (set_last) begin
+        last_q[link]  <= new_last;
+        first_q[link] <= 1'b0;
+      end
+      if (set_ref || acquire) begin
+        ref_q       <= op.l1id;
+        ref_valid_q <= 1'b1;
+      end
+      if (acquire) begin
+        ref_old_valid_q <= 1'b0;
+      end else if (set_ref && ref_valid_q && (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8])) begin
+        ref_old_q       <= ref_q;
+        ref_old_valid_q <= 1'b1;
+      end
+      if (write_hold || (new_kind != kind)) begin
+        hold_kind_q[link] <= new_kind;
+      end
+      if (take_vote) begin
+        hold_vote_q[link] <= vote_idx;
+      end
+      release_q <= (release_q | aged_match) & held_ahead &
+          ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
+
+      // Votes and their age
+      for (int e = 0; e < int'(Entries); e++) begin
+        if (vote_valid_q[e] && (32'(tick_q) == EVENT_CYCLES - 1)) begin
+          vote_age_q[e] <= vote_age_q[e] + 1'b1;
+        end
+      end
+      if (take_vote && !acquire) begin
+        vote_valid_q[vote_idx] <= 1'b1;
+        vote_l1id_q[vote_idx]  <= op.l1id;
+        vote_links_q[vote_idx] <= vote_links_q[vote_idx] | (mask_t'(1) << link);
+        vote_count_q[vote_idx] <= vote_hit ? vote_count_q[vote_idx] + 1'b1 : CountBits'(1);
+        if (!vote_hit) vote_age_q[vote_idx] <= '0;
+      end
+      if (withdraw) begin
+        vote_links_q[hold_vote_q[link]] <= vote_links_q[hold_vote_q[link]] & ~(mask_t'(1) << link);
+        vote_count_q[hold_vote_q[link]] <= vote_count_q[hold_vote_q[link]] - 1'b1;
+        if (vote_count_q[hold_vote_q[link]] == CountBits'(1)) begin
+          vote_valid_q[hold_vote_q[link]] <= 1'b0;
+        end
+      end
+
+      // The winning candidate is taken by every link that voted for it. The
+      // other candidates lapse with it, as does one that grew too old, and
+      // are judged again without a vote.
+      for (int e = 0; e < int'(Entries); e++) begin
+        if (acquire || (vote_valid_q[e] && (32'(vote_age_q[e]) >= Slots))) begin
+          vote_valid_q[e] <= 1'b0;
+          vote_links_q[e] <= '0;
+          vote_count_q[e] <= '0;
+          for (int k = 0; k < int'(Links); k++) begin
+            if (vote_links_q[e][k] && (hold_kind_q[k] == HOLD_VOTE) &&
+                (hold_vote_q[k] == index_t'(e)) &&
+                !(dec_valid_i && dec_seq_i && (link == link_t'(k)) && (act_o != ACT_BLOCK))) begin
+              hold_kind_q[k] <= acquire && (vote_idx == index_t'(e)) ? HOLD_TAKEN : HOLD_LAPSED;
+              wake[k]        <= 1'b1;
+            end
+          end
+        end
+      end
+
+      // Release of a held fragment
+      if (rel_take_i) begin
+        hold_kind_q[rel_link] <= HOLD_NONE;
+        if (hold_kind_q[rel_link] != HOLD_LAPSED) begin
+          last_q[rel_link]  <= hold_q[rel_link].l1id;
+          first_q[rel_link] <= 1'b0;
+        end
+      end
+
+      // A link enabled again takes its next fragment in the window as in
+      // sequence, whatever it placed in this cycle
+      for (int k = 0; k < int'(Links); k++) begin
+        if (enabled_rise[k]) first_q[k] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_hold) begin
+      hold_q[link] <= op;
+    end
+  end
+
+  assign wake_o = wake;
+
+  always_comb begin
+    foreach (hold_kind_q[k]) held_ahead[k] = (hold_kind_q[k] == HOLD_AHEAD);
+  end
+
+  assign hold_ahead_o = (held_ahead != '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_release_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_take_i |-> !busy_i[rel_link])
+  else $error("lrb_assemble_seq: held fragment of busy link %0d sent", rel_link);
+
+  a_vote_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !vote_valid_q[0] || (32'(vote_count_q[0]) == $countones(
+      vote_links_q[0]
+  )))
+  else $error("lrb_assemble_seq: vote count %0d for links %b", vote_count_q[0], vote_links_q[0]);
+`endif
+
+endmodule
