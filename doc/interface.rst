@@ -450,10 +450,13 @@ without an ECR, and a run restart that steps the L1ID backwards needs a flush
 5.3 Out-of-sequence rules
 -------------------------
 
-For each link the block keeps the last placed L1ID L. The reference G is the
-L1ID of the most recently placed in-sequence fragment of any link, and the
-window is every L1ID less than the slot count away from G. The rules are
-listed below.
+For each link the block keeps the L1ID at which it last placed, or judged in
+sequence, a fragment of that link (L). The reference G is the newest L1ID of
+a placed fragment that was judged in sequence. The window holds every L1ID
+less than the slot count away from G or from the value G had before its last
+ECR step, and the first slot count of L1IDs after the next ECR. A link is
+fresh after reset, after it is enabled, and while L lies outside the window.
+The rules are listed below.
 
 .. list-table:: Sequence rules
    :header-rows: 1
@@ -461,17 +464,15 @@ listed below.
    * - Incoming L1ID X
      - Placement
    * - L + 1, or the first after an ECR (top byte of L plus one, low 24 bits
-       zero)
+       zero), on a link that is not fresh
      - In sequence. Placed at X at once
-   * - First fragment on the link after reset or enable, with G unset or X in
-       the window
-     - In sequence
+   * - X in the window on a fresh link
+     - In sequence. Placed at X at once
+   * - G unset, or X outside the window
+     - Candidate for the reference vote (below)
    * - Ahead of L + 1 and in the window
      - Held until the link's next fragment (below)
-   * - Outside the window
-     - Placed at L + 1 with EVMM if L + 1 is in the window, otherwise dropped
-       and counted in ``WINDOW``
-   * - At or behind L
+   * - At or behind L, in the window
      - Slot rules of section 5.1 apply directly
 
 A held fragment is resolved by the link's next fragment. If that carries the
@@ -481,14 +482,26 @@ the held fragment is placed at L + 1 with EVMM. Any other next L1ID places
 the held fragment at its own L1ID with EVMM, and the next fragment is then
 judged by these rules. There is no fixed hold time-out. A held fragment is
 also released, at its own L1ID without EVMM, when an open slot already holds
-that L1ID and reaches three quarters of its timeout, so a skip is never held
-past the event's own timeout.
+that L1ID and reaches three quarters of its timeout (``TIMEOUT`` minus the
+slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
+skip is never held past the event's own timeout.
 
-The reference G is acquired again whenever more than half of the enabled
-links deliver, within one slot count of events, fragments whose L1IDs agree
-with each other and lie outside the window. G then takes their L1ID, each of
-those links reloads L from its fragment, and those fragments are placed
-without EVMM. The same acquisition sets G after reset and after a flush, so
+A fragment becomes a candidate if its link is enabled and X is newer than G,
+or G is unset. The block keeps four candidate L1IDs and the links holding
+each. When those links are more than half of the enabled links, G takes the
+L1ID, each of those links sets L to it, their fragments are placed there
+without EVMM, and every other candidate is judged again without a vote. A
+link whose next fragment carries its candidate plus one, or arrives while G
+is unset, waits for the vote. Any other next fragment has the candidate
+judged again without a vote first. A candidate lapses after the slot count of
+480-cycle units (one slot count of events at 1 MHz), counted from reset, and
+is then judged again without a vote.
+
+A fragment judged without a vote is placed at L + 1 with EVMM if it lies
+outside the window and L + 1 is inside it, and is otherwise dropped and
+counted in ``WINDOW``. If it is ahead of L + 1 in the window it is placed at
+its own L1ID with EVMM. While G is unset it is placed at its own L1ID and sets
+G. After reset and after a flush the first fragments wait for the vote, so
 one damaged first fragment cannot lock the other links out.
 
 5.4 Completion and timeout
