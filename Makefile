@@ -104,7 +104,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	scripts/run_mutants --jobs $(JOBS)
+	scripts/run_mutants --jobs $(JOBS) --timeout 120
 
 synth:
 	@echo "make synth: full-size synthesis with timing is not provided yet"
