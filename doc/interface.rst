@@ -1101,6 +1101,6 @@ reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,
 duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 ``IDTE`` and ``DOFL`` count placed fragments whose error summary carries the
 bit, whether the block found the fault or the fragment's first status word
-reported it. ``SHORT`` counts dropped short fragments.
+reported it. ``EVMM`` counts in the same way. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
 The error log and the per-node counters are not part of this release.

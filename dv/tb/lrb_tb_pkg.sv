@@ -34,6 +34,8 @@ package lrb_tb_pkg;
   localparam logic [15:0] REG_SLOTS_USED = 16'h0050;
   localparam logic [15:0] REG_FREE_PAGES = 16'h0054;
   localparam logic [15:0] REG_DEC_USED = 16'h0058;
+  localparam logic [15:0] REG_MON_SEL = 16'h0060;
+  localparam logic [15:0] REG_MON_PRESCALE = 16'h0064;
   localparam logic [15:0] REG_SRC_ID = 16'h0100;
   localparam logic [15:0] REG_NODE_CFG = 16'h0400;
   localparam logic [15:0] REG_NODE_STAT = 16'h0800;
@@ -47,6 +49,14 @@ package lrb_tb_pkg;
   localparam int unsigned STATUS_FLUSH_DONE = 0;
   localparam int unsigned STATUS_DP_RESET = 1;
   localparam int unsigned STATUS_BUSY = 2;
+
+  // Monitor selector fields
+  localparam int unsigned MON_ERRORS = 16;
+  localparam int unsigned MON_ENABLE = 17;
+  localparam int unsigned MON_FIFO_BEATS = 512;
+
+  // Coarse decision time, in cycles
+  localparam longint unsigned DEC_UNIT = 64'd1 << DEC_TIME_SHIFT;
 
   // Link counters, by word within the link's block
   localparam int unsigned LC_FRAGS = 0;
@@ -169,7 +179,34 @@ package lrb_tb_pkg;
     logic [NODE_W-1:0]  node;
     logic [GEN_W-1:0]   gen;
     logic [EPOCH_W-1:0] epoch;
+    longint unsigned    t_assign;
+    int unsigned        reassigns;
+    bit                 late_reported;
   } dec_entry_t;
+
+  // Reassignment notice or forced accept, as seen on the ports
+  typedef struct {
+    logic [L1ID_W-1:0] l1id;
+    int unsigned       handle;
+    int unsigned       old_node;
+    int unsigned       node;
+    int unsigned       gen;
+    bit                forced;
+    longint unsigned   cycle;
+  } overdue_info_t;
+
+  // Record selected for a monitor copy
+  typedef enum int {
+    COPY_MUST,
+    COPY_MAY,
+    COPY_NEVER
+  } copy_e;
+
+  class mon_cand;
+    beat_t              beats[$];
+    copy_e              copy;
+    logic  [L1ID_W-1:0] l1id;
+  endclass
 
   // Serial-number arithmetic on 32 bits
   function automatic bit serial_newer(logic [31:0] x, logic [31:0] y);
@@ -194,7 +231,9 @@ package lrb_tb_pkg;
     JOB_OVERSIZE,
     JOB_NO_END,
     JOB_GARBAGE,
-    JOB_DUPLICATE
+    JOB_DUPLICATE,
+    JOB_SILENT,
+    JOB_AT
   } job_kind_e;
 
   class tb_link_job;
@@ -202,6 +241,8 @@ package lrb_tb_pkg;
     link_word_t              words[$];
     int                      arg;
     logic       [WORD_W-1:0] mask;
+    logic       [L1ID_W-1:0] l1id;
+    int                      tag       = -1;
   endclass
 
   // ==========================================================================
@@ -328,6 +369,28 @@ package lrb_tb_pkg;
     rec_info_t records[$];
     bit allow_loss = 1'b0;
 
+    // Node health and overdue events
+    bit node_alive[MAX_NODES];
+    int unsigned node_misses[MAX_NODES];
+    overdue_info_t overdue_log[$];
+    longint unsigned last_dec_activity = 0;
+
+    // Monitor selector. The copy decision is taken before the record's
+    // first beat, so the FIFO fill is bounded from both sides.
+    int unsigned mon_ready_pct = 100;
+    int unsigned mon_count = 0;
+    mon_cand mon_cands[$];
+    mon_cand mon_seen[$];
+    longint unsigned mon_written_hi = 0;
+    longint unsigned mon_written_lo = 0;
+    longint unsigned mon_received_beats = 0;
+    longint unsigned mon_received_at_header = 0;
+    longint unsigned mon_stall_start = 0;
+    bit mon_header_stalled = 1'b0;
+    longint unsigned mon_selected = 0;
+    longint unsigned mon_copies = 0;
+    longint unsigned mon_skips = 0;
+
     function new(cfg_t cfg);
       this.cfg   = cfg;
       this.links = cfg.links;
@@ -384,6 +447,15 @@ package lrb_tb_pkg;
       issued = 0;
       foreach (outstanding[n]) outstanding[n] = 0;
       dec_expect.delete();
+      foreach (node_alive[n]) begin
+        node_alive[n]  = 1'b1;
+        node_misses[n] = 0;
+      end
+      mon_count = 0;
+      mon_written_hi = 0;
+      mon_written_lo = 0;
+      mon_received_beats = 0;
+      mon_received_at_header = 0;
     endfunction
 
     function void pin_reset();
@@ -410,9 +482,14 @@ package lrb_tb_pkg;
       end
       foreach (link_count[k, c]) link_count[k][c] = 0;
       foreach (block_count[c]) block_count[c] = 0;
+      regs[REG_MON_SEL] = '0;
+      regs[REG_MON_PRESCALE] = '0;
       flush_pending = 1'b0;
-      loose_links   = '0;
+      loose_links = '0;
       records.delete();
+      overdue_log.delete();
+      mon_cands.delete();
+      mon_seen.delete();
       clear_datapath();
     endfunction
 
@@ -431,6 +508,10 @@ package lrb_tb_pkg;
       regs[REG_EPOCH] = (regs[REG_EPOCH] + 1) & 32'h3;
       regs[REG_CTRL][CTRL_FLUSH] = 1'b0;
       if (events.size() > 0) note($sformatf("flush drops %0d events", events.size()));
+
+      // Copies not yet started are lost with the monitor FIFO
+      foreach (mon_cands[i]) if (mon_cands[i].copy == COPY_MUST) mon_cands[i].copy = COPY_MAY;
+      mon_resolve(1'b1);
       clear_datapath();
     endfunction
 
@@ -461,6 +542,8 @@ package lrb_tb_pkg;
         REG_DEC_MARKS: return 32'h7FFF_7FFF;
         REG_RESERVE: return 32'h01FF_3FFF;
         REG_DEC_CTRL: return 32'h00FF_FFFF;
+        REG_MON_SEL: return 32'h0003_FFFF;
+        REG_MON_PRESCALE: return 32'h0000_FFFF;
         default: begin
           if (is_src_reg(addr)) return 32'hFFFF_FFFF;
           if (is_node_reg(addr, REG_NODE_CFG)) return 32'h0001_0FFF;
@@ -473,6 +556,7 @@ package lrb_tb_pkg;
       if (addr[1:0] != 0) return 1'b0;
       if (addr <= REG_NODE_REVIVE) return 1'b1;
       if (addr >= REG_SLOTS_USED && addr <= REG_DEC_USED) return 1'b1;
+      if (addr == REG_MON_SEL || addr == REG_MON_PRESCALE) return 1'b1;
       if (is_src_reg(addr) || is_node_reg(addr, REG_NODE_CFG)) return 1'b1;
       if (is_node_reg(addr, REG_NODE_STAT)) return 1'b1;
       if (addr >= REG_LINK_CNT && addr < REG_LINK_CNT + 16'(64 * links) &&
@@ -547,15 +631,18 @@ package lrb_tb_pkg;
         return;
       end
       mask = rw_mask(addr);
-      if (mask == 0) begin
-        if (addr == REG_STATUS || addr == REG_NODE_REVIVE) return;
-        return;
+      if (addr == REG_NODE_REVIVE && strb[0] && wdata[7:0] < cfg.nodes) begin
+        node_alive[wdata[7:0]]  = 1'b1;
+        node_misses[wdata[7:0]] = 0;
+        note($sformatf("node %0d revived at %0d", wdata[7:0], now));
       end
+      if (mask == 0) return;
       bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       value = (reg_value(addr) & ~bytes) | (wdata & bytes);
       value &= mask;
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
       if (addr == REG_LINK_EN) link_enable_change(reg_value(addr), value, now);
+      if (addr == REG_MON_PRESCALE) mon_count = 0;
       if (addr == REG_CTRL && value[CTRL_FLUSH]) begin
         flush_pending = 1'b1;
         note($sformatf("flush written at %0d", now));
@@ -669,9 +756,6 @@ package lrb_tb_pkg;
         frag.status0 = (frag.status_count >= 1) ? frag.words[status_at] : '0;
         frag.status1 = (frag.status_count >= 2) ? frag.words[status_at+1] : '0;
       end
-      link_count[k][LC_FRAGS]++;
-      if (frag.idte()) link_count[k][LC_IDTE]++;
-      if (frag.dofl()) link_count[k][LC_DOFL]++;
       note($sformatf(
            "link %0d fragment L1ID 0x%08h, %0d words, idte %0b dofl %0b at %0d",
            k,
@@ -786,6 +870,13 @@ package lrb_tb_pkg;
         note($sformatf("link %0d holds 0x%08h after 0x%08h", k, x, last_l1id[k]));
         hold_kind[k] = HOLD_AHEAD;
         held[k] = frag;
+      end else if (!in_window(x) && ref_valid && !serial_newer(x, ref_l1id)) begin
+        // Only a newer L1ID can win the reference vote, so an older one is
+        // judged at once
+        note($sformatf("link %0d 0x%08h outside the window, judged without a vote", k, x));
+        hold_kind[k] = HOLD_CANDIDATE;
+        held[k] = frag;
+        resolve_candidate(k, now);
       end else if (!in_window(x)) begin
         note($sformatf("link %0d 0x%08h outside the window of 0x%08h", k, x, ref_l1id));
         hold_kind[k] = HOLD_CANDIDATE;
@@ -825,6 +916,16 @@ package lrb_tb_pkg;
       end
     endfunction
 
+    // Placed fragments, counted with the error bits of their summary
+    function void count_placed(tb_frag frag, int delta);
+      int k;
+      k = frag.link;
+      link_count[k][LC_FRAGS] += delta;
+      if (frag.idte() || frag.status0[ES_IDTE]) link_count[k][LC_IDTE] += delta;
+      if (frag.dofl() || frag.status0[ES_DOFL]) link_count[k][LC_DOFL] += delta;
+      if (frag.evmm || frag.status0[ES_EVMM]) link_count[k][LC_EVMM] += delta;
+    endfunction
+
     function void place(tb_frag frag, logic [L1ID_W-1:0] x, bit evmm, longint unsigned now,
                         bit from_hold = 1'b0);
       int k;
@@ -832,7 +933,6 @@ package lrb_tb_pkg;
       tb_event ev;
       k = frag.link;
       frag.evmm = evmm;
-      if (evmm) link_count[k][LC_EVMM]++;
       note_newest(x);
       if (events.exists(x) && !events[x].closed) begin
         ev = events[x];
@@ -842,6 +942,7 @@ package lrb_tb_pkg;
           return;
         end
         ev.frag[k] = frag;
+        count_placed(frag, 1);
         ev.held_join |= from_hold;
         if (now < ev.t_open + timeout() - EARLY_MARGIN) ev.present[k] = 1'b1;
         else ev.maybe[k] = 1'b1;
@@ -864,9 +965,10 @@ package lrb_tb_pkg;
       ev.frag[k]    = frag;
       ev.present[k] = 1'b1;
       ev.held_join  = from_hold;
-      events[x]     = ev;
-      slot_used[s]  = 1'b1;
-      slot_tag[s]   = x;
+      count_placed(frag, 1);
+      events[x]    = ev;
+      slot_used[s] = 1'b1;
+      slot_tag[s]  = x;
       opened++;
       note($sformatf("link %0d opens 0x%08h at %0d", k, x, now));
       completion_test(ev, now);
@@ -890,6 +992,7 @@ package lrb_tb_pkg;
     // slots closed on their timeout
     function void tick(longint unsigned now);
       if (in_reset || flush_pending) return;
+      if (now % 1024 == 0) overdue_tick(now);
       for (int k = 0; k < links; k++) begin
         if (hold_kind[k] == HOLD_AHEAD) begin
           logic [L1ID_W-1:0] x;
@@ -937,13 +1040,11 @@ package lrb_tb_pkg;
       rec_hdr0_t hdr;
       hdr = rec_hdr0_t'(beats[0].data);
       if (hdr.kind == KIND_NOTICE) begin
-        fail($sformatf(
-             "reassignment notice for L1ID 0x%08h, handle %0d: none expected", hdr.l1id, hdr.handle
-             ));
-        block_count[BC_NOTICES]++;
+        notice(beats, now);
         return;
       end
       check(hdr.kind == KIND_RECORD, $sformatf("header kind %0d, L1ID 0x%08h", hdr.kind, hdr.l1id));
+      mon_record(beats, now);
       if (!events.exists(hdr.l1id)) begin
         if (loose_mode) begin
           loose_record(beats, now);
@@ -1029,7 +1130,10 @@ package lrb_tb_pkg;
             ev.maybe
             ));
       for (int k = 0; k < links; k++) begin
-        if (ev.maybe[k] && !hdr.present[k]) link_count[k][LC_LATE]++;
+        if (ev.maybe[k] && !hdr.present[k]) begin
+          link_count[k][LC_LATE]++;
+          count_placed(ev.frag[k], -1);
+        end
       end
       tout = (present & required(ev)) != required(ev);
       if (tout && !ev.closed) begin
@@ -1298,6 +1402,8 @@ package lrb_tb_pkg;
       rec_hdr0_t hdr;
       hdr = rec_hdr0_t'(beat.data);
       if (hdr.kind != KIND_RECORD) return;
+      mon_received_at_header = mon_received_beats;
+      mon_header_stalled = mon_ready_pct == 0 && now > mon_stall_start + 64;
       dispatched(hdr.l1id, hdr, beat.dest, now);
     endfunction
 
@@ -1309,6 +1415,7 @@ package lrb_tb_pkg;
       node_cfg = reg_value(REG_NODE_CFG + 16'(4 * node));
       check(node < cfg.nodes, $sformatf("record 0x%08h to node %0d", l1id, node));
       check(node_cfg[16], $sformatf("record 0x%08h to disabled node %0d", l1id, node));
+      check(node_alive[node], $sformatf("record 0x%08h to dead node %0d", l1id, node));
       check(outstanding[node] < node_cfg[7:0], $sformatf(
             "record 0x%08h to node %0d with %0d outstanding, credit limit %0d",
             l1id,
@@ -1331,9 +1438,13 @@ package lrb_tb_pkg;
           l1id: l1id,
           node: node,
           gen: '0,
-          epoch: EPOCH_W'(regs[REG_EPOCH])
+          epoch: EPOCH_W'(regs[REG_EPOCH]),
+          t_assign: now,
+          reassigns: 0,
+          late_reported: 1'b0
       };
       outstanding[node]++;
+      last_dec_activity = now;
     endfunction
 
     function void decision_in(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
@@ -1343,6 +1454,7 @@ package lrb_tb_pkg;
       word = dec_word_t'(raw);
       h = word.handle;
       block_count[BC_DEC_IN]++;
+      last_dec_activity = now;
       if (h >= issued) begin
         block_count[BC_DEC_UNKNOWN]++;
         note($sformatf("decision handle %0d: unknown", h));
@@ -1364,8 +1476,9 @@ package lrb_tb_pkg;
         out.gen    = entries[h].gen;
         out.epoch  = entries[h].epoch;
         dec_expect.push_back(out);
-        entries[h].valid = 1'b0;
         if (outstanding[entries[h].node] > 0) outstanding[entries[h].node]--;
+        node_misses[entries[h].node] = 0;
+        entries.delete(h);
         block_count[BC_DEC_FORWARDED]++;
         note($sformatf("decision handle %0d forwarded", h));
       end
@@ -1375,8 +1488,7 @@ package lrb_tb_pkg;
       dec_word_t word;
       word = dec_word_t'(raw);
       if (word.forced) begin
-        fail($sformatf(
-             "forced accept for L1ID 0x%08h handle %0d: none expected", word.l1id, word.handle));
+        forced_accept(word, now);
         return;
       end
       if (dec_expect.size() == 0) begin
@@ -1393,6 +1505,379 @@ package lrb_tb_pkg;
       used = 0;
       foreach (entries[h]) if (entries[h].valid) used++;
       return used;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Overdue events, interface.rst 8.3
+    // ------------------------------------------------------------------------
+
+    function bit force_mode();
+      return regs[REG_CTRL][CTRL_MODE];
+    endfunction
+
+    function longint unsigned overdue_units();
+      return longint'(regs[REG_DEC_CTRL][11:0]);
+    endfunction
+
+    function int unsigned max_reassign();
+      return (regs[REG_DEC_CTRL][15:12] > 7) ? 7 : regs[REG_DEC_CTRL][15:12];
+    endfunction
+
+    function int unsigned dead_misses();
+      return regs[REG_DEC_CTRL][23:16];
+    endfunction
+
+    // Earliest age at which an entry can be taken as overdue, with a few
+    // cycles for the coarse clock and the pipeline
+    function longint unsigned overdue_min_age();
+      return (overdue_units() > 0) ? (overdue_units() - 1) * DEC_UNIT : 0;
+    endfunction
+
+    // Latest age by which the sweep must have acted on an overdue entry
+    function longint unsigned overdue_max_age();
+      return overdue_units() * DEC_UNIT + 4 * longint'(issued) + 2048;
+    endfunction
+
+    function bit node_eligible(int unsigned n);
+      logic [31:0] node_cfg;
+      node_cfg = reg_value(REG_NODE_CFG + 16'(4 * n));
+      return node_cfg[16] && node_alive[n] && outstanding[n] < node_cfg[7:0];
+    endfunction
+
+    function longint unsigned node_load(int unsigned n);
+      logic [31:0] node_cfg;
+      int unsigned weight;
+      node_cfg = reg_value(REG_NODE_CFG + 16'(4 * n));
+      weight   = node_cfg[11:8] == 0 ? 1 : node_cfg[11:8];
+      return longint'(outstanding[n]) * longint'(4096 / weight);
+    endfunction
+
+    // Eligible node of lowest load other than `exclude`, or -1
+    function int best_other_node(int unsigned exclude);
+      int best;
+      best = -1;
+      for (int n = 0; n < cfg.nodes; n++) begin
+        if (n == exclude || !node_eligible(n)) continue;
+        if (best < 0 || node_load(n) < node_load(best)) best = n;
+      end
+      return best;
+    endfunction
+
+    function void node_missed(int unsigned n, longint unsigned now);
+      if (node_misses[n] < 255) node_misses[n]++;
+      if (node_misses[n] >= dead_misses() && node_alive[n]) begin
+        node_alive[n] = 1'b0;
+        note($sformatf("node %0d dead after %0d misses at %0d", n, node_misses[n], now));
+      end
+    endfunction
+
+    function bit overdue_entry(int unsigned h, string what, longint unsigned now);
+      if (!entries.exists(h) || !entries[h].valid) begin
+        fail($sformatf("%s for handle %0d, which holds no event", what, h));
+        return 1'b0;
+      end
+      check(now - entries[h].t_assign + 64 >= overdue_min_age(), $sformatf(
+            "%s for handle %0d (L1ID 0x%08h) %0d cycles after its dispatch, overdue from %0d",
+            what,
+            h,
+            entries[h].l1id,
+            now - entries[h].t_assign,
+            overdue_min_age()
+            ));
+      return 1'b1;
+    endfunction
+
+    // One-beat reassignment notice, interface.rst 6.4
+    function void notice(beat_q_t beats, longint unsigned now);
+      rec_hdr0_t hdr;
+      rec_hdr0_t want;
+      int unsigned h;
+      int unsigned old_node;
+      int unsigned new_node;
+      int best;
+      overdue_info_t info;
+      hdr = rec_hdr0_t'(beats[0].data);
+      h = hdr.handle;
+      new_node = beats[0].dest;
+      block_count[BC_NOTICES]++;
+      block_count[BC_DEC_REASSIGNED]++;
+      check(beats.size() == 1 && beats[0].last && beats[0].keep == '1, $sformatf(
+            "notice for L1ID 0x%08h: %0d beats, TKEEP 0x%04h", hdr.l1id, beats.size(), beats[0].keep
+            ));
+      if (!overdue_entry(h, "reassignment notice", now)) return;
+      old_node = entries[h].node;
+      want = '0;
+      want.l1id = entries[h].l1id;
+      want.handle = HANDLE_W'(h);
+      want.gen = entries[h].gen + 1'b1;
+      want.epoch = entries[h].epoch;
+      want.node = NODE_W'(new_node);
+      want.kind = KIND_NOTICE;
+      want.beats = 1;
+      check(hdr === want, $sformatf(
+            "notice for handle %0d\n  seen %s\n  want %s", h, hdr0_text(hdr), hdr0_text(want)));
+      check(!force_mode(), $sformatf("notice for handle %0d in force-accept mode", h));
+      check(entries[h].reassigns < max_reassign(), $sformatf(
+            "notice for handle %0d after %0d reassignments, limit %0d",
+            h,
+            entries[h].reassigns,
+            max_reassign()
+            ));
+      check(new_node != old_node, $sformatf(
+            "notice for handle %0d reassigns it to its own node %0d", h, old_node));
+      check(new_node < cfg.nodes && node_eligible(new_node), $sformatf(
+            "notice for handle %0d to node %0d, which is not eligible", h, new_node));
+
+      // Lowest load, checked only when no decision or dispatch was close by
+      best = best_other_node(old_node);
+      if (now > last_dec_activity + 256 && best >= 0) begin
+        check(node_load(new_node) == node_load(best), $sformatf(
+              "notice for handle %0d to node %0d (load %0d), node %0d has load %0d",
+              h,
+              new_node,
+              node_load(
+                  new_node
+              ),
+              best,
+              node_load(
+                  best
+              )
+              ));
+      end
+      if (outstanding[old_node] > 0) outstanding[old_node]--;
+      outstanding[new_node]++;
+      node_missed(old_node, now);
+      entries[h].node = NODE_W'(new_node);
+      entries[h].gen  = entries[h].gen + 1'b1;
+      entries[h].reassigns++;
+      entries[h].t_assign = now;
+      entries[h].late_reported = 1'b0;
+      info.l1id = entries[h].l1id;
+      info.handle = h;
+      info.old_node = old_node;
+      info.node = new_node;
+      info.gen = entries[h].gen;
+      info.forced = 1'b0;
+      info.cycle = now;
+      overdue_log.push_back(info);
+      note(
+          $sformatf(
+          "handle %0d L1ID 0x%08h reassigned from node %0d to %0d", h, info.l1id, old_node, new_node
+          ));
+    endfunction
+
+    // Forced accept on the decision output
+    function void forced_accept(dec_word_t word, longint unsigned now);
+      int unsigned h;
+      int unsigned node;
+      dec_word_t want;
+      overdue_info_t info;
+      h = word.handle;
+      block_count[BC_DEC_FORCED]++;
+      if (!overdue_entry(h, "forced accept", now)) return;
+      node = entries[h].node;
+      want = '0;
+      want.forced = 1'b1;
+      want.epoch = entries[h].epoch;
+      want.decision = 4'b0001;
+      want.gen = entries[h].gen;
+      want.node = NODE_W'(node);
+      want.handle = HANDLE_W'(h);
+      want.l1id = entries[h].l1id;
+      check(word === want, $sformatf(
+            "forced accept 0x%016h for handle %0d, expected 0x%016h", word, h, want));
+      check(force_mode() || entries[h].reassigns >= max_reassign() || best_other_node(node
+            ) < 0 || now <= last_dec_activity + 256, $sformatf(
+            "forced accept for handle %0d in reassign mode after %0d of %0d reassignments with node %0d eligible",
+            h,
+            entries[h].reassigns,
+            max_reassign(),
+            best_other_node(
+                node
+            )
+            ));
+      if (outstanding[node] > 0) outstanding[node]--;
+      node_missed(node, now);
+      info.l1id = entries[h].l1id;
+      info.handle = h;
+      info.old_node = node;
+      info.node = node;
+      info.gen = entries[h].gen;
+      info.forced = 1'b1;
+      info.cycle = now;
+      overdue_log.push_back(info);
+      entries.delete(h);
+      note($sformatf("handle %0d L1ID 0x%08h force-accepted from node %0d", h, info.l1id, node));
+    endfunction
+
+    // Entries that the sweep should have handled by now
+    function void overdue_tick(longint unsigned now);
+      foreach (entries[h]) begin
+        if (!entries[h].valid || entries[h].late_reported) continue;
+        if (now - entries[h].t_assign > overdue_max_age()) begin
+          entries[h].late_reported = 1'b1;
+          fail($sformatf(
+               "handle %0d (L1ID 0x%08h, node %0d) still outstanding %0d cycles after its dispatch, overdue at %0d",
+               h,
+               entries[h].l1id,
+               entries[h].node,
+               now - entries[h].t_assign,
+               overdue_units() * DEC_UNIT
+               ));
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Monitor selector
+    // ------------------------------------------------------------------------
+
+    function bit mon_matches(rec_hdr0_t hdr, logic [BEAT_W-1:0] summaries);
+      logic [31:0] sel;
+      logic [ 7:0] mask;
+      sel  = regs[REG_MON_SEL];
+      mask = sel[7:0];
+      if (!sel[MON_ENABLE]) return 1'b0;
+      if ((hdr.ttype & mask) == (sel[15:8] & mask)) return 1'b1;
+      return sel[MON_ERRORS] && (hdr.tout || summaries != '0);
+    endfunction
+
+    // Record that left on the record stream: match, prescale and room
+    function void mon_record(beat_q_t beats, longint unsigned now);
+      rec_hdr0_t hdr;
+      mon_cand cand;
+      int unsigned prescale;
+      int unsigned position;
+      longint fill_hi;
+      longint fill_lo;
+      longint length;
+      hdr = rec_hdr0_t'(beats[0].data);
+      if (!mon_matches(hdr, beats.size() > 2 ? beats[2].data : '0)) return;
+      prescale  = regs[REG_MON_PRESCALE][15:0];
+      position  = mon_count;
+      mon_count = (prescale <= 1) ? 0 : (mon_count + 1) % prescale;
+      if (prescale > 1 && position != 0) return;
+      cand = new();
+      cand.beats = beats;
+      cand.l1id = hdr.l1id;
+      length = beats.size();
+
+      // Up to 32 beats may have drained between the decision and the first
+      // record beat, and up to 3 may sit past the FIFO. With the monitor
+      // stalled throughout, the fill is exact, and one beat may sit in an
+      // output register.
+      if (mon_header_stalled) begin
+        fill_hi = longint'(mon_written_hi) - longint'(mon_received_at_header);
+        fill_lo = longint'(mon_written_lo) - longint'(mon_received_beats) - 1;
+      end else begin
+        fill_hi = longint'(mon_written_hi) - longint'(mon_received_at_header) + 32;
+        fill_lo = longint'(mon_written_lo) - longint'(mon_received_beats) - 3;
+      end
+      if (fill_hi + length <= MON_FIFO_BEATS) cand.copy = COPY_MUST;
+      else if (fill_lo + length > MON_FIFO_BEATS) cand.copy = COPY_NEVER;
+      else cand.copy = COPY_MAY;
+      if (cand.copy != COPY_NEVER) mon_written_hi += length;
+      if (cand.copy == COPY_MUST) mon_written_lo += length;
+      mon_selected++;
+      mon_cands.push_back(cand);
+      note($sformatf("record 0x%08h selected for the monitor, copy %s", hdr.l1id, cand.copy.name()
+           ));
+      mon_resolve(1'b0);
+    endfunction
+
+    function void mon_ready(int unsigned pct, longint unsigned now);
+      if (pct == 0 && mon_ready_pct != 0) mon_stall_start = now;
+      mon_ready_pct = pct;
+    endfunction
+
+    function void mon_copy(beat_q_t beats, longint unsigned now);
+      mon_cand seen;
+      seen = new();
+      seen.beats = beats;
+      seen.l1id = beats[0].data[31:0];
+      mon_seen.push_back(seen);
+      mon_resolve(1'b0);
+    endfunction
+
+    function bit same_beats(beat_q_t a, beat_q_t b);
+      if (a.size() != b.size()) return 1'b0;
+      foreach (a[i]) begin
+        if (a[i].data !== b[i].data || a[i].keep !== b[i].keep || a[i].last !== b[i].last) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function void mon_skipped(mon_cand cand);
+      mon_skips++;
+      block_count[BC_MON_SKIPS]++;
+      if (cand.copy == COPY_MAY) mon_written_hi -= cand.beats.size();
+    endfunction
+
+    // Copies against the selected records, in order. A final pass takes
+    // every unmatched selection as skipped.
+    function void mon_resolve(bit final_pass);
+      while (mon_cands.size() > 0 && (mon_seen.size() > 0 || final_pass)) begin
+        mon_cand cand;
+        cand = mon_cands[0];
+        if (mon_seen.size() == 0) begin
+          check(cand.copy != COPY_MUST, $sformatf(
+                "record 0x%08h selected for the monitor with room in its FIFO was never copied",
+                cand.l1id
+                ));
+          mon_skipped(cand);
+          void'(mon_cands.pop_front());
+          continue;
+        end
+        if (same_beats(
+                cand.beats, mon_seen[0].beats
+            ) || cand.beats[0].data === mon_seen[0].beats[0].data) begin
+          checks++;
+          if (!same_beats(cand.beats, mon_seen[0].beats)) begin
+            fail($sformatf(
+                 "monitor copy of record 0x%08h differs from the record (%0d beats, record %0d)",
+                 cand.l1id,
+                 mon_seen[0].beats.size(),
+                 cand.beats.size()
+                 ));
+            foreach (cand.beats[b]) begin
+              if (b < mon_seen[0].beats.size() && (cand.beats[b].data !== mon_seen[0].beats[b].data
+                  || cand.beats[b].keep !== mon_seen[0].beats[b].keep || cand.beats[b].last !==
+                  mon_seen[0].beats[b].last)) begin
+                $display("model:   first difference at beat %0d: copy 0x%032h, record 0x%032h", b,
+                         mon_seen[0].beats[b].data, cand.beats[b].data);
+                break;
+              end
+            end
+          end
+          check(cand.copy != COPY_NEVER, $sformatf(
+                "record 0x%08h copied although the monitor FIFO could not hold it", cand.l1id));
+          if (cand.copy == COPY_MAY) mon_written_lo += cand.beats.size();
+          mon_copies++;
+          block_count[BC_MON_COPIES]++;
+          void'(mon_cands.pop_front());
+          void'(mon_seen.pop_front());
+          continue;
+        end
+        check(cand.copy != COPY_MUST, $sformatf(
+              "record 0x%08h selected for the monitor with room in its FIFO was not copied (next copy is of 0x%08h)",
+              cand.l1id,
+              mon_seen[0].l1id
+              ));
+        mon_skipped(cand);
+        void'(mon_cands.pop_front());
+      end
+      if (final_pass) begin
+        foreach (mon_seen[i]) begin
+          fail($sformatf(
+               "monitor copy of L1ID 0x%08h (%0d beats) matches no selected record",
+               mon_seen[i].l1id,
+               mon_seen[i].beats.size()
+               ));
+        end
+        mon_seen.delete();
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1424,7 +1909,9 @@ package lrb_tb_pkg;
         return 1'b1;
       end
       if (is_node_reg(addr, REG_NODE_STAT)) begin
-        value = (32'd1 << 16) | outstanding[(addr-REG_NODE_STAT)/4];
+        int unsigned n;
+        n = (addr - REG_NODE_STAT) / 4;
+        value = (32'(node_alive[n]) << 16) | (32'(node_misses[n] & 8'hFF) << 8) | outstanding[n];
         return 1'b1;
       end
       if (addr >= REG_LINK_CNT && addr < REG_LINK_CNT + 16'(64 * links)) begin
@@ -1446,6 +1933,7 @@ package lrb_tb_pkg;
              "L1ID 0x%08h opened a slot (present 0x%04h) and never left", x, events[x].present));
       end
       check(!holds_any(), "fragments still held at the end");
+      mon_resolve(1'b1);
       if (!allow_loss) begin
         check(dec_expect.size() == 0, $sformatf(
               "%0d forwarded decisions never left", dec_expect.size()));

@@ -816,6 +816,10 @@ task automatic run_test(string name);
     "top_ecr_stale_tags":    test_ecr_stale_tags();
     "top_seq_double_ecr":    test_seq_double_ecr();
     "top_seq_hold_lowrate":  test_seq_hold_lowrate();
+    "top_robustness":        test_robustness();
+    "top_monitor":           test_monitor();
+    "top_node_death":        test_node_death();
+    "top_force_accept":      test_force_accept();
     default:                 $fatal(1, "tb: no test named %s", name);
   endcase
 endtask

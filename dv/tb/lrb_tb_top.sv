@@ -199,6 +199,10 @@ module lrb_tb_top;
         while (job_q[k].size() == 0) @(posedge clk);
         job = job_q[k][0];
         link_active[k] = 1'b1;
+        if (job.kind inside {JOB_SEND, JOB_BAD_HEADER, JOB_TRUNCATED, JOB_OVERSIZE, JOB_NO_END,
+                             JOB_GARBAGE, JOB_DUPLICATE} && u_bfm.silent()) begin
+          job_silenced(k, job);
+        end
         case (job.kind)
           JOB_SEND:       u_bfm.send(job.words);
           JOB_GAP:        u_bfm.gap(job.arg);
@@ -208,6 +212,8 @@ module lrb_tb_top;
           JOB_NO_END:     u_bfm.send_no_end(job.words);
           JOB_GARBAGE:    u_bfm.send_garbage(job.arg);
           JOB_DUPLICATE:  u_bfm.send_duplicate(job.words);
+          JOB_SILENT:     u_bfm.go_silent(job.arg);
+          JOB_AT:         while (u_bfm.cycles < longint'(job.arg)) u_bfm.gap(1);
           default:        $fatal(1, "tb: link job kind %0d", job.kind);
         endcase
         if (job_q[k].size() > 0) void'(job_q[k].pop_front());
@@ -336,7 +342,10 @@ module lrb_tb_top;
   bit dec_prev_valid = 1'b0;
   bit dec_prev_ready = 1'b0;
   logic [DEC_DATA_W-1:0] dec_prev_data;
-  bit mon_reported = 1'b0;
+  beat_q_t mon_packet;
+  bit mon_prev_valid = 1'b0;
+  bit mon_prev_ready = 1'b0;
+  logic [BEAT_W+KEEP_W:0] mon_prev_payload;
   bit req_reported = 1'b0;
   longint unsigned rec_beats = 0;
   longint unsigned rec_stalls = 0;
@@ -361,6 +370,8 @@ module lrb_tb_top;
     dp_wait = 1'b1;
     flush_active = 1'b0;
     rec_packet.delete();
+    mon_packet.delete();
+    mon_prev_valid = 1'b0;
     rec_in_packet  = 1'b0;
     rec_prev_valid = 1'b0;
     dec_prev_valid = 1'b0;
@@ -493,13 +504,39 @@ module lrb_tb_top;
     end
   endfunction
 
-  // The monitor selector copies nothing in this release, and RoIB-R does not
-  // build requests yet, so both streams stay idle.
-  function automatic void monitor_idle_streams();
-    if (mon_tvalid !== 1'b0 && !mon_reported) begin
-      model.fail("monitor stream presented a beat; the selector copies nothing");
-      mon_reported = 1'b1;
+  // Copies go to the model, which matches them against the selected records
+  function automatic void monitor_copies();
+    logic [BEAT_W+KEEP_W:0] payload;
+    payload = {mon_tdata, mon_tkeep, mon_tlast};
+    model.mon_ready(u_mon_sink.ready_pct, cycle);
+    if (mon_prev_valid && !mon_prev_ready) begin
+      tb_check(mon_tvalid === 1'b1, "monitor stream dropped TVALID before TREADY");
+      tb_check(payload === mon_prev_payload, "monitor stream payload changed while stalled");
     end
+    if (mon_tvalid === 1'b1 && mon_tready === 1'b1) begin
+      beat_t beat;
+      beat.data  = mon_tdata;
+      beat.keep  = mon_tkeep;
+      beat.last  = mon_tlast;
+      beat.dest  = '0;
+      beat.cycle = cycle;
+      mon_packet.push_back(beat);
+      model.mon_received_beats++;
+      if (mon_tlast) begin
+        model.mon_copy(mon_packet, cycle);
+        mon_packet.delete();
+      end else if (mon_packet.size() > 300) begin
+        model.fail("monitor stream packet of more than 300 beats without TLAST");
+        mon_packet.delete();
+      end
+    end
+    mon_prev_valid   = mon_tvalid === 1'b1;
+    mon_prev_ready   = mon_tready === 1'b1;
+    mon_prev_payload = payload;
+  endfunction
+
+  // RoIB-R does not build requests yet, so the request stream stays idle
+  function automatic void monitor_idle_streams();
     if (req_tvalid !== 1'b0 && !req_reported) begin
       model.fail("request stream presented a beat; it stays idle in this release");
       req_reported = 1'b1;
@@ -518,6 +555,7 @@ module lrb_tb_top;
         end
         monitor_decisions();
         monitor_records();
+        monitor_copies();
         monitor_idle_streams();
         if (link_xoff != '0) begin
           model.xoff_seen = 1'b1;
@@ -783,7 +821,8 @@ module lrb_tb_top;
     wait_links();
     start = cycle;
     while (!(model.idle() && !model.holds_any() && model.dec_expect.size() == 0 &&
-             u_farm.pending_count() == 0 && dec_in_tvalid !== 1'b1 && !rec_in_packet)) begin
+             u_farm.pending_count() == 0 && dec_in_tvalid !== 1'b1 && !rec_in_packet &&
+             (mon_tvalid !== 1'b1 || u_mon_sink.ready_pct == 0))) begin
       @(posedge clk);
       if (cycle - start > limit) begin
         model.fail($sformatf(
@@ -805,6 +844,10 @@ module lrb_tb_top;
   task automatic check_quiet_registers(bit all_nodes = 1'b1);
     logic [31:0] value;
     logic [31:0] want;
+    if (u_mon_sink.ready_pct > 0) begin
+      while (mon_tvalid === 1'b1) @(posedge clk);
+      model.mon_resolve(1'b1);
+    end
     for (int k = 0; k < LINKS; k++) begin
       for (int c = 0; c < LINK_COUNTERS; c++) begin
         logic [15:0] addr;
@@ -837,7 +880,7 @@ module lrb_tb_top;
       addr = REG_NODE_STAT + 16'(4 * n);
       apb_read(addr, value);
       void'(model.predict_quiet(addr, want));
-      tb_check(value[16] === want[16] && value[7:0] === want[7:0], $sformatf(
+      tb_check(value[16:0] === want[16:0], $sformatf(
                "node %0d NODE_STAT reads 0x%08h, model 0x%08h", n, value, want));
     end
   endtask
@@ -860,6 +903,7 @@ module lrb_tb_top;
   // ==========================================================================
 
   `include "lrb_tb_tests.svh"
+  `include "lrb_tb_robust.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
