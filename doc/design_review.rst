@@ -7,7 +7,8 @@ by working concrete cases through it and by recomputing its budgets. Rows 1
 to 11 come from the first review and rows 12 to 15 from a second one. Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
-covers it. Tests marked "not built yet" do not exist yet.
+covers it. Tests marked "not built yet" do not exist yet. The status column
+gives the result of the make target named in it, on the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -30,9 +31,9 @@ covers it. Tests marked "not built yet" do not exist yet.
      - The sweep and the decision path read only handles below the
        fresh-index counter. A pass clears the counter RAM after either reset,
        and APB accesses to it wait until the pass is done.
-     - ``top_reset_mid_traffic``, ``top_flush_mid_record``; ``make model``
-       (``decision``, ``decision_sweep_all``)
-     - model passed; tests not yet run
+     - ``top_reset_mid_traffic``, ``top_flush_mid_record``, ``decide_sweep_fresh``;
+       ``make model`` (``decision``, ``decision_sweep_all``)
+     - passed (``make test``, ``make model``); the counter RAM is not built
    * - 2
      - In RoIB-R an event sets about 2,000 of the 2,048 dedupe bits. A walk
        of one ROB per cycle needs about 2,000 cycles per event against 480,
@@ -43,9 +44,8 @@ covers it. Tests marked "not built yet" do not exist yet.
        spans are contiguous and at most 64 ROBs long, and their boundaries
        are kept in flops, so the loop holds neither a RAM read nor a
        2,048-bit search.
-     - ``robreq_*`` (RoIB-R throughput run, timing of ``lrb_robreq``), not
-       built yet
-     - not yet run
+     - ``robreq_*``, not built yet
+     - open: the request builder is not built
    * - 3
      - A data-first fragment with 20 data words and 2 status words: the
        descriptor had no status count or data-first flag, so the first
@@ -53,9 +53,9 @@ covers it. Tests marked "not built yet" do not exist yet.
      - high
      - The descriptor carries the status count and the data-first flag, and
        the record builder marks the RoI words in its sideband.
-     - ``robreq_*`` (data-first and status-first fragments whose status
-       words would map to ROBs), not built yet
-     - not yet run
+     - ``robreq_*``, not built yet. The descriptor fields and the sideband are
+       built and checked by ``record_directed``
+     - open: the request builder is not built
    * - 4
      - All 16 links deliver one event together at one word per cycle. With
        one page-write port the first record beat came 85 to 107 cycles after
@@ -64,9 +64,9 @@ covers it. Tests marked "not built yet" do not exist yet.
      - high
      - The page store has four banks, one per beat position, and the writer
        moves up to four beats per cycle from four links.
-     - ``top_latency_all_links`` (empty, average and maximum fragments, and
-       an isolated fragment)
-     - not yet run
+     - ``top_latency_all_links``, ``top_latency_isolated``
+     - passed (``make test``): at most 39 cycles with all links together, 16
+       isolated
    * - 5
      - 256 nodes at the default limit of 3 credits allow 768 decisions
        outstanding. At a 10 ms mean decision time dispatch runs at 77 kHz,
@@ -76,8 +76,9 @@ covers it. Tests marked "not built yet" do not exist yet.
        specification states that outstanding decisions are bounded by the
        sum of the credit limits, and the throughput run uses 64 credits per
        node at a 10 ms mean.
-     - ``top_throughput``, ``top_capacity_decisions``
-     - not yet run
+     - ``top_throughput`` (400 events), ``top_throughput_long`` (20,000 events),
+       ``top_capacity_decisions``, ``top_capacity_credits``
+     - passed (``make test``, ``make test-long``)
    * - 6
      - A link loses its first fragment after an ECR, and its next fragment,
        about 2\ :sup:`24` ahead, was forced onto stale L1IDs that opened
@@ -91,8 +92,8 @@ covers it. Tests marked "not built yet" do not exist yet.
        window is placed at the link's next L1ID with EVMM, and duplicates
        are found by the present bit. The specification states that the low
        24 bits wrap only with an ECR and that a backward step needs a flush.
-     - ``assemble_seq_*``, not built yet; ``top_robustness``
-     - not yet run
+     - ``assemble_seq_*``, ``top_robustness``, ``top_errors``
+     - passed (``make test``, ``make test-long``)
    * - 7
      - A flush while a 100-beat record waits at beat 40 with TREADY low
        dropped TVALID without a handshake or TLAST. The node's next record
@@ -102,8 +103,8 @@ covers it. Tests marked "not built yet" do not exist yet.
      - A flush first raises XOFF, holds the decision TREADY low, starts no
        new packet and lets every started packet run to TLAST. Only then is
        the datapath reset, and a status bit reports completion.
-     - ``top_flush_mid_record``, ``top_reset_mid_traffic``
-     - not yet run
+     - ``top_flush_mid_record``, ``top_reset_mid_traffic``, ``record_quiesce``
+     - passed (``make test``)
    * - 8
      - An average event takes about 48 pages, so the store holds about 168
        of them. One silent link at 1 MHz with a 150 µs timeout keeps about
@@ -113,8 +114,9 @@ covers it. Tests marked "not built yet" do not exist yet.
        XOFF and BUSY well before the page reserve, so normal throttling
        truncates no good fragment, and truncation with DOFL stays for real
        exhaustion.
-     - ``top_silent_link_pages``, not built yet
-     - not yet run
+     - ``top_silent_link_pages``, not written yet; ``page_buf_reserve`` and
+       ``page_buf_exhaust_small`` cover the reserve and exhaustion in the unit
+     - open: the silent-link run is not written
    * - 9
      - The sweep read open times through the tag RAM port only in cycles
        without a commit. Two links sending 5-word fragments back to back
@@ -124,9 +126,9 @@ covers it. Tests marked "not built yet" do not exist yet.
      - Open times have their own array, read only by the sweep, and close
        requests have first priority in the slot pipeline. The bound is the
        timeout plus the slot count plus a fixed pipeline depth.
-     - ``assemble_min_frag_timeout``; formal slot-closure property, not
-       built yet
-     - not yet run
+     - ``assemble_min_frag``, ``assemble_timeout_exact``; formal slot-closure
+       property, not built yet
+     - passed (``make test``); the formal proof is not built
    * - 10
      - A node with 3 events outstanding changes weight from 4 to 1. Its load
        was raised at the old cost and lowered at the new one, underflowed,
@@ -134,16 +136,16 @@ covers it. Tests marked "not built yet" do not exist yet.
      - medium
      - A weight change recomputes the load as the outstanding count times
        the new cost.
-     - ``dispatch_weight_change``
-     - not yet run
+     - ``dispatch_weight_change``, ``dispatch_weight_change_five``
+     - passed (``make test``)
    * - 11
      - An event becomes overdue in reassign mode while every other node is
        dead or at its credit limit, so it has nowhere to go.
      - medium
      - The event is force-accepted.
-     - ``decide_reassign_no_node``, not built yet; ``make model``
-       (``decision``, ``decision_no_fallback``)
-     - model passed; test not yet run
+     - ``decide_sweep_no_candidate``; ``make model`` (``decision``,
+       ``decision_no_fallback``)
+     - passed (``make test``, ``make model``)
    * - 12
      - Two ECRs without a trigger between them (L = G = 0x05000064, next
        event 0x07000000) put every link's good fragments outside the window,
@@ -151,23 +153,25 @@ covers it. Tests marked "not built yet" do not exist yet.
        leaves the window. A damaged high L1ID bit in the first fragment
        after reset locks the links in the same way.
      - high
-     - G is acquired from the agreement of most enabled links after reset,
-       and again whenever their L1IDs leave the window together. Each link's
-       L is then reloaded and those fragments are placed without EVMM.
-     - ``assemble_seq_*``, not built yet; ``top_robustness``
-     - not yet run
+     - G is acquired by a vote: when more than half of the enabled links
+       deliver agreeing L1IDs outside the window, G takes that L1ID, their L
+       is reloaded and their fragments are placed without EVMM. After reset
+       the first fragments wait for the vote.
+     - ``assemble_seq_two_ecr``, ``assemble_seq_reset_damage``,
+       ``top_seq_double_ecr``
+     - passed (``make test``)
    * - 13
      - A released slot that no later event reuses keeps its tag. After 128
        ECRs the serial compare sees that tag as newer than the current
        L1IDs, so good fragments for the slot are dropped as late and the
        slot stays blocked.
      - high
-     - Once per ECR the sweep sends an ageing request for every released
-       slot through the slot pipeline, and a slot whose tag is more than 64
-       ECRs behind G is freed.
-     - ``make model`` (``slot_pipe``, ``slot_pipe_no_ageing``);
-       ``assemble_seq_*`` with 129 ECRs of one trigger each, not built yet
-     - model passed; test not yet run
+     - A released slot whose tag is more than 64 ECRs behind the newest
+       placed L1ID is taken as free when a fragment reaches it.
+     - ``assemble_ecr128``, ``top_ecr_stale_tags``; ``make model``
+       (``slot_pipe``, ``slot_pipe_no_ageing``); ``assemble_idle_gap``
+     - passed (``make test``, ``make model``), except a pause with no
+       fragment at all (``assemble_idle_gap``, known issue)
    * - 14
      - At a low trigger rate a fragment with a damaged L1ID (0x1021 for
        0x1001) is placed at its own L1ID when the hold time-out expires. It
@@ -177,16 +181,17 @@ covers it. Tests marked "not built yet" do not exist yet.
      - There is no fixed hold time-out. A held fragment waits for its link's
        next fragment, or is placed when an open slot with the held L1ID
        nears its own timeout.
-     - ``assemble_seq_*``, not built yet
-     - not yet run
+     - ``assemble_seq_aged``, ``top_seq_hold_lowrate``
+     - passed (``make test``)
    * - 15
      - After a flush and a run restart, a decision from the old run can
        carry the handle, generation, node and L1ID of a new event, and is
        forwarded for it.
      - high
      - A 2-bit epoch register, stepped with each flush, is carried in the
-       record header, the reassignment notice and the decision word, and a
-       decision is forwarded only with the current epoch.
-     - ``make model`` (``decision``, ``decision_no_epoch``);
-       ``top_flush_mid_record``
-     - model passed; test not yet run
+       record header, the reassignment notice and the decision word. Each
+       decision-table entry keeps the epoch of its dispatch, and a decision
+       is forwarded only when its epoch matches.
+     - ``decide_epoch``, ``top_discards``; ``make model`` (``decision``,
+       ``decision_no_epoch``)
+     - passed (``make test``, ``make model``)

@@ -360,9 +360,12 @@ The per-field rows of a corrupted header give the receive check that fires.
    * - Source identifier corrupted
      - IDTE
      -
-   * - L1ID corrupted
+   * - L1ID corrupted forward, or outside the window
      - EVMM (out-of-sequence rules, section 5.3)
      - placed at the link's next L1ID
+   * - L1ID corrupted backward, inside the window
+     - none
+     - slot rules of section 5.1, counted in ``LATE`` or ``DUP``
    * - BCID corrupted
      - BCMM (section 6.3)
      -
