@@ -464,5 +464,66 @@ package lrb_pkg;
     logic               restart;
   } mon_sel_t;
 
+  // ==========================================================================
+  // Reports to the error log and the per-node counters
+  // ==========================================================================
+
+  // Link receiver, per link: events with the L1ID of the link's last header
+  typedef struct packed {
+    logic [L1ID_W-1:0] l1id;
+    rx_evt_t           evt;
+  } rx_rpt_t;
+
+  // Assembler: outcome of the commit leaving the slot pipeline
+  typedef struct packed {
+    logic              valid;
+    logic [LINK_W-1:0] link;
+    logic [L1ID_W-1:0] l1id;
+    rx_check_t         check;
+    asm_evt_t          evt;
+  } asm_rpt_t;
+
+  // Record builder: one per record started on the record stream
+  typedef struct packed {
+    logic                 valid;
+    logic [L1ID_W-1:0]    l1id;
+    logic [NODE_W-1:0]    node;
+    logic                 tout;
+    logic [MAX_LINKS-1:0] missing;
+    logic [MAX_LINKS-1:0] bcmm;
+  } rec_rpt_t;
+
+  // Decision table: result of the operation in the write stage. Node is the
+  // node named by the decision word, or the entry's node for a sweep result.
+  typedef struct packed {
+    dec_evt_t          evt;
+    logic [L1ID_W-1:0] l1id;
+    logic [NODE_W-1:0] node;
+    logic [NODE_W-1:0] new_node;
+  } dec_rpt_t;
+
+  // Dispatcher: a node declared dead
+  typedef struct packed {
+    logic              valid;
+    logic [NODE_W-1:0] node;
+  } node_dead_t;
+
+  // ==========================================================================
+  // Register window handed to a unit
+  // ==========================================================================
+
+  // One request per access, answered by one response in a later cycle
+  typedef struct packed {
+    logic                  write;
+    logic [11:0]           addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } win_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] rdata;
+    logic                  err;
+  } win_rsp_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */
