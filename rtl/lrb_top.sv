@@ -134,6 +134,17 @@ module lrb_top
   dec_evt_t                                dec_evt;
   logic                                    busy;
 
+  // Reports to the error log and node counters
+  asm_rpt_t                                asm_rpt;
+  dec_rpt_t                                dec_rpt;
+  node_dead_t                              node_dead;
+
+  // Register window of the request builder
+  logic                                    robreq_win_valid;
+  win_req_t                                robreq_win;
+  logic                                    robreq_win_rsp_valid;
+  win_rsp_t                                robreq_win_rsp;
+
   lrb_csr #(
       .CFG(CFG)
   ) u_csr (
@@ -552,10 +563,34 @@ module lrb_top
   assign req_tlast_o  = 1'b0;
   assign req_tdest_o  = '0;
 
+  // Window accesses complete with PSLVERR while no request builder is built
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      robreq_win_rsp_valid <= 1'b0;
+    end else begin
+      robreq_win_rsp_valid <= robreq_win_valid;
+    end
+  end
+
+  assign robreq_win_rsp.rdata = '0;
+  assign robreq_win_rsp.err   = 1'b1;
+
   /* verilator lint_off UNUSED */
   // Sideband and request ready are consumed by the request builder only
   logic unused_req;
-  assign unused_req = req_tready_i ^ side_valid ^ (^side);
+  assign unused_req = req_tready_i ^ side_valid ^ (^side) ^ (^robreq_win);
+
+  // Reports and window responses until their consumers are connected
+  logic unused_rpt;
+  assign unused_rpt = (^asm_rpt) ^ (^dec_rpt) ^ (^node_dead) ^ robreq_win_rsp_valid ^
+      (^robreq_win_rsp);
   /* verilator lint_on UNUSED */
+
+  // Reports not yet consumed
+  assign asm_rpt = '0;
+  assign dec_rpt = '0;
+  assign node_dead = '0;
+  assign robreq_win_valid = 1'b0;
+  assign robreq_win = '0;
 
 endmodule
