@@ -10,6 +10,9 @@ SIM_RUN      := $(ROOT)/tools/sim_run
 ELAB_CMD     := $(ROOT)/tools/elab
 MACRO_MODELS := dv/unit/wrappers/macros
 
+# Synthesis with timing: tools/synth NAME TOP FILELIST [WORD ...]
+SYNTH_CMD    := $(ROOT)/tools/synth
+
 # Tools that .ci/run checks for on PATH
 TOOLS_NEEDED := poppy gatesyn
 
