@@ -38,6 +38,12 @@ module lrb_csr
     output logic      [   NODE_W-1:0]             revive_node_o,
     output mon_sel_t                              mon_sel_o,
 
+    // Register window of the request builder
+    output logic     robreq_win_valid_o,
+    output win_req_t robreq_win_o,
+    input  logic     robreq_win_rsp_valid_i,
+    input  win_rsp_t robreq_win_rsp_i,
+
     // Flush
     output logic quiesce_o,
     input  logic rec_quiet_i,
@@ -57,7 +63,17 @@ module lrb_csr
     input asm_evt_t      [CFG.links-1:0] asm_evt_i,
     input rec_evt_t                      rec_evt_i,
     input rec_link_evt_t [CFG.links-1:0] rec_link_evt_i,
-    input dec_evt_t                      dec_evt_i
+    input dec_evt_t                      dec_evt_i,
+
+    // Reports to the error log and the per-node counters
+    input rx_rpt_t    [CFG.links-1:0] rx_rpt_i,
+    input asm_rpt_t                   asm_rpt_i,
+    input rec_rpt_t                   rec_rpt_i,
+    input dec_rpt_t                   dec_rpt_i,
+    input node_dead_t                 node_dead_i,
+    input logic                       credit_ret_valid_i,
+    input logic       [   NODE_W-1:0] credit_ret_node_i,
+    input logic                       credit_ret_miss_i
 );
 
   localparam int unsigned LINKS = CFG.links;
@@ -104,6 +120,13 @@ module lrb_csr
   localparam logic [5:0] WIN_NODE_STAT = 6'h02;
   localparam logic [5:0] WIN_LINK_COUNT = 6'h04;
   localparam logic [7:0] WIN_BLOCK_COUNT = 8'h20;
+  localparam logic [7:0] WIN_LOG = 8'h28;
+  localparam logic [1:0] WIN_NODE_COUNT = 2'b01;
+  localparam int unsigned NodeCounters = 9;
+  localparam int unsigned LogDepth = 256;
+
+  // The error log window has no word at index 3
+  localparam logic [2:0] LOG_HOLE = 3'd3;
   localparam int unsigned LinkCounters = 12;
   localparam int unsigned BlockCounters = 13;
 
@@ -139,39 +162,42 @@ module lrb_csr
   logic [APB_DATA_W-1:0] wdata_q;
   logic [           3:0] strb_q;
   logic                  ready_q;
-
-  // Writes complete in the first access cycle. Reads take one wait state,
-  // because the read mux over more than 700 registers is split across the
-  // first access cycle and the cycle that returns the data. A transfer whose
-  // setup phase fell inside reset is captured in its first access cycle and
-  // then treated as if that cycle had been its setup phase.
   logic                  taken_q;
+  logic                  node_count_read;
+  logic                  node_rd_done;
+  logic                  in_window;
+  logic [APB_DATA_W-1:0] win_rdata;
+  logic                  win_err;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      addr_q  <= '0;
-      write_q <= 1'b0;
-      wdata_q <= '0;
-      strb_q  <= '0;
-      ready_q <= 1'b0;
-      taken_q <= 1'b0;
-    end else begin
-      if (psel_i && !taken_q) begin
-        addr_q  <= paddr_i;
-        write_q <= pwrite_i;
-        wdata_q <= pwdata_i;
-        strb_q  <= pstrb_i;
-        ready_q <= pwrite_i;
-        taken_q <= 1'b1;
-      end else if (ready_q) begin
-        ready_q <= 1'b0;
-        taken_q <= 1'b0;
-      end else begin
-        ready_q <= psel_i && taken_q;
-        taken_q <= psel_i && taken_q;
-      end
-    end
-  end
+  // Per-node counter reads wait for the counter RAM
+  lrb_csr_apb #(
+      .win_req_t(win_req_t),
+      .win_rsp_t(win_rsp_t)
+  ) u_apb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pready_o       (ready_q),
+      .taken_o        (taken_q),
+      .addr_o         (addr_q),
+      .write_o        (write_q),
+      .wdata_o        (wdata_q),
+      .strb_o         (strb_q),
+      .slow_read_i    (node_count_read),
+      .slow_done_i    (node_rd_done),
+      .win_access_o   (in_window),
+      .win_rdata_o    (win_rdata),
+      .win_err_o      (win_err),
+      .win_valid_o    (robreq_win_valid_o),
+      .win_o          (robreq_win_o),
+      .win_rsp_valid_i(robreq_win_rsp_valid_i),
+      .win_rsp_i      (robreq_win_rsp_i)
+  );
 
   // --------------------------------------------------------------------------
   // Decode
@@ -185,6 +211,10 @@ module lrb_csr
   logic       in_node_stat;
   logic       in_link_count;
   logic       in_block_count;
+  logic       in_log;
+  logic       in_node_count;
+  logic [2:0] log_idx;
+  logic [3:0] node_counter;
   logic       ctrl_mapped;
   logic       ctrl_datapath;
   logic       mapped;
@@ -199,6 +229,8 @@ module lrb_csr
   assign word_idx = addr_q[9:2];
   assign count_idx = addr_q[5:2];
   assign count_link = addr_q[9:6];
+  assign log_idx = addr_q[4:2];
+  assign node_counter = addr_q[5:2];
 
   assign ctrl_mapped = (addr_q[7] == 1'b0) &&
       ((32'(ctrl_idx) <= R_NODE_REVIVE) || (32'(ctrl_idx) == R_SLOTS_USED) ||
@@ -216,8 +248,14 @@ module lrb_csr
   assign in_block_count = aligned && (addr_q[15:8] == WIN_BLOCK_COUNT) &&
       (32'(addr_q[7:2]) < BlockCounters);
 
+  assign in_log = aligned && (addr_q[15:8] == WIN_LOG) && (addr_q[7:5] == '0) &&
+      (log_idx != LOG_HOLE);
+  assign in_node_count = aligned && (addr_q[15:14] == WIN_NODE_COUNT) &&
+      (32'(addr_q[13:6]) < NODES) && (32'(node_counter) < NodeCounters);
+  assign node_count_read = taken_q && in_node_count && !write_q;
+
   assign mapped = in_control || in_src_id || in_node_cfg || in_node_stat ||
-      in_link_count || in_block_count;
+      in_link_count || in_block_count || in_log || in_node_count;
   assign datapath_reg = in_node_stat || (in_control && ctrl_datapath);
   assign access_err = !mapped || (datapath_reg && !dp_active_i);
 
@@ -321,7 +359,8 @@ module lrb_csr
   end
 
   // A timeout past the specification's maximum is stored as that maximum.
-  assign timeout_new = (ctrl_new[R_TIMEOUT] <= 32'(MAX_TIMEOUT)) ?
+  // Reserved bits take no part in the comparison.
+  assign timeout_new = (ctrl_new[R_TIMEOUT][STAMP_W-1:0] <= MAX_TIMEOUT) ?
       ctrl_new[R_TIMEOUT][STAMP_W-1:0] : MAX_TIMEOUT;
 
   assign flush_start = ctrl_wr[R_CTRL] && strb_q[0] && wdata_q[0];
@@ -546,6 +585,61 @@ module lrb_csr
   );
 
   // ==========================================================================
+  // Error log
+  // ==========================================================================
+
+  logic [APB_DATA_W-1:0] log_rdata_d;
+
+  lrb_errlog #(
+      .CFG        (CFG),
+      .DEPTH      (LogDepth),
+      .rx_rpt_t   (rx_rpt_t),
+      .asm_rpt_t  (asm_rpt_t),
+      .rec_rpt_t  (rec_rpt_t),
+      .dec_rpt_t  (dec_rpt_t),
+      .node_dead_t(node_dead_t)
+  ) u_errlog (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rx_rpt_i (rx_rpt_i),
+      .asm_rpt_i(asm_rpt_i),
+      .rec_rpt_i(rec_rpt_i),
+      .dec_rpt_i(dec_rpt_i),
+      .dead_i   (node_dead_i),
+      .sel_i    (log_idx),
+      .write_i  (wr_fire && in_log),
+      .rdata_o  (log_rdata_d)
+  );
+
+  // ==========================================================================
+  // Per-node counters
+  // ==========================================================================
+
+  logic                  node_pass_done;
+  logic [APB_DATA_W-1:0] node_rd_data;
+
+  lrb_node_counters #(
+      .CFG      (CFG),
+      .rec_rpt_t(rec_rpt_t),
+      .dec_rpt_t(dec_rpt_t)
+  ) u_node_counters (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dp_active_i       (dp_active_i),
+      .pass_done_o       (node_pass_done),
+      .rec_rpt_i         (rec_rpt_i),
+      .dec_rpt_i         (dec_rpt_i),
+      .credit_ret_valid_i(credit_ret_valid_i),
+      .credit_ret_node_i (credit_ret_node_i),
+      .credit_ret_miss_i (credit_ret_miss_i),
+      .rd_valid_i        (node_count_read && !ready_q && node_pass_done),
+      .rd_node_i         (addr_q[13:6]),
+      .rd_counter_i      (node_counter),
+      .rd_done_o         (node_rd_done),
+      .rd_data_o         (node_rd_data)
+  );
+
+  // ==========================================================================
   // Read path
   // ==========================================================================
 
@@ -557,6 +651,8 @@ module lrb_csr
   logic [APB_DATA_W-1:0] src_rdata_q;
   logic [APB_DATA_W-1:0] node_cfg_rdata_q;
   logic [APB_DATA_W-1:0] node_stat_rdata_q;
+  logic [APB_DATA_W-1:0] log_rdata_q;
+  logic [APB_DATA_W-1:0] node_count_rdata_q;
   logic [APB_DATA_W-1:0] rdata;
 
   // First read stage, one mux per window
@@ -584,15 +680,21 @@ module lrb_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_rdata_q      <= '0;
-      src_rdata_q       <= '0;
-      node_cfg_rdata_q  <= '0;
-      node_stat_rdata_q <= '0;
+      ctrl_rdata_q       <= '0;
+      src_rdata_q        <= '0;
+      node_cfg_rdata_q   <= '0;
+      node_stat_rdata_q  <= '0;
+      log_rdata_q        <= '0;
+      node_count_rdata_q <= '0;
     end else begin
       ctrl_rdata_q      <= ctrl_rdata_d;
       src_rdata_q       <= src_rdata_d;
       node_cfg_rdata_q  <= node_cfg_rdata_d;
       node_stat_rdata_q <= node_stat_rdata_d;
+      log_rdata_q       <= log_rdata_d;
+      if (node_rd_done) begin
+        node_count_rdata_q <= node_rd_data;
+      end
     end
   end
 
@@ -617,11 +719,21 @@ module lrb_csr
     if (in_block_count) begin
       rdata = block_count_rdata;
     end
+    if (in_log) begin
+      rdata = log_rdata_q;
+    end
+    if (in_node_count) begin
+      rdata = node_count_rdata_q;
+    end
   end
 
+  // Window accesses complete with the request builder's answer
+  logic read_ok;
+
+  assign read_ok                = ready_q && !write_q && (in_window || !access_err);
   assign pready_o               = ready_q;
-  assign pslverr_o              = ready_q && access_err;
-  assign prdata_o               = (ready_q && !write_q && !access_err) ? rdata : '0;
+  assign pslverr_o              = ready_q && (in_window ? win_err : access_err);
+  assign prdata_o               = read_ok ? (in_window ? win_rdata : rdata) : '0;
 
   // ==========================================================================
   // Outputs
@@ -659,43 +771,10 @@ module lrb_csr
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_apb_enable_after_setup :
+  a_node_count_after_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (psel_i && !penable_i) |=> (psel_i && penable_i))
-  else $error("lrb_csr: setup phase not followed by an access phase");
-
-  a_apb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (psel_i && penable_i && !pready_o) |=>
-      ($stable(
-      paddr_i
-  ) && $stable(
-      pwrite_i
-  ) && $stable(
-      pwdata_i
-  ) && $stable(
-      pstrb_i
-  )))
-  else $error("lrb_csr: APB request changed while waiting");
-
-  a_apb_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i))
-  else $error("lrb_csr: APB access dropped before PREADY");
-
-  a_ready_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> (psel_i && penable_i))
-  else $error("lrb_csr: PREADY outside an access phase");
-
-  a_read_one_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (psel_i && !penable_i && !pwrite_i) |=> !pready_o ##1 pready_o)
-  else $error("lrb_csr: read did not complete after one wait state");
-
-  a_write_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (psel_i && !penable_i && pwrite_i) |=> pready_o)
-  else $error("lrb_csr: write did not complete in its first access cycle");
+      (pready_o && node_count_read) |-> node_pass_done)
+  else $error("lrb_csr: per-node counter read completed during the clearing pass");
 
   a_timeout_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_q <= MAX_TIMEOUT)

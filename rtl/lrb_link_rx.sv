@@ -26,7 +26,8 @@ module lrb_link_rx
     input  logic   entry_ready_i,
     output entry_t entry_o,
 
-    output rx_evt_t evt_o
+    output rx_evt_t evt_o,
+    output rx_rpt_t rpt_o
 );
 
   // FIFO capacity counts entries of four words. The RAM ring is at least
@@ -58,9 +59,14 @@ module lrb_link_rx
   // ==========================================================================
 
   logic              in_valid_q;
-  logic              in_ctrl_q;
   logic              in_enable_q;
   logic [WORD_W-1:0] in_data_q;
+  logic              in_start_q;
+  logic              in_end_q;
+  logic              in_marker_ok_q;
+  logic              in_size_ok_q;
+  logic              in_version_ok_q;
+  logic              in_src_id_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,10 +76,18 @@ module lrb_link_rx
     end
   end
 
+  // Compare against the register values on the link side of the input
+  // register. Those values fan out to every link, so the fan-out is kept out
+  // of the parser cycle.
   always_ff @(posedge clk_i) begin
-    in_ctrl_q   <= link_ctrl_i;
-    in_enable_q <= link_en_i;
-    in_data_q   <= link_data_i;
+    in_enable_q     <= link_en_i;
+    in_data_q       <= link_data_i;
+    in_start_q      <= link_ctrl_i && (link_data_i == cfg_i.start_word);
+    in_end_q        <= link_ctrl_i && (link_data_i == cfg_i.end_word);
+    in_marker_ok_q  <= (link_data_i == cfg_i.hdr_marker);
+    in_size_ok_q    <= (link_data_i == cfg_i.hdr_size);
+    in_version_ok_q <= (link_data_i == cfg_i.fmt_version);
+    in_src_id_ok_q  <= (link_data_i == src_id_i);
   end
 
   // ==========================================================================
@@ -84,8 +98,8 @@ module lrb_link_rx
   logic is_end;
   logic is_word;
 
-  assign is_start = in_valid_q && in_ctrl_q && (in_data_q == cfg_i.start_word);
-  assign is_end   = in_valid_q && in_ctrl_q && !is_start && (in_data_q == cfg_i.end_word);
+  assign is_start = in_valid_q && in_start_q;
+  assign is_end   = in_valid_q && in_end_q && !in_start_q;
   assign is_word  = in_valid_q && !is_start && !is_end;
 
   // ==========================================================================
@@ -99,8 +113,8 @@ module lrb_link_rx
   rx_check_t                                    check_q;
   logic        [       TTYPE_W-1:0]             ttype_q;
   logic        [        L1ID_W-1:0]             l1id_q;
-  logic        [        WORD_W-1:0]             early_status_q  [2];
-  logic        [        WORD_W-1:0]             history_q       [3];
+  logic        [        WORD_W-1:0]             early_status_q   [2];
+  logic        [        WORD_W-1:0]             history_q        [3];
   logic        [WORDS_PER_BEAT-1:0][WORD_W-1:0] first_beat_q;
   logic        [WORDS_PER_BEAT-1:0][WORD_W-1:0] stage_beat_q;
   logic                                         first_alloc_q;
@@ -113,10 +127,14 @@ module lrb_link_rx
   logic        [          PtrW-1:0]             wr_ptr_q;
   logic        [          PtrW-1:0]             rd_ptr_q;
   logic        [        CountW-1:0]             count_q;
+  logic        [        CountW-1:0]             count_up_q;
+  logic        [        CountW-1:0]             count_down_q;
   logic        [        CountW-1:0]             ram_count_q;
+  logic        [        CountW-1:0]             ram_count_up_q;
+  logic        [        CountW-1:0]             ram_count_down_q;
   logic                                         pop_read_q;
   logic        [               1:0]             out_count_q;
-  entry_t                                       out_q           [2];
+  entry_t                                       out_q            [2];
 
   // Tail entry
   rx_tail_t                                     tail_q;
@@ -138,6 +156,7 @@ module lrb_link_rx
   logic                                         new_entry;
   logic                                         space_ok;
   logic                                         keep_word;
+  logic                                         storable;
   logic                                         drop_full;
   logic                                         drop_over;
   logic                                         garbage_word;
@@ -159,19 +178,45 @@ module lrb_link_rx
   assign new_entry = (lane == '0);
 
   // The first word also reserves the tail entry, so a tail never finds the
-  // FIFO full.
+  // FIFO full. The check uses registered flags of the FIFO count against each
+  // possible number of reserved entries, which keeps the adder of the used
+  // count and the count update off the word enables.
+  localparam int unsigned RoomSteps = 8;
+
+  typedef logic [RoomSteps-1:0] room_t;
+
+  // Bit j is set when count plus j entries fit
+  function automatic room_t room_for(input int count);
+    room_t room;
+    for (int j = 0; j < int'(RoomSteps); j++) begin
+      room[j] = (count + j <= int'(Entries));
+    end
+    return room;
+  endfunction
+
+  logic  [2:0] reserved;
+  room_t       room_q;
+  logic        room_top;
+
+  // One more entry shifts the flags down, one fewer shifts them up.
+  assign room_top = (int'(count_q) + int'(RoomSteps) <= int'(Entries));
+
+  assign reserved = 3'(first_alloc_q) + 3'(stage_alloc_q) + 3'(tail_reserved_q) +
+      3'(tail_state_q != TAIL_IDLE);
+
   always_comb begin
     if (kept_q == '0) begin
-      space_ok = (used + UsedW'(2) <= Capacity);
+      space_ok = room_q[reserved+3'd2];
     end else if (new_entry) begin
-      space_ok = (used + UsedW'(1) <= Capacity);
+      space_ok = room_q[reserved+3'd1];
     end else begin
       space_ok = 1'b1;
     end
   end
 
-  assign keep_word = stored_in && !drop_over && space_ok;
-  assign drop_full = stored_in && !drop_over && !space_ok;
+  assign storable  = stored_in && !drop_over;
+  assign keep_word = storable && space_ok;
+  assign drop_full = storable && !space_ok;
 
   // ==========================================================================
   // Fragment end
@@ -282,10 +327,10 @@ module lrb_link_rx
           stage_alloc_q <= 1'b0;
         end
         case (kept_q)
-          WCNT_W'(HDR_POS_MARKER):  check_q.marker_err <= (in_data_q != cfg_i.hdr_marker);
-          WCNT_W'(HDR_POS_SIZE):    check_q.size_err <= (in_data_q != cfg_i.hdr_size);
-          WCNT_W'(HDR_POS_VERSION): check_q.version_err <= (in_data_q != cfg_i.fmt_version);
-          WCNT_W'(HDR_POS_SRC_ID):  check_q.src_id_err <= (in_data_q != src_id_i);
+          WCNT_W'(HDR_POS_MARKER):  check_q.marker_err <= !in_marker_ok_q;
+          WCNT_W'(HDR_POS_SIZE):    check_q.size_err <= !in_size_ok_q;
+          WCNT_W'(HDR_POS_VERSION): check_q.version_err <= !in_version_ok_q;
+          WCNT_W'(HDR_POS_SRC_ID):  check_q.src_id_err <= !in_src_id_ok_q;
           default: ;
         endcase
       end
@@ -379,8 +424,11 @@ module lrb_link_rx
   rx_tail_t tail_out;
 
   assign first_write_end = frag_kept && (kept_q == MinStored);
-  assign first_write = (keep_word && kept_q == WCNT_W'(HDR_POS_BCID)) || first_write_end;
-  assign stage_write_full = keep_word && !in_first && (lane == LaneW'(WORDS_PER_BEAT - 1));
+  // A word that completes an entry always has room, because its entry was
+  // reserved by an earlier word. The writes are therefore decided without the
+  // space check, which keeps that check off the RAM write and the pointers.
+  assign first_write = (storable && kept_q == WCNT_W'(HDR_POS_BCID)) || first_write_end;
+  assign stage_write_full = storable && !in_first && (lane == LaneW'(WORDS_PER_BEAT - 1));
   assign stage_write_end = frag_kept && (kept_q > MinStored) && (lane != '0);
   assign parser_write = first_write || stage_write_full || stage_write_end;
 
@@ -506,13 +554,19 @@ module lrb_link_rx
   logic                out_load;
   entry_t              out_load_data;
   logic   [EntryW-1:0] ram_rdata_raw;
+  logic                written_q;
+  entry_t              written_data_q;
 
   assign pop = entry_valid_o && entry_ready_i;
   assign out_after_pop = out_count_q - 2'(pop);
 
   // Every entry is written to the RAM, also when it passes straight to the
-  // output stage, because the status read-back may need it later.
-  assign bypass = ram_we && (ram_count_q == '0) && !pop_read_q && (out_after_pop < 2'd2);
+  // output stage, because the status read-back may need it later. The
+  // straight path starts from a copy of the write one cycle later, so the
+  // space check and the write select stay off the output stage load. It is
+  // not taken into a full stage that pops in the same cycle, which keeps the
+  // pop off the load enable. The entry is then read from the RAM instead.
+  assign bypass = written_q && (ram_count_q == '0) && !pop_read_q && (out_count_q < 2'd2);
   assign pop_read = (ram_count_q != '0) && !readback_read && ((out_after_pop + 2'(pop_read_q)) < 2'd2);
   assign ram_re = pop_read || readback_read;
   assign ram_raddr = readback_read ? readback_addr : rd_ptr_q;
@@ -534,12 +588,18 @@ module lrb_link_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q    <= '0;
-      rd_ptr_q    <= '0;
-      count_q     <= '0;
-      ram_count_q <= '0;
-      pop_read_q  <= 1'b0;
-      out_count_q <= '0;
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
+      count_q          <= '0;
+      count_up_q       <= CountW'(1);
+      count_down_q     <= '1;
+      room_q           <= room_for(0);
+      ram_count_q      <= '0;
+      ram_count_up_q   <= CountW'(1);
+      ram_count_down_q <= '1;
+      pop_read_q       <= 1'b0;
+      out_count_q      <= '0;
+      written_q        <= 1'b0;
     end else begin
       if (ram_we) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
@@ -547,25 +607,45 @@ module lrb_link_rx
       if (pop_read || bypass) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      if (ram_we != pop) begin
-        count_q <= ram_we ? count_q + 1'b1 : count_q - 1'b1;
+      // Each count keeps its neighbours in registers, so the late write and
+      // pop only select. Synthesis otherwise shares one adder behind them.
+      if (ram_we && !pop) begin
+        count_q      <= count_up_q;
+        count_up_q   <= count_up_q + 1'b1;
+        count_down_q <= count_q;
+        room_q       <= {room_top, room_q[RoomSteps-1:1]};
+      end else if (pop && !ram_we) begin
+        count_q      <= count_down_q;
+        count_up_q   <= count_q;
+        count_down_q <= count_down_q - 1'b1;
+        room_q       <= {room_q[RoomSteps-2:0], 1'b1};
       end
-      if ((ram_we && !bypass) != pop_read) begin
-        ram_count_q <= pop_read ? ram_count_q - 1'b1 : ram_count_q + 1'b1;
+      if (written_q && !bypass && !pop_read) begin
+        ram_count_q      <= ram_count_up_q;
+        ram_count_up_q   <= ram_count_up_q + 1'b1;
+        ram_count_down_q <= ram_count_q;
+      end else if (pop_read && !(written_q && !bypass)) begin
+        ram_count_q      <= ram_count_down_q;
+        ram_count_up_q   <= ram_count_q;
+        ram_count_down_q <= ram_count_down_q - 1'b1;
       end
       pop_read_q  <= pop_read;
       out_count_q <= out_after_pop + 2'(out_load);
+      written_q   <= ram_we;
     end
   end
 
+  // The copy is taken in every cycle, so the write enable does not also
+  // drive its flops.
   always_ff @(posedge clk_i) begin
+    written_data_q <= ram_wdata;
     if (first_write) begin
       base_q <= wr_ptr_q;
     end
   end
 
   assign out_load = pop_read_q || bypass;
-  assign out_load_data = pop_read_q ? ram_rdata : ram_wdata;
+  assign out_load_data = pop_read_q ? ram_rdata : written_data_q;
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
@@ -601,6 +681,30 @@ module lrb_link_rx
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Error log report
+  // --------------------------------------------------------------------------
+
+  // Garbage is reported once per run and a full FIFO once per fragment. No
+  // event shares a cycle with the L1ID word, so the registered L1ID of the
+  // last header is the one to report.
+  logic [L1ID_W-1:0] last_l1id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_l1id_q <= '0;
+      rpt_o       <= '0;
+    end else begin
+      if (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)) begin
+        last_l1id_q <= in_data_q;
+      end
+      rpt_o.l1id           <= last_l1id_q;
+      rpt_o.evt.garbage    <= garbage_word && !garbage_mark_q;
+      rpt_o.evt.short_drop <= finish && frag_short;
+      rpt_o.evt.fifo_ovf   <= drop_full && !check_q.fifo_ovf;
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -619,9 +723,33 @@ module lrb_link_rx
 
   a_count_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (CountW + 2)'(ram_count_q) + (CountW + 2)'(pop_read_q) + (CountW + 2)'(out_count_q) ==
-      (CountW + 2)'(count_q))
-  else $error("lrb_link_rx: RAM, read and output counts disagree with the FIFO count");
+      (CountW + 2)'(ram_count_q) + (CountW + 2)'(written_q) + (CountW + 2)'(pop_read_q) +
+      (CountW + 2)'(out_count_q) == (CountW + 2)'(count_q))
+  else $error("lrb_link_rx: RAM, write, read and output counts disagree with the FIFO count");
+
+  a_room_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      space_ok == ((kept_q == '0) ? (used + UsedW'(2) <= Capacity) :
+                   new_entry ? (used + UsedW'(1) <= Capacity) : 1'b1))
+  else $error("lrb_link_rx: space check disagrees with the used count %0d", used);
+
+  a_write_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (first_write && !first_write_end) || stage_write_full |-> space_ok)
+  else $error("lrb_link_rx: entry written from a word without room");
+
+  a_load_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_load |-> out_count_q < 2'd2)
+  else $error("lrb_link_rx: output stage loaded while full");
+
+  a_count_neighbours :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_up_q == count_q + 1'b1 && count_down_q == count_q - 1'b1 &&
+      ram_count_up_q == ram_count_q + 1'b1 && ram_count_down_q == ram_count_q - 1'b1 &&
+      room_q == room_for(
+      int'(count_q)
+  ))
+  else $error("lrb_link_rx: count neighbours or room flags out of step");
 
   a_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_q <= 2'd2)
@@ -665,6 +793,12 @@ module lrb_link_rx
       readback |-> (status0_offset < written_span) &&
       (!status_two || status1_offset < written_span) && (written_span <= PtrW'(16)))
   else $error("lrb_link_rx: status read-back outside the written fragment");
+
+  a_report_not_on_l1id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)) |->
+      !(garbage_word || (finish && frag_short) || drop_full))
+  else $error("lrb_link_rx: report in the cycle of the L1ID word");
 
   a_received_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -77,7 +77,8 @@ module lrb_record
     output side_t side_o,
 
     output rec_evt_t                      evt_o,
-    output rec_link_evt_t [CFG.links-1:0] link_evt_o
+    output rec_link_evt_t [CFG.links-1:0] link_evt_o,
+    output rec_rpt_t                      rpt_o
 );
 
   localparam int unsigned LINKS = CFG.links;
@@ -712,6 +713,25 @@ module lrb_record
 
   assign evt_o      = evt_q;
   assign link_evt_o = link_evt_q;
+
+  // Report to the error log and the per-node counters
+  rec_rpt_t rpt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_q <= '0;
+    end else begin
+      rpt_q                    <= '0;
+      rpt_q.valid              <= emit_start;
+      rpt_q.l1id               <= job_l1id_q[emit_job_q];
+      rpt_q.node               <= job_node_q[emit_job_q];
+      rpt_q.tout               <= job_tout_q[emit_job_q];
+      rpt_q.missing[LINKS-1:0] <= job_missing_q[emit_job_q];
+      rpt_q.bcmm[LINKS-1:0]    <= job_bcmm_q[emit_job_q];
+    end
+  end
+
+  assign rpt_o = rpt_q;
 
   /* verilator lint_off UNUSED */
   // Page counts in the descriptor and the close kind are not needed here

@@ -52,6 +52,20 @@
 #define LRB_NODE_STAT(n)       (0x0800u + 4u * (uint32_t)(n))
 #define LRB_LINK_COUNT(k, c)   (0x1000u + 64u * (uint32_t)(k) + 4u * (uint32_t)(c))
 #define LRB_BLOCK_COUNT(c)     (0x2000u + 4u * (uint32_t)(c))
+#define LRB_NODE_COUNT(n, c)   (0x4000u + 64u * (uint32_t)(n) + 4u * (uint32_t)(c))
+
+/* Error log */
+#define LRB_LOG_STATUS         0x2800u
+#define LRB_LOG_LOST           0x2804u
+#define LRB_TIME               0x2808u
+#define LRB_LOG_L1ID           0x2810u
+#define LRB_LOG_TIME           0x2814u
+#define LRB_LOG_INFO           0x2818u
+#define LRB_LOG_POP            0x281Cu
+
+/* Request builder window, registers of their own */
+#define LRB_ROBREQ_BASE        0x3000u
+#define LRB_ROBREQ_SIZE        0x1000u
 
 /* Link counters, index c of LRB_LINK_COUNT */
 #define LRB_LC_FRAGS           0u
@@ -83,6 +97,19 @@
 #define LRB_BC_MON_COPIES      11u
 #define LRB_BC_MON_SKIPS       12u
 #define LRB_BLOCK_COUNTERS     13u
+
+/* Per-node counters, index c of LRB_NODE_COUNT. Reads wait for the clearing
+ * pass after a reset or flush. */
+#define LRB_NC_RECORDS         0u
+#define LRB_NC_FORWARDED       1u
+#define LRB_NC_DISC_UNKNOWN    2u
+#define LRB_NC_DISC_STALE      3u
+#define LRB_NC_DISC_DUPLICATE  4u
+#define LRB_NC_DISC_WRONG_NODE 5u
+#define LRB_NC_REASSIGNED      6u
+#define LRB_NC_FORCED          7u
+#define LRB_NC_MISSES          8u
+#define LRB_NODE_COUNTERS      9u
 
 /* ==========================================================================
  * Fields
@@ -183,6 +210,52 @@
 #define LRB_NODE_MISSES_SHIFT        8u
 #define LRB_NODE_ALIVE               0x00010000u
 
+/* LOG_STATUS */
+#define LRB_LOG_ENTRIES_MASK         0x000001FFu
+#define LRB_LOG_DEPTH                256u
+
+/* LOG_INFO, all zero while the log is empty */
+#define LRB_LOG_CODE_MASK            0x000000FFu
+#define LRB_LOG_CODE_SHIFT           0u
+#define LRB_LOG_LINK_MASK            0x00000F00u
+#define LRB_LOG_LINK_SHIFT           8u
+#define LRB_LOG_DETAIL_MASK          0xFFFF0000u
+#define LRB_LOG_DETAIL_SHIFT         16u
+
+/* Detail of the decision codes */
+#define LRB_LOG_NODE_MASK            0x00FF0000u
+#define LRB_LOG_NODE_SHIFT           16u
+#define LRB_LOG_NEW_NODE_MASK        0xFF000000u
+#define LRB_LOG_NEW_NODE_SHIFT       24u
+
+/* Error log codes */
+#define LRB_LOG_GARBAGE              0x01u
+#define LRB_LOG_SHORT                0x02u
+#define LRB_LOG_FIFO_FULL            0x03u
+#define LRB_LOG_MARKER               0x10u
+#define LRB_LOG_HDR_SIZE             0x11u
+#define LRB_LOG_VERSION              0x12u
+#define LRB_LOG_SRC_ID               0x13u
+#define LRB_LOG_COUNT                0x14u
+#define LRB_LOG_TRUNCATED            0x15u
+#define LRB_LOG_GARBAGE_BEFORE       0x16u
+#define LRB_LOG_OVERSIZE             0x17u
+#define LRB_LOG_FIFO_OVF             0x18u
+#define LRB_LOG_DOFL                 0x19u
+#define LRB_LOG_EVMM                 0x1Au
+#define LRB_LOG_DUPLICATE            0x1Bu
+#define LRB_LOG_LATE                 0x1Cu
+#define LRB_LOG_WINDOW               0x1Du
+#define LRB_LOG_TOUT                 0x20u
+#define LRB_LOG_BCMM                 0x21u
+#define LRB_LOG_DEC_UNKNOWN          0x30u
+#define LRB_LOG_DEC_STALE            0x31u
+#define LRB_LOG_DEC_DUPLICATE        0x32u
+#define LRB_LOG_DEC_WRONG_NODE       0x33u
+#define LRB_LOG_FORCED               0x34u
+#define LRB_LOG_REASSIGNED           0x35u
+#define LRB_LOG_NODE_DEAD            0x38u
+
 /* ==========================================================================
  * Reset values
  * ========================================================================== */
@@ -220,5 +293,75 @@
 #define LRB_MON_PRESCALE_RESET       0x00000000u
 #define LRB_NODE_CFG_RESET           ((1u << LRB_NODE_WEIGHT_SHIFT) | (3u << LRB_NODE_CREDIT_SHIFT))
 #define LRB_COUNT_RESET              0u
+
+/* ==========================================================================
+ * Request builder (RoIB-R)
+ * ========================================================================== */
+
+#define LRB_ROI_MAP_ENTRIES          4096u
+#define LRB_SERVER_ENTRIES           2048u
+#define LRB_PIECE_ROBS               64u
+
+#define LRB_REQ_CTRL                 0x3000u
+#define LRB_REQ_STATUS               0x3004u
+#define LRB_ROB_SPACE                0x3008u
+#define LRB_ROI_LIMIT                0x300Cu
+#define LRB_TABLE_ADDR               0x3010u
+#define LRB_TABLE_DATA               0x3014u
+#define LRB_LINK_SEL(k)              (0x3100u + 4u * (uint32_t)(k))
+
+/* REQ_CTRL */
+#define LRB_REQ_CTRL_ENABLE          0x00000001u
+
+/* REQ_STATUS, SPAN_ERR is write-one-to-clear */
+#define LRB_REQ_STATUS_SPAN_ERR      0x00000001u
+#define LRB_REQ_STATUS_CLEARING      0x00000002u
+
+/* ROB_SPACE, 0 and values above 2048 act as 2048 */
+#define LRB_ROB_SPACE_MASK           0x00000FFFu
+
+/* ROI_LIMIT */
+#define LRB_ROI_LIMIT_MASK           0x000007FFu
+
+/* TABLE_ADDR, INDEX increments after every TABLE_DATA access */
+#define LRB_TABLE_INDEX_MASK         0x00000FFFu
+#define LRB_TABLE_INDEX_SHIFT        0u
+#define LRB_TABLE_SERVER             0x00010000u
+#define LRB_TABLE_ROI_MAP            0x00000000u
+
+/* TABLE_DATA, RoI map entry (counts above 64 act as 64) */
+#define LRB_MAP_FIRST_MASK           0x000007FFu
+#define LRB_MAP_FIRST_SHIFT          0u
+#define LRB_MAP_COUNT_MASK           0x007F0000u
+#define LRB_MAP_COUNT_SHIFT          16u
+
+/* TABLE_DATA, server table entry */
+#define LRB_SERVER_MASK              0x000000FFu
+#define LRB_SERVER_SHIFT             0u
+
+/* LINK_SEL, index = ((type << POS_W) | pos) mod 4096 XOR BASE */
+#define LRB_SEL_BASE_MASK            0x00000FFFu
+#define LRB_SEL_BASE_SHIFT           0u
+#define LRB_SEL_POS_LSB_MASK         0x0001F000u
+#define LRB_SEL_POS_LSB_SHIFT        12u
+#define LRB_SEL_POS_W_MASK           0x001E0000u
+#define LRB_SEL_POS_W_SHIFT          17u
+#define LRB_SEL_TYPE_LSB_MASK        0x03E00000u
+#define LRB_SEL_TYPE_LSB_SHIFT       21u
+#define LRB_SEL_TYPE_W_MASK          0x3C000000u
+#define LRB_SEL_TYPE_W_SHIFT         26u
+
+/* Request beat, low 64 bits; bits 127:64 hold the ROB bitmap */
+#define LRB_REQ_L1ID_MASK            0x00000000FFFFFFFFull
+#define LRB_REQ_NODE_SHIFT           32u
+#define LRB_REQ_SERVER_SHIFT         40u
+#define LRB_REQ_HANDLE_SHIFT         48u
+#define LRB_REQ_HANDLE_MASK          0x3FFF000000000000ull
+#define LRB_REQ_LRS                  0x4000000000000000ull
+
+#define LRB_REQ_CTRL_RESET           0x00000000u
+#define LRB_ROB_SPACE_RESET          2048u
+#define LRB_ROI_LIMIT_RESET          2047u
+#define LRB_LINK_SEL_RESET           0x03990000u
 
 #endif /* LRB_REGS_H */

@@ -56,6 +56,10 @@ module lrb_csr_tb
   logic                                       revive_valid_o;
   logic          [    NODE_W-1:0]             revive_node_o;
   mon_sel_t                                   mon_sel_o;
+  logic                                       robreq_win_valid_o;
+  win_req_t                                   robreq_win_o;
+  logic                                       robreq_win_rsp_valid_i = 1'b0;
+  win_rsp_t                                   robreq_win_rsp_i = '0;
   logic                                       quiesce_o;
   logic                                       rec_quiet_i;
   logic                                       dec_quiet_i;
@@ -71,50 +75,70 @@ module lrb_csr_tb
   rec_evt_t                                   rec_evt_i;
   rec_link_evt_t [     LINKS-1:0]             rec_link_evt_i;
   dec_evt_t                                   dec_evt_i;
+  rx_rpt_t       [     LINKS-1:0]             rx_rpt_i = '0;
+  asm_rpt_t                                   asm_rpt_i = '0;
+  rec_rpt_t                                   rec_rpt_i = '0;
+  dec_rpt_t                                   dec_rpt_i = '0;
+  node_dead_t                                 node_dead_i = '0;
+  logic                                       credit_ret_valid_i = 1'b0;
+  logic          [    NODE_W-1:0]             credit_ret_node_i = '0;
+  logic                                       credit_ret_miss_i = 1'b0;
 
   lrb_csr #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
-      .pslverr_o     (pslverr_o),
-      .rx_cfg_o      (rx_cfg_o),
-      .src_id_o      (src_id_o),
-      .link_en_o     (link_en_o),
-      .timeout_o     (timeout_o),
-      .marks_o       (marks_o),
-      .reserve_o     (reserve_o),
-      .dec_cfg_o     (dec_cfg_o),
-      .node_cfg_o    (node_cfg_o),
-      .node_wr_o     (node_wr_o),
-      .node_wr_idx_o (node_wr_idx_o),
-      .revive_valid_o(revive_valid_o),
-      .revive_node_o (revive_node_o),
-      .mon_sel_o     (mon_sel_o),
-      .quiesce_o     (quiesce_o),
-      .rec_quiet_i   (rec_quiet_i),
-      .dec_quiet_i   (dec_quiet_i),
-      .dp_rst_req_o  (dp_rst_req_o),
-      .dp_active_i   (dp_active),
-      .free_pages_i  (free_pages_i),
-      .slots_used_i  (slots_used_i),
-      .dec_used_i    (dec_used_i),
-      .busy_i        (busy_i),
-      .node_stat_i   (node_stat_i),
-      .rx_evt_i      (rx_evt_i),
-      .asm_evt_i     (asm_evt_i),
-      .rec_evt_i     (rec_evt_i),
-      .rec_link_evt_i(rec_link_evt_i),
-      .dec_evt_i     (dec_evt_i)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .prdata_o              (prdata_o),
+      .pready_o              (pready_o),
+      .pslverr_o             (pslverr_o),
+      .rx_cfg_o              (rx_cfg_o),
+      .src_id_o              (src_id_o),
+      .link_en_o             (link_en_o),
+      .timeout_o             (timeout_o),
+      .marks_o               (marks_o),
+      .reserve_o             (reserve_o),
+      .dec_cfg_o             (dec_cfg_o),
+      .node_cfg_o            (node_cfg_o),
+      .node_wr_o             (node_wr_o),
+      .node_wr_idx_o         (node_wr_idx_o),
+      .revive_valid_o        (revive_valid_o),
+      .revive_node_o         (revive_node_o),
+      .mon_sel_o             (mon_sel_o),
+      .robreq_win_valid_o    (robreq_win_valid_o),
+      .robreq_win_o          (robreq_win_o),
+      .robreq_win_rsp_valid_i(robreq_win_rsp_valid_i),
+      .robreq_win_rsp_i      (robreq_win_rsp_i),
+      .quiesce_o             (quiesce_o),
+      .rec_quiet_i           (rec_quiet_i),
+      .dec_quiet_i           (dec_quiet_i),
+      .dp_rst_req_o          (dp_rst_req_o),
+      .dp_active_i           (dp_active),
+      .free_pages_i          (free_pages_i),
+      .slots_used_i          (slots_used_i),
+      .dec_used_i            (dec_used_i),
+      .busy_i                (busy_i),
+      .node_stat_i           (node_stat_i),
+      .rx_evt_i              (rx_evt_i),
+      .asm_evt_i             (asm_evt_i),
+      .rec_evt_i             (rec_evt_i),
+      .rec_link_evt_i        (rec_link_evt_i),
+      .dec_evt_i             (dec_evt_i),
+      .rx_rpt_i              (rx_rpt_i),
+      .asm_rpt_i             (asm_rpt_i),
+      .rec_rpt_i             (rec_rpt_i),
+      .dec_rpt_i             (dec_rpt_i),
+      .node_dead_i           (node_dead_i),
+      .credit_ret_valid_i    (credit_ret_valid_i),
+      .credit_ret_node_i     (credit_ret_node_i),
+      .credit_ret_miss_i     (credit_ret_miss_i)
   );
 
   // ==========================================================================
@@ -138,6 +162,42 @@ module lrb_csr_tb
       dp_active <= 1'b0;
     end else begin
       dp_active <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Request builder window stub
+  // ==========================================================================
+
+  // Each request is answered once after a random delay. The answer is drawn
+  // here and kept, so the APB side can be checked against it.
+  win_req_t win_seen          [$];
+  win_rsp_t win_answers       [$];
+  int       win_delay_max = 6;
+  int       win_pending = 0;
+
+  initial begin
+    forever begin
+      win_req_t request;
+      win_rsp_t answer;
+      @(posedge clk);
+      if (rst_n && robreq_win_valid_o) begin
+        request = robreq_win_o;
+        win_seen.push_back(request);
+        answer.rdata = rnd();
+        answer.err   = chance(25);
+        win_answers.push_back(answer);
+        win_pending++;
+        repeat (pick(0, win_delay_max)) @(posedge clk);
+        #1;
+        robreq_win_rsp_valid_i = 1'b1;
+        robreq_win_rsp_i       = answer;
+        @(posedge clk);
+        #1;
+        robreq_win_rsp_valid_i = 1'b0;
+        robreq_win_rsp_i       = win_rsp_t'(rnd());
+        win_pending--;
+      end
     end
   end
 
@@ -262,6 +322,19 @@ module lrb_csr_tb
     for (int c = 0; c < 13; c++) begin
       add('h2000 + 4 * c, $sformatf("BLOCK_COUNT%0d", c), REG_RO, 32'h0, 32'h0);
     end
+    // Error log, empty as no unit reports here
+    add('h2800, "LOG_STATUS", REG_RO, 32'h0, 32'h0);
+    add('h2804, "LOG_LOST", REG_RO, 32'h0, 32'h0);
+    add('h2810, "LOG_L1ID", REG_RO, 32'h0, 32'h0);
+    add('h2814, "LOG_TIME", REG_RO, 32'h0, 32'h0);
+    add('h2818, "LOG_INFO", REG_RO, 32'h0, 32'h0);
+    add('h281C, "LOG_POP", REG_WO, 32'h0, 32'h0);
+    // First and last node, no events
+    for (int c = 0; c < 9; c++) begin
+      add('h4000 + 4 * c, $sformatf("NODE0_COUNT%0d", c), REG_RO, 32'h0, 32'h0);
+      add('h4000 + 64 * (NODES - 1) + 4 * c, $sformatf("NODE%0d_COUNT%0d", NODES - 1, c), REG_RO,
+          32'h0, 32'h0);
+    end
   endfunction
 
   // ==========================================================================
@@ -310,6 +383,7 @@ module lrb_csr_tb
     if (addr >= 'h1000 && addr < 'h2000) begin
       return link_count[((addr-'h1000)/64)*12+((addr%64)/4)];
     end
+    if (addr >= 'h2800) return '0;
     if (addr >= 'h2000) return block_count[(addr-'h2000)/4];
     if (addr == 'h0048) return '0;
     return model[addr];
@@ -325,6 +399,8 @@ module lrb_csr_tb
   task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int waits = 0;
+    bit window = (addr >= 'h3000 && addr < 'h4000);
+    bit node_count = (addr >= 'h4000 && addr < 'h8000);
     #1;
     psel_i    = 1'b1;
     penable_i = 1'b0;
@@ -339,12 +415,15 @@ module lrb_csr_tb
     @(posedge clk);
     while (!pready_o) begin
       waits++;
-      check(waits <= 2, "APB access longer than two wait states");
+      check(waits <= 2 || (window && waits <= win_delay_max + 3) || (node_count && !write),
+            "APB access longer than two wait states");
       @(posedge clk);
     end
     rdata = prdata_o;
     err   = pslverr_o;
-    if (write) begin
+    if (window || (node_count && !write)) begin
+      // Wait states depend on the stub or the counter RAM
+    end else if (write) begin
       check(write_waits < 0 || write_waits == waits, "write wait states vary");
       write_waits = waits;
     end else begin
@@ -402,10 +481,11 @@ module lrb_csr_tb
     merged = merge(model[addr], data, strb);
     foreach (regs[i]) begin
       if (regs[i].addr == addr) begin
+        merged &= regs[i].mask;
         if (addr == 'h0030) begin
           merged = (merged > 32'd130048) ? 32'd130048 : merged;
         end
-        model[addr] = merged & regs[i].mask;
+        model[addr] = merged;
       end
     end
     if (addr == 'h0014) begin
@@ -713,6 +793,10 @@ module lrb_csr_tb
     check_read('h0030, "TIMEOUT");
     model_write('h0030, 32'h1234_5678, 4'b0100);
     check_read('h0030, "TIMEOUT");
+    model_write('h0030, 32'hFFFE_4438, 4'hF);
+    check_read('h0030, "TIMEOUT with reserved bits set");
+    model_write('h0030, 32'hFFFF_FC01, 4'hF);
+    check_read('h0030, "TIMEOUT with reserved bits set");
     check_outputs();
 
     // Node writes pulse with their index, revives pulse with their node
@@ -764,7 +848,13 @@ module lrb_csr_tb
         'h2000 + 4 * 13,
         'h203C,
         'h2100,
-        'h3000,
+        'h280C,
+        'h2820,
+        'h2900,
+        'h2802,
+        'h4000 + 4 * 9,
+        'h403C,
+        'h4001,
         'h8000,
         'hFFFC,
         'h0403,
@@ -775,6 +865,7 @@ module lrb_csr_tb
     if (LINKS < 64) bad.push_back('h1000 + 64 * LINKS);
     if (NODES < 256) bad.push_back('h0400 + 4 * NODES);
     if (NODES < 256) bad.push_back('h0800 + 4 * NODES);
+    if (NODES < 256) bad.push_back('h4000 + 64 * NODES);
     for (int c = 12; c < 16; c++) bad.push_back('h1000 + 4 * c);
     foreach (bad[i]) begin
       apb_read(bad[i], data, err);
@@ -1034,6 +1125,42 @@ module lrb_csr_tb
     check_read('h0064, "MON_PRESCALE");
   endtask
 
+  // Every access in the window is sent on once and completes with the
+  // stub's answer; other addresses never reach the stub.
+  task automatic test_window();
+    logic [31:0] data;
+    bit          err;
+    for (int i = 0; i < 200; i++) begin
+      bit          write = chance(50);
+      int          addr = 'h3000 + int'(rnd() % 'h1000);
+      logic [31:0] wdata = rnd();
+      logic [ 3:0] strb = 4'(rnd());
+      win_delay_max = (i < 100) ? 6 : 0;
+      win_seen.delete();
+      win_answers.delete();
+      if (chance(20)) begin
+        int r = pick(0, regs.size() - 1);
+        if (regs[r].access != REG_WO && regs[r].addr != 'h000C && regs[r].addr != 'h0008) begin
+          check_read(regs[r].addr, regs[r].name);
+        end
+        check(win_seen.size() == 0, "window request for a register outside the window");
+      end
+      apb(write, addr, wdata, strb, data, err);
+      check(win_seen.size() == 1, $sformatf("%0d window requests for one access", win_seen.size()));
+      if (win_seen.size() == 1) begin
+        check(
+            win_seen[0].write == write && 32'(win_seen[0].addr) == (addr & 'hFFF) &&
+                  win_seen[0].wdata == wdata && win_seen[0].strb == strb,
+            "window request fields");
+        check(err == win_answers[0].err, "window PSLVERR");
+        check(write || data == win_answers[0].rdata, "window PRDATA");
+      end
+      check(win_pending == 0, "window answer outstanding after completion");
+    end
+    read_all();
+    check_outputs();
+  endtask
+
   task automatic pin_reset();
     drive_events = 1'b0;
     #1 rst_n = 1'b0;
@@ -1107,6 +1234,7 @@ module lrb_csr_tb
         "csr_flush":     test_flush();
         "csr_pin_reset": test_pin_reset();
         "csr_monitor":   test_monitor();
+        "csr_window":    test_window();
         default:         $fatal(1, "lrb_csr_tb: unknown scenario %s", scenarios[i]);
       endcase
       repeat (2) @(posedge clk);

@@ -16,7 +16,7 @@ module link_rx_bench
   // Cycles from a word on the link to its event pulse at the bench
   localparam int unsigned EventLatency = 2;
   // Cycles from the end word to the tail entry, receiver budget
-  localparam int unsigned LatencyBudget = 4;
+  localparam int unsigned LatencyBudget = 5;
 
   // ==========================================================================
   // Clock, reset and DUT
