@@ -465,6 +465,73 @@ package lrb_pkg;
   } mon_sel_t;
 
   // ==========================================================================
+  // Request builder
+  // ==========================================================================
+
+  localparam int unsigned MAP_IDX_W = 12;
+  localparam int unsigned ROB_W = 11;
+  localparam int unsigned ROB_COUNT_W = 7;
+  localparam int unsigned ROB_SPACE_W = 12;
+  localparam int unsigned ROI_LIMIT_W = 11;
+  localparam int unsigned PIECE_ROBS = 64;
+  localparam int unsigned SEL_MAX_W = 12;
+
+  localparam logic [ROB_SPACE_W-1:0] RST_ROB_SPACE = 12'd2048;
+  localparam logic [ROI_LIMIT_W-1:0] RST_ROI_LIMIT = 11'd2047;
+  localparam logic [WORD_W-1:0] RST_LINK_SEL = 32'h0399_0000;
+
+  // RoI map entry, also its TABLE_DATA layout without the gap at 15:11
+  typedef struct packed {
+    logic [ROB_COUNT_W-1:0] count;
+    logic [ROB_W-1:0]       first;
+  } map_entry_t;
+
+  // Field selector of one link, in its register layout
+  typedef struct packed {
+    logic [1:0]           rsvd;
+    logic [3:0]           type_w;
+    logic [4:0]           type_lsb;
+    logic [3:0]           pos_w;
+    logic [4:0]           pos_lsb;
+    logic [MAP_IDX_W-1:0] base;
+  } link_sel_t;
+
+  // Record beat kept by the request builder
+  typedef struct packed {
+    logic [BEAT_W-1:0]         data;
+    logic [WORDS_PER_BEAT-1:0] roi;
+    logic [LINK_W-1:0]         link;
+    logic                      first;
+    logic                      last;
+  } roi_beat_t;
+
+  // Record fields that every request of the event carries
+  typedef struct packed {
+    logic [L1ID_W-1:0]   l1id;
+    logic [NODE_W-1:0]   node;
+    logic [HANDLE_W-1:0] handle;
+    logic                lrs;
+  } req_event_t;
+
+  // Request beat
+  typedef struct packed {
+    logic [PIECE_ROBS-1:0] robs;
+    logic                  zero;
+    logic                  lrs;
+    logic [HANDLE_W-1:0]   handle;
+    logic [SERVER_W-1:0]   server;
+    logic [NODE_W-1:0]     node;
+    logic [L1ID_W-1:0]     l1id;
+  } req_beat_t;
+
+  // Registers of the request builder used by the datapath
+  typedef struct packed {
+    logic                   enable;
+    logic [ROB_SPACE_W-1:0] rob_space;
+    logic [ROI_LIMIT_W-1:0] roi_limit;
+  } robreq_cfg_t;
+
+  // ==========================================================================
   // Reports to the error log and the per-node counters
   // ==========================================================================
 

@@ -135,9 +135,16 @@ module lrb_top
   logic                                    busy;
 
   // Reports to the error log and node counters
+  rx_rpt_t       [  LINKS-1:0]             rx_rpt;
   asm_rpt_t                                asm_rpt;
+  rec_rpt_t                                rec_rpt;
   dec_rpt_t                                dec_rpt;
   node_dead_t                              node_dead;
+  logic                                    credit_ret_valid;
+  logic          [ NODE_W-1:0]             credit_ret_node;
+  logic                                    credit_ret_miss;
+
+  logic                                    req_quiet;
 
   // Register window of the request builder
   logic                                    robreq_win_valid;
@@ -148,46 +155,58 @@ module lrb_top
   lrb_csr #(
       .CFG(CFG)
   ) u_csr (
-      .clk_i         (clk_i),
-      .rst_ni        (core_rst_n),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
-      .pslverr_o     (pslverr_o),
-      .rx_cfg_o      (rx_cfg),
-      .src_id_o      (src_id),
-      .link_en_o     (link_en),
-      .timeout_o     (timeout),
-      .marks_o       (marks),
-      .reserve_o     (reserve),
-      .dec_cfg_o     (dec_cfg),
-      .mon_sel_o     (mon_sel),
-      .node_cfg_o    (node_cfg),
-      .node_wr_o     (node_wr),
-      .node_wr_idx_o (node_wr_idx),
-      .revive_valid_o(revive_valid),
-      .revive_node_o (revive_node),
-      .quiesce_o     (quiesce),
-      .rec_quiet_i   (rec_quiet),
-      .dec_quiet_i   (dec_quiet),
-      .dp_rst_req_o  (dp_rst_req),
-      .dp_active_i   (dp_active_q),
-      .free_pages_i  (free_pages),
-      .slots_used_i  (slots_used),
-      .dec_used_i    (dec_used),
-      .busy_i        (busy),
-      .node_stat_i   (node_stat),
-      .rx_evt_i      (rx_evt),
-      .asm_evt_i     (asm_evt),
-      .rec_evt_i     (rec_evt),
-      .rec_link_evt_i(rec_link_evt),
-      .dec_evt_i     (dec_evt)
+      .clk_i                 (clk_i),
+      .rst_ni                (core_rst_n),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .prdata_o              (prdata_o),
+      .pready_o              (pready_o),
+      .pslverr_o             (pslverr_o),
+      .rx_cfg_o              (rx_cfg),
+      .src_id_o              (src_id),
+      .link_en_o             (link_en),
+      .timeout_o             (timeout),
+      .marks_o               (marks),
+      .reserve_o             (reserve),
+      .dec_cfg_o             (dec_cfg),
+      .mon_sel_o             (mon_sel),
+      .node_cfg_o            (node_cfg),
+      .node_wr_o             (node_wr),
+      .node_wr_idx_o         (node_wr_idx),
+      .revive_valid_o        (revive_valid),
+      .revive_node_o         (revive_node),
+      .robreq_win_valid_o    (robreq_win_valid),
+      .robreq_win_o          (robreq_win),
+      .robreq_win_rsp_valid_i(robreq_win_rsp_valid),
+      .robreq_win_rsp_i      (robreq_win_rsp),
+      .quiesce_o             (quiesce),
+      .rec_quiet_i           (rec_quiet & req_quiet),
+      .dec_quiet_i           (dec_quiet),
+      .dp_rst_req_o          (dp_rst_req),
+      .dp_active_i           (dp_active_q),
+      .free_pages_i          (free_pages),
+      .slots_used_i          (slots_used),
+      .dec_used_i            (dec_used),
+      .busy_i                (busy),
+      .node_stat_i           (node_stat),
+      .rx_evt_i              (rx_evt),
+      .asm_evt_i             (asm_evt),
+      .rec_evt_i             (rec_evt),
+      .rec_link_evt_i        (rec_link_evt),
+      .dec_evt_i             (dec_evt),
+      .rx_rpt_i              (rx_rpt),
+      .asm_rpt_i             (asm_rpt),
+      .rec_rpt_i             (rec_rpt),
+      .dec_rpt_i             (dec_rpt),
+      .node_dead_i           (node_dead),
+      .credit_ret_valid_i    (credit_ret_valid),
+      .credit_ret_node_i     (credit_ret_node),
+      .credit_ret_miss_i     (credit_ret_miss)
   );
 
   // ==========================================================================
@@ -216,7 +235,8 @@ module lrb_top
         .entry_valid_o(entry_valid[k]),
         .entry_ready_i(entry_ready[k]),
         .entry_o      (entry[k]),
-        .evt_o        (rx_evt[k])
+        .evt_o        (rx_evt[k]),
+        .rpt_o        (rx_rpt[k])
     );
   end
 
@@ -300,7 +320,8 @@ module lrb_top
       .chain_t (chain_t),
       .tclose_t(tclose_t),
       .close_t (close_t),
-      .desc_t  (desc_t)
+      .desc_t  (desc_t),
+      .rpt_t   (asm_rpt_t)
   ) u_assemble (
       .clk_i          (clk_i),
       .rst_ni         (dp_rst_n),
@@ -331,8 +352,10 @@ module lrb_top
       .release_ready_o(release_ready),
       .release_slot_i (release_slot),
       .link_en_i      (link_en),
+      .timeout_i      (timeout),
       .slots_used_o   (slots_used),
-      .evt_o          (asm_evt)
+      .evt_o          (asm_evt),
+      .rpt_o          (asm_rpt)
   );
 
   lrb_timeout #(
@@ -372,6 +395,7 @@ module lrb_top
   roi_side_t               side;
   logic                    rec_tvalid;
   logic                    mon_tvalid;
+  logic                    robreq_ready;
 
   lrb_record #(
       .CFG        (CFG),
@@ -416,7 +440,7 @@ module lrb_top
       .quiesce_i      (quiesce),
       .quiet_o        (rec_quiet),
       .rec_tvalid_o   (rec_tvalid),
-      .rec_tready_i   (rec_tready_i),
+      .rec_tready_i   (rec_tready_i & robreq_ready),
       .rec_tdata_o    (rec_tdata_o),
       .rec_tkeep_o    (rec_tkeep_o),
       .rec_tlast_o    (rec_tlast_o),
@@ -429,19 +453,17 @@ module lrb_top
       .side_valid_o   (side_valid),
       .side_o         (side),
       .evt_o          (rec_evt),
-      .link_evt_o     (rec_link_evt)
+      .link_evt_o     (rec_link_evt),
+      .rpt_o          (rec_rpt)
   );
 
-  assign rec_tvalid_o = rec_tvalid & dp_active_q;
+  assign rec_tvalid_o = rec_tvalid & dp_active_q & robreq_ready;
   assign mon_tvalid_o = mon_tvalid & dp_active_q;
 
   // ==========================================================================
   // Dispatch and decisions
   // ==========================================================================
 
-  logic              credit_ret_valid;
-  logic [NODE_W-1:0] credit_ret_node;
-  logic              credit_ret_miss;
   logic              reassign_req;
   logic              reassign_ready;
   logic              reassign_best_valid;
@@ -481,7 +503,8 @@ module lrb_top
       .move_valid_i           (move_valid),
       .move_node_i            (move_node),
       .credit_avail_o         (credit_avail),
-      .node_stat_o            (node_stat)
+      .node_stat_o            (node_stat),
+      .dead_o                 (node_dead)
   );
 
   lrb_decide #(
@@ -521,7 +544,8 @@ module lrb_top
       .quiesce_i              (quiesce),
       .quiet_o                (dec_quiet),
       .used_o                 (dec_used),
-      .evt_o                  (dec_evt)
+      .evt_o                  (dec_evt),
+      .rpt_o                  (dec_rpt)
   );
 
   assign dec_in_tready_o  = dec_in_tready & dp_active_q;
@@ -556,41 +580,69 @@ module lrb_top
   // Data requests
   // ==========================================================================
 
-  // The request builder of the RoIB-R build is not part of this release, so
-  // the request stream stays idle in both builds.
-  assign req_tvalid_o = 1'b0;
-  assign req_tdata_o  = '0;
-  assign req_tlast_o  = 1'b0;
-  assign req_tdest_o  = '0;
+  if (CFG.robreq) begin : g_robreq
+    logic req_tvalid;
 
-  // Window accesses complete with PSLVERR while no request builder is built
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      robreq_win_rsp_valid <= 1'b0;
-    end else begin
-      robreq_win_rsp_valid <= robreq_win_valid;
+    // The builder holds the record stream only after taking a beat, so the
+    // record TVALID never falls while a beat is presented.
+    lrb_robreq #(
+        .CFG      (CFG),
+        .side_t   (roi_side_t),
+        .beat_t   (roi_beat_t),
+        .req_t    (req_beat_t),
+        .win_req_t(win_req_t),
+        .win_rsp_t(win_rsp_t)
+    ) u_robreq (
+        .clk_i          (clk_i),
+        .core_rst_ni    (core_rst_n),
+        .dp_rst_ni      (dp_rst_n),
+        .side_valid_i   (side_valid),
+        .side_i         (side),
+        .rec_data_i     (rec_tdata_o),
+        .rec_ready_o    (robreq_ready),
+        .quiesce_i      (quiesce),
+        .quiet_o        (req_quiet),
+        .req_tvalid_o   (req_tvalid),
+        .req_tready_i   (req_tready_i),
+        .req_tdata_o    (req_tdata_o),
+        .req_tlast_o    (req_tlast_o),
+        .req_tdest_o    (req_tdest_o),
+        .win_valid_i    (robreq_win_valid),
+        .win_i          (robreq_win),
+        .win_rsp_valid_o(robreq_win_rsp_valid),
+        .win_rsp_o      (robreq_win_rsp)
+    );
+
+    assign req_tvalid_o = req_tvalid & dp_active_q;
+
+  end else begin : g_no_robreq
+
+    // RoIB-D: the request stream stays idle
+    assign robreq_ready = 1'b1;
+    assign req_quiet    = 1'b1;
+    assign req_tvalid_o = 1'b0;
+    assign req_tdata_o  = '0;
+    assign req_tlast_o  = 1'b0;
+    assign req_tdest_o  = '0;
+
+    // Window accesses complete with PSLVERR
+    always_ff @(posedge clk_i or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        robreq_win_rsp_valid <= 1'b0;
+      end else begin
+        robreq_win_rsp_valid <= robreq_win_valid;
+      end
     end
+
+    assign robreq_win_rsp.rdata = '0;
+    assign robreq_win_rsp.err   = 1'b1;
+
+    /* verilator lint_off UNUSED */
+    // Sideband and request ready are consumed by the request builder only
+    logic unused_req;
+    assign unused_req = req_tready_i ^ side_valid ^ (^side) ^ (^robreq_win);
+    /* verilator lint_on UNUSED */
+
   end
-
-  assign robreq_win_rsp.rdata = '0;
-  assign robreq_win_rsp.err   = 1'b1;
-
-  /* verilator lint_off UNUSED */
-  // Sideband and request ready are consumed by the request builder only
-  logic unused_req;
-  assign unused_req = req_tready_i ^ side_valid ^ (^side) ^ (^robreq_win);
-
-  // Reports and window responses until their consumers are connected
-  logic unused_rpt;
-  assign unused_rpt = (^asm_rpt) ^ (^dec_rpt) ^ (^node_dead) ^ robreq_win_rsp_valid ^
-      (^robreq_win_rsp);
-  /* verilator lint_on UNUSED */
-
-  // Reports not yet consumed
-  assign asm_rpt = '0;
-  assign dec_rpt = '0;
-  assign node_dead = '0;
-  assign robreq_win_valid = 1'b0;
-  assign robreq_win = '0;
 
 endmodule
