@@ -12,7 +12,8 @@ module lrb_assemble
     parameter type chain_t = lrb_pkg::chain_t,
     parameter type tclose_t = lrb_pkg::tclose_t,
     parameter type close_t = lrb_pkg::close_t,
-    parameter type desc_t = lrb_pkg::desc_t
+    parameter type desc_t = lrb_pkg::desc_t,
+    parameter type rpt_t = lrb_pkg::asm_rpt_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -56,8 +57,10 @@ module lrb_assemble
     input  logic [SLOT_W-1:0] release_slot_i,
 
     input  logic     [CFG.links-1:0] link_en_i,
+    input  logic     [  STAMP_W-1:0] timeout_i,
     output logic     [     SLOT_W:0] slots_used_o,
-    output asm_evt_t [CFG.links-1:0] evt_o
+    output asm_evt_t [CFG.links-1:0] evt_o,
+    output rpt_t                     rpt_o
 );
 
   localparam int unsigned Links = CFG.links;
@@ -72,73 +75,52 @@ module lrb_assemble
   typedef logic [LinkBits-1:0] link_t;
   typedef logic [Links-1:0] mask_t;
   typedef logic [L1ID_W-1:0] l1id_t;
-  typedef logic [ECR_W-1:0] ecr_t;
 
   typedef struct packed {
-    op_kind_e kind;
-    logic     tout;
-    logic     seq;
-    logic     novote;
-    logic     drop;
-    logic     refcand;
-    link_t    link;
-    slot_t    slot;
-    l1id_t    l1id;
-    desc_t    desc;
+    op_kind_e  kind;
+    logic      tout;
+    logic      seq;
+    logic      novote;
+    logic      drop;
+    logic      refcand;
+    link_t     link;
+    slot_t     slot;
+    l1id_t     l1id;
+    desc_t     desc;
+    l1id_t     own;
+    rx_check_t check;
   } op_t;
-
-  // Relations of a commit's L1ID, found one stage ahead of the decision
-  typedef struct packed {
-    logic tag_eq;
-    logic tag_newer;
-    logic prev_same;
-    logic prev_eq;
-    logic prev_newer;
-    logic prev_older;
-    logic prev_beyond;
-    logic prev_far;
-    logic ptr_older;
-    logic ptr_beyond;
-    logic newest_newer;
-    logic newest_far;
-    logic stale_newest;
-    logic stale_prev;
-  } rel_t;
 
   // A fragment and how it is still to be judged
   typedef struct packed {
-    l1id_t l1id;
-    desc_t desc;
-    logic  seq;
-    logic  novote;
-    logic  drop;
-    logic  refcand;
+    l1id_t     l1id;
+    desc_t     desc;
+    l1id_t     own;
+    rx_check_t check;
+    logic      seq;
+    logic      novote;
+    logic      drop;
+    logic      refcand;
   } entry_t;
-
-  typedef enum logic [2:0] {
-    OUT_OPEN,
-    OUT_JOIN,
-    OUT_DUP,
-    OUT_LATE,
-    OUT_WAIT
-  } outcome_e;
 
   // Results of a decision, applied one cycle later
   typedef struct packed {
-    logic     valid;
-    link_t    link;
-    slot_t    slot;
-    l1id_t    l1id;
-    desc_t    desc;
-    logic     tag_write;
-    logic     stamp;
-    logic     placed;
-    logic     set_ptr;
-    logic     set_newest;
-    logic     close_push;
-    close_t   close;
-    logic     free_push;
-    asm_evt_t evt;
+    logic      valid;
+    link_t     link;
+    slot_t     slot;
+    l1id_t     l1id;
+    desc_t     desc;
+    logic      tag_write;
+    logic      stamp;
+    logic      placed;
+    logic      set_ptr;
+    logic      set_newest;
+    logic      close_push;
+    close_t    close;
+    logic      free_push;
+    asm_evt_t  evt;
+    l1id_t     own;
+    rx_check_t check;
   } wb_t;
 
   typedef struct packed {
@@ -170,7 +152,7 @@ module lrb_assemble
   logic                             d_valid_q;
   op_t                              d_q;
   l1id_t                            d_tag_q;
-  rel_t                             d_rel_q;
+  slot_rel_t                        d_rel_q;
   slot_state_e                      d_state_q;
   mask_t                            d_present_q;
   mask_t                            d_expected_q;
@@ -197,14 +179,16 @@ module lrb_assemble
 
   act_e                             act;
   logic                             evmm;
+  logic                             acquire;
+  logic                             tag_free;
+  logic                             clear_q;
+  slot_t                            clear_keep_q;
   logic                             held_valid;
   link_t                            held_link;
   entry_t                           held_entry;
   logic                             hold_ahead;
 
   logic        [ FreeCountBits-1:0] free_count;
-  logic                             free_push_ready;
-  logic                             close_push_ready;
   logic        [CloseCountBits-1:0] close_count;
 
   assign any_open = (open_count_q != '0);
@@ -213,13 +197,10 @@ module lrb_assemble
   // Issue
   // ==========================================================================
 
-  // Close requests go first, then releases, then waiting commits, then new
-  // ones. A commit is issued only while the free queue has room for the
-  // chain of every commit in flight, so a drop never waits for it.
+  // A commit is issued only while the free queue has room for the chain of
+  // every commit in flight, so a drop never waits for it.
   logic  [2:0] frees_in_flight;
   logic        free_room;
-  logic        commit_turn;
-  logic        take_release;
   logic        take_retry;
   logic        take_commit;
   logic        take_held;
@@ -232,67 +213,37 @@ module lrb_assemble
       3'(wb_q.free_push);
   assign free_room = (32'(free_count) + 32'(frees_in_flight)) < FreeDepth;
 
-  assign tclose_ready_o = active_q;
-  assign release_ready_o = active_q && !tclose_valid_i;
-  assign commit_turn = active_q && !tclose_valid_i && !release_valid_i && free_room;
-  assign commit_ready_o = commit_turn && !retry_valid && !held_valid;
-  assign take_release = release_valid_i && release_ready_o;
-  assign take_retry = commit_turn && retry_valid;
-  assign take_held = commit_turn && !retry_valid && held_valid;
-  assign take_commit = commit_valid_i && commit_ready_o;
-
-  always_comb begin
-    s0 = '0;
-    s0_valid = 1'b0;
-    if (tclose_valid_i && tclose_ready_o) begin
-      // An aged slot is looked at only while some link holds a fragment
-      s0_valid = (tclose_i.kind != close_kind_e'(CLOSE_AGED)) || hold_ahead;
-      s0.kind  = (tclose_i.kind == close_kind_e'(CLOSE_AGED)) ? OP_AGED : OP_CLOSE;
-      s0.tout  = (tclose_i.kind == CLOSE_TIMEOUT);
-      s0.slot  = slot_t'(tclose_i.slot);
-    end else if (take_release) begin
-      s0_valid = 1'b1;
-      s0.kind  = OP_RELEASE;
-      s0.slot  = slot_t'(release_slot_i);
-    end else if (take_retry) begin
-      s0_valid = 1'b1;
-      s0.kind = OP_COMMIT;
-      s0.link = retry_link;
-      s0.l1id = retry_entry.l1id;
-      s0.slot = slot_t'(retry_entry.l1id);
-      s0.desc = retry_entry.desc;
-      s0.seq = retry_entry.seq;
-      s0.novote = retry_entry.novote;
-      s0.drop = retry_entry.drop;
-      s0.refcand = retry_entry.refcand;
-    end else if (take_held) begin
-      s0_valid = 1'b1;
-      s0.kind = OP_COMMIT;
-      s0.link = held_link;
-      s0.l1id = held_entry.l1id;
-      s0.slot = slot_t'(held_entry.l1id);
-      s0.desc = held_entry.desc;
-      s0.seq = held_entry.seq;
-      s0.novote = held_entry.novote;
-      s0.drop = held_entry.drop;
-      s0.refcand = held_entry.refcand;
-    end else if (take_commit) begin
-      s0_valid             = 1'b1;
-      s0.kind              = OP_COMMIT;
-      s0.seq               = 1'b1;
-      s0.link              = link_t'(commit_i.link);
-      s0.l1id              = commit_i.l1id;
-      s0.slot              = slot_t'(commit_i.l1id);
-      s0.desc.head         = commit_i.head;
-      s0.desc.pages        = commit_i.pages;
-      s0.desc.words        = commit_i.words;
-      s0.desc.status_count = commit_i.status_count;
-      s0.desc.data_first   = commit_i.data_first;
-      s0.desc.bcid         = commit_i.bcid;
-      s0.desc.ttype        = commit_i.ttype;
-      s0.desc.err          = commit_i.err;
-    end
-  end
+  lrb_assemble_issue #(
+      .CFG     (CFG),
+      .commit_t(commit_t),
+      .tclose_t(tclose_t),
+      .entry_t (entry_t),
+      .op_t    (op_t)
+  ) u_issue (
+      .active_i       (active_q),
+      .free_room_i    (free_room),
+      .hold_ahead_i   (hold_ahead),
+      .tclose_valid_i (tclose_valid_i),
+      .tclose_ready_o (tclose_ready_o),
+      .tclose_i       (tclose_i),
+      .release_valid_i(release_valid_i),
+      .release_ready_o(release_ready_o),
+      .release_slot_i (release_slot_i),
+      .commit_valid_i (commit_valid_i),
+      .commit_ready_o (commit_ready_o),
+      .commit_i       (commit_i),
+      .retry_valid_i  (retry_valid),
+      .retry_link_i   (retry_link),
+      .retry_entry_i  (retry_entry),
+      .take_retry_o   (take_retry),
+      .held_valid_i   (held_valid),
+      .held_link_i    (held_link),
+      .held_entry_i   (held_entry),
+      .take_held_o    (take_held),
+      .take_commit_o  (take_commit),
+      .s0_valid_o     (s0_valid),
+      .s0_o           (s0)
+  );
 
   // Slot tags, written one cycle after the decision
   lrb_ram_1r1w #(
@@ -357,23 +308,17 @@ module lrb_assemble
   l1id_t       diff_prev_back;
   l1id_t       diff_ptr;
   l1id_t       diff_newest;
-  ecr_t        tag_ecr;
-  ecr_t        age_newest;
-  ecr_t        age_prev;
-  rel_t        s2_rel;
+  slot_rel_t   s2_rel;
   slot_state_e rd_state;
   mask_t       rd_present;
   mask_t       rd_expected;
 
   assign s2_tag = (s2_fwd_q && wb_q.tag_write) ? wb_q.l1id : s2_tag_q;
-  assign diff_tag = s2_q.l1id - s2_tag;
-  assign diff_prev = s2_q.l1id - d_q.l1id;
-  assign diff_prev_back = d_q.l1id - s2_q.l1id;
-  assign diff_ptr = s2_q.l1id - ptr_l1id;
-  assign diff_newest = newest_q - s2_q.l1id;
-  assign tag_ecr = s2_tag[L1ID_W-1-:ECR_W];
-  assign age_newest = newest_q[L1ID_W-1-:ECR_W] - tag_ecr;
-  assign age_prev = d_q.l1id[L1ID_W-1-:ECR_W] - tag_ecr;
+  assign diff_tag = l1id_sub(s2_q.l1id, s2_tag);
+  assign diff_prev = l1id_sub(s2_q.l1id, d_q.l1id);
+  assign diff_prev_back = l1id_sub(d_q.l1id, s2_q.l1id);
+  assign diff_ptr = l1id_sub(s2_q.l1id, ptr_l1id);
+  assign diff_newest = l1id_sub(newest_q, s2_q.l1id);
 
   always_comb begin
     s2_rel.tag_eq = (s2_q.l1id == s2_tag);
@@ -390,8 +335,6 @@ module lrb_assemble
         (diff_newest[L1ID_W-1] && (diff_newest[L1ID_W-2:0] != '0));
     s2_rel.newest_far   = newest_valid_q && !diff_newest[L1ID_W-1] &&
         (diff_newest[L1ID_W-2:SlotBits] != '0);
-    s2_rel.stale_newest = (32'(age_newest) > ECR_KEEP);
-    s2_rel.stale_prev = (32'(age_prev) > ECR_KEEP);
   end
 
   // Slot state, present and expected masks
@@ -417,6 +360,8 @@ module lrb_assemble
       .wr_present_i (wr_present),
       .wr_expected_i(wr_expected),
       .wr_open_i    (wr_open),
+      .clear_i      (clear_q),
+      .clear_keep_i (clear_keep_q),
       .slot_open_o  (slot_open_o),
       .slot_cover_o (slot_cover_o)
   );
@@ -442,127 +387,60 @@ module lrb_assemble
   // Decision
   // ==========================================================================
 
-  logic        prev_tag;
-  logic        tag_eq;
-  logic        tag_newer;
-  l1id_t       tag_value;
-  logic        ptr_older;
-  logic        ptr_beyond;
-  logic        newest_newer;
-  logic        newest_far;
-  logic        stale;
-  slot_state_e state;
-  outcome_e    outcome;
-  logic        is_commit;
-  logic        is_place;
-  logic        is_close;
-  logic        is_release;
-  logic        placed;
-  logic        opened;
-  mask_t       link_bit;
-  mask_t       new_present;
-  mask_t       new_expected;
-  logic        complete;
-  mask_t       missing;
-  logic        close_now;
-  logic        open_now;
-  logic        set_ptr;
-  logic        set_newest;
-  wb_t         wb_d;
+  l1id_t tag_value;
+  logic  is_commit;
+  logic  is_close;
+  logic  is_release;
+  logic  placed;
+  logic  opened;
+  logic  complete;
+  logic  open_now;
+  logic  set_ptr;
+  logic  set_newest;
+  logic  dec_wait;
+  wb_t   wb_d;
 
-  assign prev_tag = d_rel_q.prev_same && wb_q.tag_write;
-  assign tag_eq = prev_tag ? d_rel_q.prev_eq : d_rel_q.tag_eq;
-  assign tag_newer = prev_tag ? d_rel_q.prev_newer : d_rel_q.tag_newer;
-  assign tag_value = prev_tag ? wb_q.l1id : d_tag_q;
-  assign ptr_older = wb_q.set_ptr ? d_rel_q.prev_older : d_rel_q.ptr_older;
-  assign ptr_beyond = wb_q.set_ptr ? d_rel_q.prev_beyond : d_rel_q.ptr_beyond;
-  assign newest_newer = wb_q.set_newest ? d_rel_q.prev_newer : d_rel_q.newest_newer;
-  assign newest_far = wb_q.set_newest ? d_rel_q.prev_far : d_rel_q.newest_far;
-
-  // A released tag more than 64 ECRs behind the newest placed L1ID is taken
-  // as free, because such old tags compare newer than new L1IDs once the ECR
-  // count has moved on by 128.
-  assign stale = wb_q.set_newest ? d_rel_q.stale_prev : d_rel_q.stale_newest;
-  assign state = ((d_state_q == SLOT_RELEASED) && stale) ? SLOT_FREE : d_state_q;
-
-  assign is_commit = d_valid_q && (d_q.kind == OP_COMMIT);
-  assign is_place = is_commit && (act == ACT_SLOT);
-  assign is_close = d_valid_q && (d_q.kind == OP_CLOSE) && (d_state_q == SLOT_OPEN);
-  assign is_release = d_valid_q && (d_q.kind == OP_RELEASE) && (d_state_q == SLOT_QUEUED);
-
-  // Slot rules
-  always_comb begin
-    // Tag newer than the L1ID, or a closed slot holding it
-    if ((state != SLOT_FREE) && ((!tag_eq && !tag_newer) ||
-        (tag_eq && (state inside {SLOT_QUEUED, SLOT_RELEASED})))) begin
-      outcome = OUT_LATE;
-    end else if ((state == SLOT_OPEN) && tag_eq) begin
-      outcome = d_present_q[d_q.link] ? OUT_DUP : OUT_JOIN;
-    end else if (state inside {SLOT_OPEN, SLOT_QUEUED}) begin
-      // Older tag still in the slot
-      outcome = OUT_WAIT;
-    end else if (any_open && ptr_beyond) begin
-      outcome = OUT_WAIT;
-    end else if (any_open && ptr_older && newest_far) begin
-      // Opening this far behind would stretch the open slots over more
-      // L1IDs than there are slots.
-      outcome = OUT_LATE;
-    end else begin
-      outcome = OUT_OPEN;
-    end
-  end
-
-  assign opened = is_place && (outcome == OUT_OPEN);
-  assign placed = opened || (is_place && (outcome == OUT_JOIN));
-  assign link_bit = mask_t'(1) << d_q.link;
-  assign new_present = opened ? link_bit : (d_present_q | (placed ? link_bit : '0));
-  assign new_expected = opened ? link_en_i : d_expected_q;
-  assign missing = new_expected & link_en_i & ~new_present;
-  assign complete = (missing == '0);
-  assign close_now = is_close || (placed && complete);
-  assign open_now = opened && !complete;
-  assign set_ptr = open_now && (!any_open || ptr_older);
-  assign set_newest = placed && (newest_newer || (opened && !any_open && newest_far));
-
-  // Table write
-  always_comb begin
-    wr_valid    = placed || is_close || is_release;
-    wr_state    = close_now ? SLOT_QUEUED : (is_release ? SLOT_RELEASED : SLOT_OPEN);
-    wr_present  = new_present;
-    wr_expected = new_expected;
-    wr_open     = opened;
-  end
-
-  // Results
-  always_comb begin
-    wb_d = '0;
-    wb_d.valid = is_commit;
-    wb_d.link = d_q.link;
-    wb_d.slot = d_q.slot;
-    wb_d.l1id = d_q.l1id;
-    wb_d.desc = d_q.desc;
-    wb_d.desc.err.evmm = d_q.desc.err.evmm | evmm;
-    wb_d.tag_write = opened;
-    wb_d.stamp = open_now;
-    wb_d.placed = placed;
-    wb_d.set_ptr = set_ptr;
-    wb_d.set_newest = set_newest;
-    wb_d.close_push = close_now;
-    wb_d.close.slot = SLOT_W'(d_q.slot);
-    wb_d.close.l1id = is_commit ? d_q.l1id : tag_value;
-    wb_d.close.present = MAX_LINKS'(new_present);
-    wb_d.close.missing = MAX_LINKS'(missing);
-    wb_d.close.tout = is_close && d_q.tout;
-    wb_d.free_push = ((is_place && (outcome inside {OUT_DUP, OUT_LATE})) ||
-                      (is_commit && (act == ACT_DROP))) && (d_q.desc.pages != '0);
-    wb_d.evt.frag = placed;
-    wb_d.evt.idte = placed && d_q.desc.err.idte;
-    wb_d.evt.dofl = placed && d_q.desc.err.dofl;
-    wb_d.evt.evmm = placed && (d_q.desc.err.evmm || evmm);
-    wb_d.evt.dup = is_place && (outcome == OUT_DUP);
-    wb_d.evt.late = is_place && (outcome == OUT_LATE);
-    wb_d.evt.window_drop = is_commit && (act == ACT_DROP);
-  end
+  lrb_assemble_rules #(
+      .CFG (CFG),
+      .op_t(op_t),
+      .wb_t(wb_t)
+  ) u_rules (
+      .link_en_i        (link_en_i),
+      .valid_i          (d_valid_q),
+      .op_i             (d_q),
+      .rel_i            (d_rel_q),
+      .tag_i            (d_tag_q),
+      .state_i          (d_state_q),
+      .present_i        (d_present_q),
+      .expected_i       (d_expected_q),
+      .prev_tag_write_i (wb_q.tag_write),
+      .prev_l1id_i      (wb_q.l1id),
+      .prev_set_ptr_i   (wb_q.set_ptr),
+      .prev_set_newest_i(wb_q.set_newest),
+      .any_open_i       (any_open),
+      .clear_i          (clear_q),
+      .acquire_i        (acquire),
+      .tag_free_i       (tag_free),
+      .act_i            (act),
+      .evmm_i           (evmm),
+      .tag_value_o      (tag_value),
+      .is_commit_o      (is_commit),
+      .is_close_o       (is_close),
+      .is_release_o     (is_release),
+      .opened_o         (opened),
+      .placed_o         (placed),
+      .complete_o       (complete),
+      .open_now_o       (open_now),
+      .set_ptr_o        (set_ptr),
+      .set_newest_o     (set_newest),
+      .wait_o           (dec_wait),
+      .wr_valid_o       (wr_valid),
+      .wr_state_o       (wr_state),
+      .wr_present_o     (wr_present),
+      .wr_expected_o    (wr_expected),
+      .wr_open_o        (wr_open),
+      .wb_o             (wb_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -572,7 +450,11 @@ module lrb_assemble
       used_count_q   <= '0;
       newest_q       <= '0;
       newest_valid_q <= 1'b0;
+      clear_q        <= 1'b0;
+      clear_keep_q   <= '0;
     end else begin
+      clear_q          <= acquire;
+      clear_keep_q     <= d_q.slot;
       wb_q             <= wb_d;
       hist_q.tag_write <= wb_q.tag_write;
       hist_q.slot      <= wb_q.slot;
@@ -610,8 +492,12 @@ module lrb_assemble
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .link_en_i(link_en_i),
+      .timeout_i(timeout_i),
+      .pre_valid_i(s1_valid_q && (s1_q.kind == OP_COMMIT)),
+      .pre_link_i(s1_q.link),
       .cmp_link_i(s2_q.link),
       .cmp_l1id_i(s2_q.l1id),
+      .cmp_tag_i(s2_tag),
       .dec_valid_i(is_commit),
       .dec_seq_i(d_q.seq),
       .dec_link_i(d_q.link),
@@ -619,13 +505,15 @@ module lrb_assemble
 '{
           l1id: d_q.l1id,
           desc: d_q.desc,
+          own: d_q.own,
+          check: d_q.check,
           seq: d_q.seq,
           novote: d_q.novote,
           drop: d_q.drop,
           refcand: d_q.refcand
       }
       ),
-      .dec_wait_i(outcome == OUT_WAIT),
+      .dec_wait_i(dec_wait),
       .dec_placed_i(placed),
       .act_o(act),
       .evmm_o(evmm),
@@ -633,6 +521,8 @@ module lrb_assemble
       .park_ready_o(park_ready),
       .park_vote_o(park_vote),
       .park_entry_o(park_entry),
+      .acquire_o(acquire),
+      .tag_free_o(tag_free),
       .aged_valid_i(aged_valid),
       .aged_tag_i(tag_value),
       .busy_i(busy),
@@ -713,63 +603,36 @@ module lrb_assemble
   assign commit_block_o = busy;
 
   // ==========================================================================
-  // Descriptors
+  // Descriptors, close and free queues
   // ==========================================================================
 
-  for (genvar k = 0; k < int'(Links); k++) begin : g_desc
-    lrb_ram_1r1w #(
-        .DEPTH(Slots),
-        .WIDTH($bits(desc_t))
-    ) u_desc (
-        .clk_i  (clk_i),
-        .we_i   (wb_q.placed && (wb_q.link == link_t'(k))),
-        .waddr_i(wb_q.slot),
-        .wdata_i(wb_q.desc),
-        .re_i   (desc_rd_i),
-        .raddr_i(slot_t'(desc_slot_i)),
-        .rdata_o(desc_o[k])
-    );
-  end
-
-  // ==========================================================================
-  // Close and free queues
-  // ==========================================================================
-
-  // A slot is queued at most once until released, so the close queue never
-  // fills.
-  lrb_fifo #(
-      .DEPTH (Slots),
-      .data_t(close_t)
-  ) u_close (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wb_q.close_push),
-      .push_ready_o(close_push_ready),
-      .push_data_i (wb_q.close),
-      .pop_valid_o (close_valid_o),
-      .pop_ready_i (close_ready_i),
-      .pop_data_o  (close_o),
-      .count_o     (close_count)
-  );
-
-  chain_t free_chain;
-
-  assign free_chain.head  = wb_q.desc.head;
-  assign free_chain.pages = wb_q.desc.pages;
-
-  lrb_fifo #(
-      .DEPTH (FreeDepth),
-      .data_t(chain_t)
-  ) u_free (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wb_q.free_push),
-      .push_ready_o(free_push_ready),
-      .push_data_i (free_chain),
-      .pop_valid_o (free_valid_o),
-      .pop_ready_i (free_ready_i),
-      .pop_data_o  (free_o),
-      .count_o     (free_count)
+  lrb_assemble_queue #(
+      .CFG       (CFG),
+      .chain_t   (chain_t),
+      .close_t   (close_t),
+      .desc_t    (desc_t),
+      .FREE_DEPTH(FreeDepth)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .placed_i     (wb_q.placed),
+      .link_i       (wb_q.link),
+      .slot_i       (wb_q.slot),
+      .desc_i       (wb_q.desc),
+      .close_push_i (wb_q.close_push),
+      .close_i      (wb_q.close),
+      .free_push_i  (wb_q.free_push),
+      .desc_rd_i    (desc_rd_i),
+      .desc_slot_i  (desc_slot_i),
+      .desc_o       (desc_o),
+      .close_valid_o(close_valid_o),
+      .close_ready_i(close_ready_i),
+      .close_o      (close_o),
+      .close_count_o(close_count),
+      .free_valid_o (free_valid_o),
+      .free_ready_i (free_ready_i),
+      .free_o       (free_o),
+      .free_count_o (free_count)
   );
 
   // ==========================================================================
@@ -789,11 +652,20 @@ module lrb_assemble
     end
   end
 
+  // Outcome of a commit for the error log and the link counters
+  always_comb begin
+    rpt_o       = '0;
+    rpt_o.valid = wb_q.valid && (wb_q.evt != '0);
+    rpt_o.link  = LINK_W'(wb_q.link);
+    rpt_o.l1id  = wb_q.own;
+    rpt_o.check = wb_q.check;
+    rpt_o.evt   = wb_q.evt;
+  end
+
   // Fields that this release does not use
   /* verilator lint_off UNUSED */
   logic unused;
-  assign unused = ^{commit_i.check, commit_i.link, tclose_i.slot, release_slot_i, desc_slot_i,
-                    close_count};
+  assign unused = ^{desc_slot_i, close_count};
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -810,8 +682,8 @@ module lrb_assemble
     open_total = 0;
     used_total = 0;
     for (int s = 0; s < int'(Slots); s++) begin
-      open_total += int'(u_table.state_q[s] == SLOT_OPEN);
-      used_total += int'(u_table.state_q[s] inside {SLOT_OPEN, SLOT_QUEUED});
+      open_total += int'(u_table.state[s] == SLOT_OPEN);
+      used_total += int'(u_table.state[s] inside {SLOT_OPEN, SLOT_QUEUED});
     end
     in_flight = '0;
     if (s1_valid_q && (s1_q.kind == OP_COMMIT)) in_flight[s1_q.link] = 1'b1;
@@ -838,32 +710,10 @@ module lrb_assemble
       wb_q.close_push |-> !queued_shadow_q[wb_q.slot])
   else $error("lrb_assemble: slot %0d closed twice without a release", wb_q.slot);
 
-  a_close_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_q.close_push |-> close_push_ready)
-  else $error("lrb_assemble: close queue full");
-
   a_close_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(close_count) + 32'(wb_q.close_push) <= 32'(used_count_q))
   else $error("lrb_assemble: %0d closes queued for %0d slots in use", close_count, used_count_q);
-
-  a_free_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_q.free_push |-> free_push_ready)
-  else $error("lrb_assemble: free queue full");
-
-  a_close_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (close_valid_o && !close_ready_i) |=> (close_valid_o && $stable(
-      close_o
-  )))
-  else $error("lrb_assemble: close entry changed before it was taken");
-
-  a_free_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
-      free_o
-  )))
-  else $error("lrb_assemble: free entry changed before it was taken");
 
   a_commit_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -910,7 +760,7 @@ module lrb_assemble
 
   a_decision_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_valid_q |-> (d_state_q == u_table.state_q[d_q.slot]))
+      d_valid_q |-> (d_state_q == u_table.state[d_q.slot]))
   else $error("lrb_assemble: decision on slot %0d saw a stale state", d_q.slot);
 
   a_open_count :

@@ -14,10 +14,16 @@ module lrb_assemble_seq
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [CFG.links-1:0] link_en_i,
+    input logic [  STAMP_W-1:0] timeout_i,
+
+    // Tag read stage, one cycle ahead of the compare
+    input logic                pre_valid_i,
+    input logic [LinkBits-1:0] pre_link_i,
 
     // Compare stage
     input logic [LinkBits-1:0] cmp_link_i,
     input logic [  L1ID_W-1:0] cmp_l1id_i,
+    input logic [  L1ID_W-1:0] cmp_tag_i,
 
     // Decision stage
     input  logic                  dec_valid_i,
@@ -32,6 +38,8 @@ module lrb_assemble_seq
     output logic                  park_ready_o,
     output logic                  park_vote_o,
     output entry_t                park_entry_o,
+    output logic                  acquire_o,
+    output logic                  tag_free_o,
 
     // Open slot at three quarters of its timeout
     input logic              aged_valid_i,
@@ -56,121 +64,111 @@ module lrb_assemble_seq
   localparam int unsigned Entries = VOTE_ENTRIES;
   localparam int unsigned EntryBits = $clog2(Entries);
   localparam int unsigned CountBits = $clog2(Links + 1);
-  localparam int unsigned TickBits = $clog2(EVENT_CYCLES);
-  localparam int unsigned AgeBits = SlotBits + 1;
 
   typedef logic [L1ID_W-1:0] l1id_t;
   typedef logic [LinkBits-1:0] link_t;
   typedef logic [Links-1:0] mask_t;
   typedef logic [EntryBits-1:0] index_t;
-
-  // Relations of a commit's L1ID, found one stage ahead of the decision
-  typedef struct packed {
-    logic  next;
-    logic  ecr;
-    logic  ahead;
-    logic  skip2;
-    logic  held_next;
-    logic  in_window;
-    logic  in_window_prev;
-    logic  step_window;
-    logic  step_window_prev;
-    logic  last_window;
-    logic  last_window_prev;
-    logic  in_window_old;
-    logic  ecr_start;
-    logic  ecr_start_prev;
-    logic  step_window_old;
-    logic  last_window_old;
-    logic  ref_newer;
-    logic  ref_newer_prev;
-    l1id_t step;
-  } rel_t;
+  typedef logic [L1ID_W-SlotBits-1:0] block_t;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  l1id_t                      last_q          [  Links];
+  l1id_t                      last_q                [  Links];
   mask_t                      first_q;
+  mask_t                      mark_q;
+  logic                       last_write_q;
+  link_t                      last_write_link_q;
+  l1id_t                      last_write_value_q;
+  logic                       last_write_mark_q;
+  logic                       last_write_first_q;
+  logic                       release_write_q;
+  link_t                      release_write_link_q;
+  l1id_t                      release_write_value_q;
+  logic                       release_write_first_q;
   mask_t                      link_en_q;
-  hold_kind_e                 hold_kind_q     [  Links];
-  entry_t                     hold_q          [  Links];
-  index_t                     hold_vote_q     [  Links];
+  hold_kind_e                 hold_kind_q           [  Links];
+  entry_t                     hold_q                [  Links];
+  index_t                     hold_vote_q           [  Links];
+  logic       [  STAMP_W-1:0] hold_stamp_q          [  Links];
   mask_t                      release_q;
   l1id_t                      ref_q;
   logic                       ref_valid_q;
   logic                       ref_set_q;
   logic                       ref_cross_q;
   l1id_t                      ref_old_q;
+  block_t                     ref_up_q;
+  block_t                     ref_down_q;
+  block_t                     old_up_q;
+  block_t                     old_down_q;
+  block_t                     prev_up_q;
+  block_t                     prev_down_q;
   logic                       ref_old_valid_q;
   logic       [  Entries-1:0] vote_valid_q;
-  l1id_t                      vote_l1id_q     [Entries];
-  mask_t                      vote_links_q    [Entries];
-  logic       [CountBits-1:0] vote_count_q    [Entries];
-  logic       [  AgeBits-1:0] vote_age_q      [Entries];
+  l1id_t                      vote_l1id_q           [Entries];
+  logic       [  Entries-1:0] vote_match_q;
+  mask_t                      vote_links_q          [Entries];
+  logic       [CountBits-1:0] vote_count_q          [Entries];
+  logic       [  STAMP_W-1:0] vote_stamp_q          [Entries];
   logic       [CountBits-1:0] enabled_q;
-  logic       [ TickBits-1:0] tick_q;
-  rel_t                       rel_q;
+  logic       [  STAMP_W-1:0] now_q;
+  seq_rel_t                   rel_q;
 
   // ==========================================================================
   // Compare stage
   // ==========================================================================
 
-  function automatic logic in_window(l1id_t a, l1id_t b);
-    l1id_t d;
-    d = a - b;
-    return (d[L1ID_W-1:SlotBits] == '0) ||
-        ((d[L1ID_W-1:SlotBits] == '1) && (d[SlotBits-1:0] != '0));
-  endfunction
+  l1id_t                      sel_last_q;
+  l1id_t                      sel_step_q;
+  l1id_t                      sel_ecr_q;
+  l1id_t                      sel_held_next_q;
 
-  // The first slot count of L1IDs after the next ECR
-  function automatic logic ecr_start(logic [7:0] a_ecr, logic [L1ID_W-9:SlotBits] a_count,
-                                     logic [7:0] b_ecr);
-    return (a_ecr == b_ecr + 8'd1) && (a_count == '0);
-  endfunction
+  // The link's L and held L1ID are selected and stepped a cycle early. Only
+  // the link's own decisions change them, and a link has one fragment in the
+  // pipeline at a time, so nothing changes them in between. A held fragment
+  // released in the cycle before is here already, with its L still on the
+  // way to last_q.
+  l1id_t                      pre_last;
 
-  l1id_t cmp_last;
-  l1id_t cmp_held;
-  l1id_t cmp_step;
-  l1id_t dist_last;
-  l1id_t dist_ref;
-  l1id_t dist_prev;
-  rel_t  rel_d;
-
-  assign cmp_last  = last_q[cmp_link_i];
-  assign cmp_held  = hold_q[cmp_link_i].l1id;
-  assign cmp_step  = cmp_last + 1'b1;
-  assign dist_last = cmp_l1id_i - cmp_last;
-  assign dist_ref  = cmp_l1id_i - ref_q;
-  assign dist_prev = cmp_l1id_i - dec_entry_i.l1id;
-
-  always_comb begin
-    rel_d.next = (dist_last == l1id_t'(1));
-    rel_d.ecr = (cmp_l1id_i == {cmp_last[L1ID_W-1-:8] + 8'd1, 24'd0});
-    rel_d.ahead = !dist_last[L1ID_W-1] && (dist_last[L1ID_W-2:1] != '0);
-    rel_d.skip2 = (dist_last == l1id_t'(2));
-    rel_d.held_next = (cmp_l1id_i == cmp_held + 1'b1);
-    rel_d.in_window = in_window(cmp_l1id_i, ref_q);
-    rel_d.in_window_prev = in_window(cmp_l1id_i, dec_entry_i.l1id);
-    rel_d.step_window = in_window(cmp_step, ref_q);
-    rel_d.step_window_prev = in_window(cmp_step, dec_entry_i.l1id);
-    rel_d.last_window = in_window(cmp_last, ref_q);
-    rel_d.last_window_prev = in_window(cmp_last, dec_entry_i.l1id);
-    rel_d.in_window_old = in_window(cmp_l1id_i, ref_old_q);
-    rel_d.ecr_start =
-        ecr_start(cmp_l1id_i[L1ID_W-1-:8], cmp_l1id_i[L1ID_W-9:SlotBits], ref_q[L1ID_W-1-:8]);
-    rel_d.ecr_start_prev = ecr_start(cmp_l1id_i[L1ID_W-1-:8], cmp_l1id_i[L1ID_W-9:SlotBits],
-                                     dec_entry_i.l1id[L1ID_W-1-:8]);
-    rel_d.step_window_old = in_window(cmp_step, ref_old_q);
-    rel_d.last_window_old = in_window(cmp_last, ref_old_q);
-    rel_d.ref_newer = !dist_ref[L1ID_W-1] && (dist_ref != '0);
-    rel_d.ref_newer_prev = !dist_prev[L1ID_W-1] && (dist_prev != '0);
-    rel_d.step = cmp_step;
-  end
+  assign pre_last = (release_write_q && (release_write_link_q == pre_link_i)) ?
+      release_write_value_q : last_q[pre_link_i];
 
   always_ff @(posedge clk_i) begin
-    rel_q <= rel_d;
+    sel_last_q      <= pre_last;
+    sel_step_q      <= l1id_next(pre_last);
+    sel_ecr_q       <= {pre_last[L1ID_W-1-:8] + 8'd1, 24'd0};
+    sel_held_next_q <= l1id_next(hold_q[pre_link_i].l1id);
+  end
+
+  seq_rel_t rel_d;
+
+  lrb_assemble_seq_cmp #(
+      .CFG(CFG)
+  ) u_cmp (
+      .l1id_i     (cmp_l1id_i),
+      .tag_i      (cmp_tag_i),
+      .last_i     (sel_last_q),
+      .step_i     (sel_step_q),
+      .ecr_i      (sel_ecr_q),
+      .held_next_i(sel_held_next_q),
+      .ref_i      (ref_q),
+      .ref_up_i   (ref_up_q),
+      .ref_down_i (ref_down_q),
+      .old_i      (ref_old_q),
+      .old_up_i   (old_up_q),
+      .old_down_i (old_down_q),
+      .prev_i     (dec_entry_i.l1id),
+      .prev_up_i  (prev_up_q),
+      .prev_down_i(prev_down_q),
+      .rel_o      (rel_d)
+  );
+
+  // The compare stage's L1ID is the decision stage's one cycle later
+  always_ff @(posedge clk_i) begin
+    rel_q       <= rel_d;
+    prev_up_q   <= cmp_l1id_i[L1ID_W-1:SlotBits] + 1'b1;
+    prev_down_q <= cmp_l1id_i[L1ID_W-1:SlotBits] - 1'b1;
   end
 
   // ==========================================================================
@@ -195,6 +193,7 @@ module lrb_assemble_seq
   index_t                   free_idx;
   logic                     majority;
   logic                     set_last;
+  logic                     set_mark;
   l1id_t                    new_last;
   logic                     set_ref;
   logic                     ref_cand;
@@ -203,6 +202,8 @@ module lrb_assemble_seq
   logic                     withdraw;
   hold_kind_e               new_kind;
   logic                     write_hold;
+  logic                     hold_back;
+  entry_t                   hold_entry;
   entry_t                   target;
   entry_t                   op;
   link_t                    link;
@@ -216,16 +217,20 @@ module lrb_assemble_seq
   logic old_win;
   logic old_step_win;
   logic old_last_win;
+  logic old_tag_win;
+  logic tag_win;
 
   always_comb begin
     if (ref_set_q && ref_cross_q) begin
       old_win      = rel_q.in_window;
       old_step_win = rel_q.step_window;
       old_last_win = rel_q.last_window;
+      old_tag_win  = rel_q.tag_window;
     end else begin
       old_win      = ref_old_valid_q && rel_q.in_window_old;
       old_step_win = ref_old_valid_q && rel_q.step_window_old;
       old_last_win = ref_old_valid_q && rel_q.last_window_old;
+      old_tag_win  = ref_old_valid_q && rel_q.tag_window_old;
     end
   end
 
@@ -234,6 +239,8 @@ module lrb_assemble_seq
   assign step_win = (ref_set_q ? rel_q.step_window_prev : rel_q.step_window) || old_step_win;
   assign last_win = (ref_set_q ? rel_q.last_window_prev : rel_q.last_window) || old_last_win;
   assign ref_newer = ref_set_q ? rel_q.ref_newer_prev : rel_q.ref_newer;
+  assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
+      (ref_set_q ? rel_q.tag_ecr_start_prev : rel_q.tag_ecr_start);
   assign fresh = first_q[link] || !ref_valid_q || !last_win;
   // Until the first vote after a reset sets the reference, only a fragment
   // judged without a vote is placed at once.
@@ -244,7 +251,7 @@ module lrb_assemble_seq
     hit  = '0;
     free = '0;
     for (int e = 0; e < int'(Entries); e++) begin
-      hit[e]  = vote_valid_q[e] && (vote_l1id_q[e] == op.l1id);
+      hit[e]  = vote_valid_q[e] && vote_match_q[e];
       free[e] = !vote_valid_q[e];
     end
     vote_idx = '0;
@@ -269,6 +276,7 @@ module lrb_assemble_seq
     target       = held;
     target.seq   = 1'b0;
     set_last     = 1'b0;
+    set_mark     = 1'b0;
     new_last     = op.l1id;
     ref_cand     = dec_valid_i && op.refcand;
     take_vote    = 1'b0;
@@ -276,11 +284,24 @@ module lrb_assemble_seq
     withdraw     = 1'b0;
     new_kind     = kind;
     write_hold   = 1'b0;
+    hold_back    = 1'b0;
+    hold_entry   = op;
 
     if (dec_valid_i && op.drop) begin
       act_o = ACT_DROP;
     end else if (dec_valid_i && dec_seq_i) begin
       case (kind)
+        HOLD_BACK: begin
+          // A fragment held behind L goes to L + 1 unless the link's next
+          // fragment is L + 1 itself
+          act_o = ACT_RESOLVE;
+          if (rel_q.next) begin
+            target.drop = 1'b1;
+          end else begin
+            set_last = 1'b1;
+            new_last = held.l1id;
+          end
+        end
         HOLD_AHEAD, HOLD_TAKEN, HOLD_LAPSED: begin
           // A held fragment is placed before the next one is judged
           act_o = ACT_RESOLVE;
@@ -295,6 +316,7 @@ module lrb_assemble_seq
             target.desc.err.evmm = 1'b1;
           end else begin
             target.desc.err.evmm = 1'b1;
+            set_mark = 1'b1;
           end
           set_last = (kind != HOLD_LAPSED);
           new_last = target.l1id;
@@ -317,10 +339,10 @@ module lrb_assemble_seq
             set_last = 1'b1;
             ref_cand = 1'b1;
           end else if (!ref_valid_q || !in_win) begin
-            // Only an enabled link votes, and only for an L1ID ahead of the
-            // reference, because a step back needs a flush
-            if (!op.novote && vote_room && (kind == HOLD_NONE) && link_en_i[link] &&
-                (!ref_valid_q || ref_newer)) begin
+            // Only an enabled link votes. An L1ID behind the reference votes
+            // too, because after 128 ECRs without a fragment a new L1ID
+            // compares older than the reference.
+            if (!op.novote && vote_room && (kind == HOLD_NONE) && link_en_i[link]) begin
               take_vote = 1'b1;
               if (majority) begin
                 acquire  = 1'b1;
@@ -328,7 +350,8 @@ module lrb_assemble_seq
               end else begin
                 act_o = ACT_VOTE;
               end
-            end else if (step_win) begin
+            end else if (step_win && !fresh) begin
+              // The L of a fresh link is stale and is never stepped
               act_o    = ACT_STEP;
               target   = op;
               target.seq = 1'b0;
@@ -343,8 +366,30 @@ module lrb_assemble_seq
             if (op.novote || (kind != HOLD_NONE)) begin
               evmm_o   = 1'b1;
               set_last = 1'b1;
+              set_mark = 1'b1;
             end else begin
               act_o = ACT_HOLD;
+            end
+          end else if (rel_q.same) begin
+            act_o = ACT_DUP;
+          end else if (!mark_q[link]) begin
+            // A link never steps back, so an L1ID behind L is damage. It is
+            // held with L + 1 as its place.
+            if (!step_win) begin
+              act_o = ACT_DROP;
+            end else if (op.novote || (kind != HOLD_NONE)) begin
+              act_o    = ACT_STEP;
+              target   = op;
+              target.seq = 1'b0;
+              target.l1id = rel_q.step;
+              target.desc.err.evmm = 1'b1;
+              set_last = 1'b1;
+              new_last = rel_q.step;
+            end else begin
+              act_o                    = ACT_HOLD;
+              hold_back                = 1'b1;
+              hold_entry.l1id          = rel_q.step;
+              hold_entry.desc.err.evmm = 1'b1;
             end
           end
         end
@@ -375,7 +420,7 @@ module lrb_assemble_seq
           park_entry_o = held;
         end
       end
-      ACT_DROP: begin
+      ACT_DROP, ACT_DUP: begin
         if (kind == HOLD_NEXT) begin
           park_o       = 1'b1;
           park_ready_o = 1'b1;
@@ -389,7 +434,7 @@ module lrb_assemble_seq
     case (act_o)
       ACT_HOLD: begin
         write_hold = 1'b1;
-        new_kind   = HOLD_AHEAD;
+        new_kind   = hold_back ? HOLD_BACK : HOLD_AHEAD;
       end
       ACT_VOTE: begin
         write_hold = 1'b1;
@@ -399,7 +444,7 @@ module lrb_assemble_seq
         write_hold = 1'b1;
         new_kind   = HOLD_NEXT;
       end
-      ACT_SLOT, ACT_DROP: begin
+      ACT_SLOT, ACT_DROP, ACT_DUP: begin
         if (dec_valid_i && (kind == HOLD_NEXT) && !(act_o == ACT_SLOT && dec_wait_i)) begin
           new_kind = HOLD_NONE;
         end
@@ -407,6 +452,12 @@ module lrb_assemble_seq
       default: ;
     endcase
   end
+
+  // A released tag outside the window is free for an L1ID inside it. A
+  // vote moves the window to the voted L1ID, where no other tag of its slot
+  // lies.
+  assign acquire_o = acquire;
+  assign tag_free_o = in_win && !tag_win;
 
   // The reference moves only with a fragment placed in sequence, so it stays
   // among the open events and the window covers all of them.
@@ -429,9 +480,9 @@ module lrb_assemble_seq
     aged_match = '0;
     ready      = '0;
     for (int k = 0; k < int'(Links); k++) begin
-      aged_match[k] = aged_valid_i && (hold_kind_q[k] == HOLD_AHEAD) &&
+      aged_match[k] = aged_valid_i && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK}) &&
           (hold_q[k].l1id == aged_tag_i);
-      ready[k] = (release_q[k] && (hold_kind_q[k] == HOLD_AHEAD)) ||
+      ready[k] = (release_q[k] && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK})) ||
           (hold_kind_q[k] inside {HOLD_TAKEN, HOLD_LAPSED});
     end
     offer_mask = '0;
@@ -463,9 +514,25 @@ module lrb_assemble_seq
   // State update
   // ==========================================================================
 
-  mask_t wake;
-  mask_t enabled_rise;
-  mask_t held_ahead;
+  mask_t               wake;
+  mask_t               enabled_rise;
+  mask_t               held_ahead;
+  logic  [Entries-1:0] lapse;
+  logic  [Entries-1:0] lapse_q;
+  mask_t               back_due;
+  mask_t               back_due_q;
+
+  // A candidate lapses after the timeout, so the links of one event have the
+  // whole skew allowed for the event itself to vote. A fragment held behind
+  // L goes to L + 1 after the timeout even if nothing follows it.
+  always_comb begin
+    for (int e = 0; e < int'(Entries); e++) begin
+      lapse[e] = stamp_due(now_q, vote_stamp_q[e], timeout_i);
+    end
+    for (int k = 0; k < int'(Links); k++) begin
+      back_due[k] = (hold_kind_q[k] == HOLD_BACK) && stamp_due(now_q, hold_stamp_q[k], timeout_i);
+    end
+  end
 
   assign enabled_rise = link_en_i & ~link_en_q;
 
@@ -477,9 +544,16 @@ module lrb_assemble_seq
         hold_vote_q[k] <= '0;
       end
       first_q         <= '1;
+      mark_q          <= '0;
+      last_write_q    <= 1'b0;
+      release_write_q <= 1'b0;
       link_en_q       <= '0;
       release_q       <= '0;
       ref_q           <= '0;
+      ref_up_q        <= block_t'(1);
+      ref_down_q      <= '1;
+      old_up_q        <= block_t'(1);
+      old_down_q      <= '1;
       ref_valid_q     <= 1'b0;
       ref_set_q       <= 1'b0;
       ref_cross_q     <= 1'b0;
@@ -489,34 +563,56 @@ module lrb_assemble_seq
       foreach (vote_links_q[e]) begin
         vote_links_q[e] <= '0;
         vote_count_q[e] <= '0;
-        vote_age_q[e]   <= '0;
+        vote_stamp_q[e] <= '0;
         vote_l1id_q[e]  <= '0;
       end
-      enabled_q <= '0;
-      tick_q    <= '0;
-      wake      <= '0;
+      enabled_q  <= '0;
+      now_q      <= '0;
+      lapse_q    <= '0;
+      back_due_q <= '0;
+      wake       <= '0;
     end else begin
       link_en_q <= link_en_i;
       enabled_q <= CountBits'($countones(link_en_i));
-      tick_q <= (32'(tick_q) == EVENT_CYCLES - 1) ? '0 : tick_q + 1'b1;
+      now_q <= now_q + 1'b1;
+      // A lapse takes effect a cycle after the age is reached, and never on
+      // the age of the entry's previous candidate
+      lapse_q <= lapse & ~((take_vote && !acquire && !vote_hit) ? (Entries'(1) << vote_idx) : '0);
+      back_due_q <= back_due & ~(write_hold ? (mask_t'(1) << link) : '0);
       ref_set_q <= set_ref || acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
           (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8]);
       wake <= '0;
 
-      // Decision of this cycle
-      if (set_last) begin
-        last_q[link]  <= new_last;
-        first_q[link] <= 1'b0;
+      // L of the decision before. It is written a cycle late because set_last
+      // is too late to reach every link's L in its own cycle. The link's next
+      // fragment reads L two cycles after its decision at the earliest.
+      last_write_q <= set_last;
+      if (last_write_q) begin
+        last_q[last_write_link_q] <= last_write_value_q;
+        mark_q[last_write_link_q] <= last_write_mark_q;
+        if (last_write_first_q) first_q[last_write_link_q] <= 1'b0;
       end
+      release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED);
+      if (release_write_q) begin
+        last_q[release_write_link_q] <= release_write_value_q;
+        mark_q[release_write_link_q] <= 1'b0;
+        if (release_write_first_q) first_q[release_write_link_q] <= 1'b0;
+      end
+
+      // Decision of this cycle
       if (set_ref || acquire) begin
         ref_q       <= op.l1id;
+        ref_up_q    <= prev_up_q;
+        ref_down_q  <= prev_down_q;
         ref_valid_q <= 1'b1;
       end
       if (acquire) begin
         ref_old_valid_q <= 1'b0;
       end else if (set_ref && ref_valid_q && (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8])) begin
         ref_old_q       <= ref_q;
+        old_up_q        <= ref_up_q;
+        old_down_q      <= ref_down_q;
         ref_old_valid_q <= 1'b1;
       end
       if (write_hold || (new_kind != kind)) begin
@@ -525,21 +621,16 @@ module lrb_assemble_seq
       if (take_vote) begin
         hold_vote_q[link] <= vote_idx;
       end
-      release_q <= (release_q | aged_match) & held_ahead &
+      release_q <= (release_q | aged_match | back_due_q) & held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
 
-      // Votes and their age
-      for (int e = 0; e < int'(Entries); e++) begin
-        if (vote_valid_q[e] && (32'(tick_q) == EVENT_CYCLES - 1)) begin
-          vote_age_q[e] <= vote_age_q[e] + 1'b1;
-        end
-      end
+      // Votes
       if (take_vote && !acquire) begin
         vote_valid_q[vote_idx] <= 1'b1;
         vote_l1id_q[vote_idx]  <= op.l1id;
         vote_links_q[vote_idx] <= vote_links_q[vote_idx] | (mask_t'(1) << link);
         vote_count_q[vote_idx] <= vote_hit ? vote_count_q[vote_idx] + 1'b1 : CountBits'(1);
-        if (!vote_hit) vote_age_q[vote_idx] <= '0;
+        if (!vote_hit) vote_stamp_q[vote_idx] <= now_q;
       end
       if (withdraw) begin
         vote_links_q[hold_vote_q[link]] <= vote_links_q[hold_vote_q[link]] & ~(mask_t'(1) << link);
@@ -553,7 +644,7 @@ module lrb_assemble_seq
       // other candidates lapse with it, as does one that grew too old, and
       // are judged again without a vote.
       for (int e = 0; e < int'(Entries); e++) begin
-        if (acquire || (vote_valid_q[e] && (32'(vote_age_q[e]) >= Slots))) begin
+        if (acquire || (vote_valid_q[e] && lapse_q[e])) begin
           vote_valid_q[e] <= 1'b0;
           vote_links_q[e] <= '0;
           vote_count_q[e] <= '0;
@@ -568,13 +659,9 @@ module lrb_assemble_seq
         end
       end
 
-      // Release of a held fragment
+      // Release of a held fragment, whose L is written a cycle later
       if (rel_take_i) begin
         hold_kind_q[rel_link] <= HOLD_NONE;
-        if (hold_kind_q[rel_link] != HOLD_LAPSED) begin
-          last_q[rel_link]  <= hold_q[rel_link].l1id;
-          first_q[rel_link] <= 1'b0;
-        end
       end
 
       // A link enabled again takes its next fragment in the window as in
@@ -585,16 +672,42 @@ module lrb_assemble_seq
     end
   end
 
+  // The candidates are matched against the compare stage's L1ID, and an
+  // entry written by this decision against the decision's own L1ID. This
+  // takes the 32-bit compares out of the decision stage.
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < int'(Entries); e++) begin
+      if (take_vote && !acquire && (vote_idx == index_t'(e))) begin
+        vote_match_q[e] <= (cmp_l1id_i == op.l1id);
+      end else begin
+        vote_match_q[e] <= (cmp_l1id_i == vote_l1id_q[e]);
+      end
+    end
+  end
+
+  // Writes of L on their way. A link enabled in the cycle of its decision
+  // stays fresh.
+  always_ff @(posedge clk_i) begin
+    last_write_link_q <= link;
+    last_write_value_q <= new_last;
+    last_write_mark_q <= set_mark;
+    last_write_first_q <= !enabled_rise[link];
+    release_write_link_q <= rel_link;
+    release_write_value_q <= hold_q[rel_link].l1id;
+    release_write_first_q <= !enabled_rise[rel_link];
+  end
+
   always_ff @(posedge clk_i) begin
     if (write_hold) begin
-      hold_q[link] <= op;
+      hold_q[link]       <= hold_entry;
+      hold_stamp_q[link] <= now_q;
     end
   end
 
   assign wake_o = wake;
 
   always_comb begin
-    foreach (hold_kind_q[k]) held_ahead[k] = (hold_kind_q[k] == HOLD_AHEAD);
+    foreach (hold_kind_q[k]) held_ahead[k] = (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK});
   end
 
   assign hold_ahead_o = (held_ahead != '0);
@@ -603,7 +716,73 @@ module lrb_assemble_seq
   // Assertions
   // ==========================================================================
 
-`ifndef SYNTHESIS
+`ifdef SYNTHESIS
+  logic unused_pre;
+  assign unused_pre = pre_valid_i;
+`else
+  logic cmp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= 1'b0;
+    end else begin
+      cmp_valid_q <= pre_valid_i;
+    end
+  end
+
+  a_early_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_valid_q |-> (sel_last_q == last_q[cmp_link_i]) &&
+      ((hold_kind_q[cmp_link_i] == HOLD_NONE) ||
+       (sel_held_next_q == hold_q[cmp_link_i].l1id + 1'b1)))
+  else $error("lrb_assemble_seq: L of link %0d changed under its own fragment", cmp_link_i);
+
+  a_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ref_up_q == ref_q[L1ID_W-1:SlotBits] + 1'b1) &&
+      (ref_down_q == ref_q[L1ID_W-1:SlotBits] - 1'b1) &&
+      (old_up_q == ref_old_q[L1ID_W-1:SlotBits] + 1'b1) &&
+      (old_down_q == ref_old_q[L1ID_W-1:SlotBits] - 1'b1) &&
+      (!$past(
+      rst_ni
+  ) || (prev_up_q == dec_entry_i.l1id[L1ID_W-1:SlotBits] + 1'b1)))
+  else $error("lrb_assemble_seq: stepped blocks out of step with the reference");
+
+  logic [Entries-1:0] hit_exact;
+
+  always_comb begin
+    for (int e = 0; e < int'(Entries); e++) begin
+      hit_exact[e] = vote_valid_q[e] && (vote_l1id_q[e] == op.l1id);
+    end
+  end
+
+  a_vote_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_i |-> (hit == hit_exact))
+  else $error("lrb_assemble_seq: early candidate match %b, candidates %b", hit, hit_exact);
+
+  // L as the links see it, with the write still on its way, for the testbench
+  /* verilator lint_off UNUSED */
+  l1id_t last_now[Links];
+  /* verilator lint_on UNUSED */
+
+  always_comb begin
+    for (int k = 0; k < int'(Links); k++) begin
+      if (release_write_q && (release_write_link_q == link_t'(k))) begin
+        last_now[k] = release_write_value_q;
+      end else if (last_write_q && (last_write_link_q == link_t'(k))) begin
+        last_now[k] = last_write_value_q;
+      end else begin
+        last_now[k] = last_q[k];
+      end
+    end
+  end
+
+  a_last_write_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_write_q |-> (!dec_valid_i || (link != last_write_link_q)) &&
+      (!pre_valid_i || (pre_link_i != last_write_link_q)))
+  else $error("lrb_assemble_seq: link %0d read its L before the write", last_write_link_q);
+
   a_release_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_take_i |-> !busy_i[rel_link])
   else $error("lrb_assemble_seq: held fragment of busy link %0d sent", rel_link);

@@ -28,6 +28,10 @@ module lrb_assemble_table
     input logic        [CFG.links-1:0] wr_expected_i,
     input logic                        wr_open_i,
 
+    // Released slots freed after a vote, but for one
+    input logic                clear_i,
+    input logic [SlotBits-1:0] clear_keep_i,
+
     output logic [CFG.slots-1:0] slot_open_o,
     output logic [CFG.slots-1:0] slot_cover_o
 );
@@ -35,10 +39,56 @@ module lrb_assemble_table
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned Links = CFG.links;
 
-  slot_state_e             state_q   [Slots];
-  logic        [Links-1:0] present_q [Slots];
-  logic        [Links-1:0] expected_q[Slots];
-  logic        [Slots-1:0] cover_q;
+  slot_state_e                state_q          [Slots];
+  logic        [   Links-1:0] present_q        [Slots];
+  logic        [   Links-1:0] expected_q       [Slots];
+  logic        [   Slots-1:0] cover_q;
+  logic                       write_q;
+  logic        [SlotBits-1:0] write_slot_q;
+  slot_state_e                write_state_q;
+  logic        [   Links-1:0] write_present_q;
+  logic        [   Links-1:0] write_expected_q;
+  slot_state_e                state            [Slots];
+  logic        [   Links-1:0] present          [Slots];
+  logic        [   Links-1:0] expected         [Slots];
+
+  // ==========================================================================
+  // Write stage
+  // ==========================================================================
+
+  // The decision's write is registered and reaches the slots a cycle later,
+  // because the decision cannot fan out to every slot within its own cycle.
+  // Every read sees the registered write, so the table reads as if written
+  // at once. A clear never meets it, because the clear follows the vote's
+  // decision and keeps the slot that this decision writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_slot_q     <= wr_slot_i;
+    write_state_q    <= wr_state_i;
+    write_present_q  <= wr_present_i;
+    write_expected_q <= wr_expected_i;
+  end
+
+  always_comb begin
+    foreach (state_q[s]) begin
+      if (write_q && (write_slot_q == SlotBits'(s))) begin
+        state[s]    = write_state_q;
+        present[s]  = write_present_q;
+        expected[s] = write_expected_q;
+      end else begin
+        state[s]    = state_q[s];
+        present[s]  = present_q[s];
+        expected[s] = expected_q[s];
+      end
+    end
+  end
 
   // ==========================================================================
   // Slot storage
@@ -51,22 +101,33 @@ module lrb_assemble_table
         present_q[s]  <= '0;
         expected_q[s] <= '0;
       end
-    end else if (wr_valid_i) begin
-      state_q[wr_slot_i]    <= wr_state_i;
-      present_q[wr_slot_i]  <= wr_present_i;
-      expected_q[wr_slot_i] <= wr_expected_i;
+    end else begin
+      if (clear_i) begin
+        foreach (state_q[s]) begin
+          if ((state_q[s] == SLOT_RELEASED) && (SlotBits'(s) != clear_keep_i)) begin
+            state_q[s] <= SLOT_FREE;
+          end
+        end
+      end
+      if (write_q) begin
+        state_q[write_slot_q]    <= write_state_q;
+        present_q[write_slot_q]  <= write_present_q;
+        expected_q[write_slot_q] <= write_expected_q;
+      end
     end
   end
 
   // Read with the write of this cycle
   always_comb begin
-    rd_state_o    = state_q[rd_slot_i];
-    rd_present_o  = present_q[rd_slot_i];
-    rd_expected_o = expected_q[rd_slot_i];
+    rd_state_o    = state[rd_slot_i];
+    rd_present_o  = present[rd_slot_i];
+    rd_expected_o = expected[rd_slot_i];
     if (wr_valid_i && (wr_slot_i == rd_slot_i)) begin
       rd_state_o    = wr_state_i;
       rd_present_o  = wr_present_i;
       rd_expected_o = wr_expected_i;
+    end else if (clear_i && (rd_state_o == SLOT_RELEASED) && (rd_slot_i != clear_keep_i)) begin
+      rd_state_o = SLOT_FREE;
     end
   end
 
@@ -76,7 +137,7 @@ module lrb_assemble_table
 
   always_comb begin
     foreach (state_q[s]) begin
-      slot_open_o[s] = (state_q[s] == SLOT_OPEN);
+      slot_open_o[s] = (state[s] == SLOT_OPEN);
     end
   end
 
@@ -85,8 +146,7 @@ module lrb_assemble_table
       cover_q <= '0;
     end else begin
       foreach (state_q[s]) begin
-        cover_q[s] <= (state_q[s] == SLOT_OPEN) &&
-            ((expected_q[s] & link_en_i & ~present_q[s]) == '0);
+        cover_q[s] <= (state[s] == SLOT_OPEN) && ((expected[s] & link_en_i & ~present[s]) == '0);
       end
     end
   end
@@ -101,7 +161,7 @@ module lrb_assemble_table
   logic wr_legal;
 
   always_comb begin
-    case (state_q[wr_slot_i])
+    case (state[wr_slot_i])
       SLOT_FREE:     wr_legal = (wr_state_i inside {SLOT_OPEN, SLOT_QUEUED}) && wr_open_i;
       SLOT_OPEN:     wr_legal = (wr_state_i inside {SLOT_OPEN, SLOT_QUEUED}) && !wr_open_i;
       SLOT_QUEUED:   wr_legal = (wr_state_i == SLOT_RELEASED) && !wr_open_i;
@@ -116,9 +176,14 @@ module lrb_assemble_table
     $error(
         "lrb_assemble_table: slot %0d moves from %s to %s",
         wr_slot_i,
-        state_q[wr_slot_i].name(),
+        state[wr_slot_i].name(),
         wr_state_i.name()
     );
+
+  a_clear_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (clear_i && write_q) |-> (write_slot_q == clear_keep_i))
+  else $error("lrb_assemble_table: clear meets the write of slot %0d", write_slot_q);
 
   a_open_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -66,6 +66,7 @@ module lrb_assemble_tb
   logic         [  Links-1:0] link_en;
   logic         [   SLOT_W:0] slots_used;
   asm_evt_t     [  Links-1:0] evt;
+  asm_rpt_t                   rpt;
   logic         [STAMP_W-1:0] timeout;
   logic                       use_sweep = 1'b0;
 
@@ -78,7 +79,8 @@ module lrb_assemble_tb
       .chain_t (chain_t),
       .tclose_t(tclose_t),
       .close_t (close_t),
-      .desc_t  (desc_t)
+      .desc_t  (desc_t),
+      .rpt_t   (asm_rpt_t)
   ) u_assemble (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -109,8 +111,10 @@ module lrb_assemble_tb
       .release_ready_o(release_ready),
       .release_slot_i (release_slot),
       .link_en_i      (link_en),
+      .timeout_i      (timeout),
       .slots_used_o   (slots_used),
-      .evt_o          (evt)
+      .evt_o          (evt),
+      .rpt_o          (rpt)
   );
 
   lrb_timeout #(
@@ -147,6 +151,22 @@ module lrb_assemble_tb
       errors++;
       $error("lrb_assemble_tb: cycle %0d: %s", cycle, what);
     end
+  endfunction
+
+  // The report carries the fragment's own L1ID and receive checks whenever
+  // the link's events are set
+  function automatic void check_rpt(int link, logic [31:0] own, rx_check_t rx, asm_evt_t want);
+    asm_rpt_t exp;
+    exp = '0;
+    if (want != '0) begin
+      exp.valid = 1'b1;
+      exp.link  = LINK_W'(link);
+      exp.l1id  = own;
+      exp.check = rx;
+      exp.evt   = want;
+    end
+    check(rpt.valid == exp.valid && (!exp.valid || rpt == exp), $sformatf(
+          "report %p, model %p", rpt, exp));
   endfunction
 
   // ==========================================================================
@@ -187,6 +207,7 @@ module lrb_assemble_tb
     bit          drop;
     bit          refcand;
     logic [31:0] own;
+    rx_check_t   check;
     longint      issue;
   } mop_t;
 
@@ -197,7 +218,8 @@ module lrb_assemble_tb
     H_VOTE,
     H_TAKEN,
     H_LAPSED,
-    H_NEXT
+    H_NEXT,
+    H_BACK
   } mhold_e;
 
   typedef struct {
@@ -252,6 +274,9 @@ module lrb_assemble_tb
   int                     n_window_lag;
   int                     p_corrupt = 0;
   bit                     m_first         [Links];
+  bit                     m_mark          [Links];
+  longint                 m_hold_at       [Links];
+  bit                     m_voted;
   mhold_e                 m_hold_kind     [Links];
   mop_t                   m_hold          [Links];
   bit                     m_aged          [Links];
@@ -278,6 +303,8 @@ module lrb_assemble_tb
     o.novote = 1'b0;
     o.drop = 1'b0;
     o.refcand = 1'b0;
+    o.own = '0;
+    o.check = '0;
     o.issue = cycle;
     return o;
   endfunction
@@ -340,6 +367,7 @@ module lrb_assemble_tb
       m_busy[k]      = 1'b0;
       m_parked[k]    = 1'b0;
       m_first[k]     = 1'b1;
+      m_mark[k]      = 1'b0;
       m_hold_kind[k] = H_NONE;
       m_aged[k]      = 1'b0;
     end
@@ -363,10 +391,12 @@ module lrb_assemble_tb
     hist_l1id.delete();
   endfunction
 
-  // A released tag more than 64 ECRs behind the newest placed L1ID
-  function automatic bit m_stale(int s);
-    return (m_state[s] == MS_RELEASED) && m_newest_valid &&
-        ((m_newest[31:24] - m_tag[s][31:24]) > 8'd64);
+  // A released tag outside the window, for an L1ID inside it. A fragment that
+  // took the reference by the vote sees only its own L1ID in its slot.
+  function automatic bit m_stale(int s, logic [31:0] l1id);
+    if (m_state[s] != MS_RELEASED) return 1'b0;
+    if (m_voted) return m_tag[s] != l1id;
+    return m_in_window_x(l1id) && !m_in_window_x(m_tag[s]);
   endfunction
 
   // Slot rules as the specification states them, with a stale released slot
@@ -385,7 +415,7 @@ module lrb_assemble_tb
         return (m_tag[s] != l1id && newer(l1id, m_tag[s])) ? R_WAIT : R_LATE;
       end
       MS_RELEASED: begin
-        if (!m_stale(s) && !newer(l1id, m_tag[s])) return R_LATE;
+        if (!m_stale(s, l1id) && !newer(l1id, m_tag[s])) return R_LATE;
       end
       default: ;
     endcase
@@ -425,7 +455,8 @@ module lrb_assemble_tb
     A_VOTE,
     A_PARK,
     A_BLOCK,
-    A_DROP
+    A_DROP,
+    A_DUP
   } mact_e;
 
   function automatic bit m_window(logic [31:0] a, logic [31:0] b);
@@ -460,6 +491,7 @@ module lrb_assemble_tb
     mop_t        held;
     bit          fresh;
     bit          in_seq;
+    int          other_before;
     k    = op.link;
     x    = op.l1id;
     last = m_last[k];
@@ -481,6 +513,7 @@ module lrb_assemble_tb
       );
     step    = last + 1;
     held    = m_hold[k];
+    other_before = n_seq.exists("other") ? n_seq["other"] : 0;
     park_op = op;
     evmm    = 1'b0;
     if (op.drop) begin
@@ -490,6 +523,24 @@ module lrb_assemble_tb
     if (!op.seq) return A_SLOT;
 
     case (m_hold_kind[k])
+      H_BACK: begin
+        park_op        = held;
+        park_op.seq    = 1'b0;
+        park_op.novote = 1'b0;
+        if (x == step) begin
+          m_count("back extra");
+          park_op.drop = 1'b1;
+        end else begin
+          m_count("back");
+          m_last[k]  = held.l1id;
+          m_first[k] = 1'b0;
+          m_mark[k]  = 1'b0;
+        end
+        m_hold[k]      = op;
+        m_hold_kind[k] = H_NEXT;
+        m_aged[k]      = 1'b0;
+        return A_PARK;
+      end
       H_AHEAD, H_TAKEN, H_LAPSED: begin
         park_op        = held;
         park_op.seq    = 1'b0;
@@ -511,6 +562,7 @@ module lrb_assemble_tb
         if (m_hold_kind[k] != H_LAPSED) begin
           m_last[k]  = park_op.l1id;
           m_first[k] = 1'b0;
+          m_mark[k]  = (n_seq["other"] != other_before);
         end
         park_op.slot   = slot_of(park_op.l1id);
         m_hold[k]      = op;
@@ -544,6 +596,7 @@ module lrb_assemble_tb
       m_count("in sequence");
       m_last[k] = x;
       m_first[k] = 1'b0;
+      m_mark[k] = 1'b0;
       // The reference moves when the fragment is placed
       park_op.refcand = 1'b1;
       return A_SLOT;
@@ -551,9 +604,7 @@ module lrb_assemble_tb
     if (!m_ref_valid || !m_in_window_x(x)) begin
       if (!op.novote && m_hold_kind[k] == H_NONE && (m_votes.exists(
               x
-          ) || m_votes.size() < 4) && m_en_hist[0][k] && (!m_ref_valid || newer(
-              x, m_ref
-          ))) begin
+          ) || m_votes.size() < 4) && m_en_hist[0][k]) begin
         int votes;
         votes = m_votes.exists(x) ? $countones(m_votes[x].links) : 0;
         if (2 * (votes + 1) > $countones(m_en_hist[1])) begin
@@ -563,6 +614,12 @@ module lrb_assemble_tb
           m_ref_old_valid = 1'b0;
           m_last[k]       = x;
           m_first[k]      = 1'b0;
+          m_mark[k]       = 1'b0;
+          m_voted         = 1'b1;
+          // Every released slot but the voted L1ID's own becomes free
+          for (int s = 0; s < Slots; s++) begin
+            if (m_state[s] == MS_RELEASED && s != slot_of(x)) m_state[s] = MS_FREE;
+          end
           // Every other candidate lapses and is judged again
           foreach (m_votes[c]) begin
             for (int j = 0; j < Links; j++) begin
@@ -585,7 +642,7 @@ module lrb_assemble_tb
         m_hold_kind[k]      = H_VOTE;
         return A_VOTE;
       end
-      if (m_in_window(step)) begin
+      if (m_in_window(step) && !fresh) begin
         m_count("step");
         park_op.seq           = 1'b0;
         park_op.l1id          = step;
@@ -593,6 +650,7 @@ module lrb_assemble_tb
         park_op.desc.err.evmm = 1'b1;
         m_last[k]             = step;
         m_first[k]            = 1'b0;
+        m_mark[k]             = 1'b0;
         return A_PARK;
       end
       m_count("window drop");
@@ -610,17 +668,56 @@ module lrb_assemble_tb
       evmm       = 1'b1;
       m_last[k]  = x;
       m_first[k] = 1'b0;
+      m_mark[k]  = 1'b1;
+      return A_SLOT;
     end
-    return A_SLOT;
+    // Not fresh, in the window and not ahead of L: at or behind L
+    if (x == last) begin
+      m_count("same as last");
+      return A_DUP;
+    end
+    if (m_mark[k]) begin
+      m_count("behind marked");
+      return A_SLOT;
+    end
+    if (!m_in_window(step)) begin
+      m_count("behind drop");
+      return A_DROP;
+    end
+    if (!op.novote && m_hold_kind[k] == H_NONE) begin
+      m_count("behind hold");
+      m_hold[k]               = op;
+      m_hold[k].l1id          = step;
+      m_hold[k].slot          = slot_of(step);
+      m_hold[k].desc.err.evmm = 1'b1;
+      m_hold_kind[k]          = H_BACK;
+      m_aged[k]               = 1'b0;
+      m_hold_at[k]            = m_edge - 1;
+      return A_HOLD;
+    end
+    m_count("behind");
+    park_op.seq           = 1'b0;
+    park_op.l1id          = step;
+    park_op.slot          = slot_of(step);
+    park_op.desc.err.evmm = 1'b1;
+    m_last[k]             = step;
+    m_first[k]            = 1'b0;
+    m_mark[k]             = 1'b0;
+    return A_PARK;
   endfunction
 
-  // Candidates age in units of 480 cycles counted from reset, and one
-  // older than the slot count of units lapses
+  // A candidate lapses once the timeout has passed since it was entered, and
+  // a fragment held behind L is due for L + 1 at the same age
   function automatic void m_lapse();
     logic [31:0] gone[$];
+    for (int k = 0; k < Links; k++) begin
+      if (m_hold_kind[k] == H_BACK && (m_edge - 1) - m_hold_at[k] >= longint'(timeout)) begin
+        if (!m_aged[k]) m_count("back due");
+        m_aged[k] = 1'b1;
+      end
+    end
     foreach (m_votes[x]) begin
-      if ((m_edge - 1) / lrb_assemble_pkg::EVENT_CYCLES - m_votes[x].since /
-          lrb_assemble_pkg::EVENT_CYCLES >= Slots) begin
+      if ((m_edge - 1) - m_votes[x].since >= longint'(timeout) + 1) begin
         gone.push_back(x);
         for (int j = 0; j < Links; j++) begin
           if (m_votes[x].links[j] && m_hold_kind[j] == H_VOTE) begin
@@ -653,11 +750,13 @@ module lrb_assemble_tb
     mact_e act;
     mop_t  park_op;
     bit    evmm;
+    m_voted = 1'b0;
     act = m_sequence(op, park_op, evmm);
     if (act != A_SLOT) begin
       asm_evt_t want;
       want = '0;
       want.window_drop = (act == A_DROP);
+      want.dup = (act == A_DUP);
       check(evt[op.link] == want, $sformatf(
             "link %0d L1ID %08h: events %b, sequence model %s wants %b",
             op.link,
@@ -666,9 +765,15 @@ module lrb_assemble_tb
             act.name(),
             want
             ));
+      check_rpt(op.link, op.own, op.check, want);
       check(open_valid == 1'b0, "open reported for a fragment not placed");
+      if (act == A_DUP) begin
+        n_result[R_DUP]++;
+        outcomes.push_back('{l1id: op.l1id, link: op.link, result: R_DUP, at: cycle,
+                           evmm: 1'b0, own: op.own});
+      end
       case (act)
-        A_DROP: begin
+        A_DROP, A_DUP: begin
           if (op.desc.pages != '0) begin
             exp_free.push_back('{head: op.desc.head, pages: op.desc.pages});
           end
@@ -722,6 +827,7 @@ module lrb_assemble_tb
     want.late = (r == R_LATE);
     check(got == want, $sformatf(
           "link %0d L1ID %08h: events %b, model %s wants %b", k, op.l1id, got, r.name(), want));
+    check_rpt(k, op.own, op.check, want);
     n_result[r]++;
     if ($test$plusargs("seqdebug"))
       $display("place cycle %0d link %0d %08h %s", cycle, k, op.l1id, r.name());
@@ -817,7 +923,9 @@ module lrb_assemble_tb
   function automatic void m_aged_slot(mop_t op);
     if (m_state[op.slot] != MS_OPEN) return;
     for (int k = 0; k < Links; k++) begin
-      if (m_hold_kind[k] == H_AHEAD && m_hold[k].l1id == m_tag[op.slot]) m_aged[k] = 1'b1;
+      if (m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_hold[k].l1id == m_tag[op.slot]) begin
+        m_aged[k] = 1'b1;
+      end
     end
   endfunction
 
@@ -968,7 +1076,10 @@ module lrb_assemble_tb
           K_AGED:    m_aged_slot(op);
           default:   ;
         endcase
-        if (op.kind != K_COMMIT) check(open_valid == 1'b0, "open reported for a close or release");
+        if (op.kind != K_COMMIT) begin
+          check(open_valid == 1'b0, "open reported for a close or release");
+          check(rpt.valid == 1'b0, "report for a close or release");
+        end
         for (int k = 0; k < Links; k++) begin
           if (op.kind != K_COMMIT || k != op.link) begin
             check(evt[k] == '0, $sformatf("events %b on link %0d for another decision", evt[k], k));
@@ -976,6 +1087,7 @@ module lrb_assemble_tb
         end
       end else begin
         check(open_valid == 1'b0, "open reported with no decision");
+        check(rpt.valid == 1'b0, "report with no decision");
         for (int k = 0; k < Links; k++) begin
           check(evt[k] == '0, $sformatf("events %b on link %0d with no decision", evt[k], k));
         end
@@ -1005,8 +1117,9 @@ module lrb_assemble_tb
       for (int k = 0; k < Links; k++) begin
         check(commit_block[k] == m_busy[k], $sformatf(
               "commit block %b on link %0d, model %b", commit_block[k], k, m_busy[k]));
-        check(u_assemble.u_seq.last_q[k] == m_last[k], $sformatf(
-              "last L1ID %08h on link %0d, model %08h", u_assemble.u_seq.last_q[k], k, m_last[k]));
+        check(u_assemble.u_seq.last_now[k] == m_last[k], $sformatf(
+              "last L1ID %08h on link %0d, model %08h", u_assemble.u_seq.last_now[k], k, m_last[k]
+              ));
       end
       begin
         bit          valid;
@@ -1113,7 +1226,7 @@ module lrb_assemble_tb
         int k;
         k = int'(u_assemble.held_link);
         check(
-            !m_busy[k] && ((m_hold_kind[k] == H_AHEAD && m_aged[k]) ||
+            !m_busy[k] && ((m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_aged[k]) ||
                              m_hold_kind[k] inside {H_TAKEN, H_LAPSED}),
             $sformatf("held fragment of link %0d sent in %s", k, m_hold_kind[k].name()));
         op        = m_hold[k];
@@ -1129,7 +1242,10 @@ module lrb_assemble_tb
         if (m_hold_kind[k] != H_LAPSED) begin
           m_last[k]  = op.l1id;
           m_first[k] = 1'b0;
-          m_count(m_hold_kind[k] == H_AHEAD ? "aged release" : "taken release");
+          m_mark[k]  = 1'b0;
+          m_count(
+              m_hold_kind[k] == H_AHEAD ? "aged release" :
+                  m_hold_kind[k] == H_BACK ? "aged back release" : "taken release");
         end
         m_hold_kind[k] = H_NONE;
         m_aged[k]      = 1'b0;
@@ -1169,13 +1285,14 @@ module lrb_assemble_tb
         releasing = 1'b0;
       end
       if (commit_valid && commit_ready) begin
-        op      = new_op(K_COMMIT);
-        op.link = int'(commit.link);
-        op.l1id = commit.l1id;
-        op.slot = slot_of(commit.l1id);
-        op.desc = link_q[op.link][0].desc;
-        op.seq  = 1'b1;
-        op.own  = op.l1id;
+        op       = new_op(K_COMMIT);
+        op.link  = int'(commit.link);
+        op.l1id  = commit.l1id;
+        op.slot  = slot_of(commit.l1id);
+        op.desc  = link_q[op.link][0].desc;
+        op.seq   = 1'b1;
+        op.own   = op.l1id;
+        op.check = commit.check;
         pending.push_back(op);
         check(!m_busy[op.link], $sformatf("commit accepted for busy link %0d", op.link));
         m_busy[op.link] = 1'b1;
@@ -1320,17 +1437,15 @@ module lrb_assemble_tb
             k, link_q[k].size(), m_busy[k], commit_block[k], m_hold_kind[k].name(), m_parked[k],
             m_wake_seen[k], m_last[k]);
       end
-      foreach (m_votes[x])
-      $display(
-          "lrb_assemble_tb: vote %08h links %b since %0d", x, m_votes[x].links, m_votes[x].since
-      );
-      for (int e = 0; e < 4; e++)
-      $display(
-          u_assemble.u_seq.vote_valid_q[e],
-          u_assemble.u_seq.vote_l1id_q[e],
-          u_assemble.u_seq.vote_links_q[e],
-          u_assemble.u_seq.vote_age_q[e]
-      );
+      foreach (m_votes[x]) begin
+        $display("lrb_assemble_tb: vote %08h links %b since %0d", x, m_votes[x].links,
+                 m_votes[x].since);
+      end
+      for (int e = 0; e < 4; e++) begin
+        $display("lrb_assemble_tb: candidate %0d valid %b L1ID %08h links %b since %0d", e,
+                 u_assemble.u_seq.vote_valid_q[e], u_assemble.u_seq.vote_l1id_q[e],
+                 u_assemble.u_seq.vote_links_q[e], u_assemble.u_seq.vote_stamp_q[e]);
+      end
       $fatal(1, "lrb_assemble_tb: watchdog expired at cycle %0d", cycle);
     end
   end

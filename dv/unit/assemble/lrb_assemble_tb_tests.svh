@@ -236,8 +236,10 @@ task automatic t_seq_other();
   drain(20000, 1'b0);
   expect_placed(1, base + 7, base + 7, 1'b1, "other");
   check(seq_count("other") == 1, "other next L1ID not taken");
-  // Base + 6 is now behind the link's last L1ID, and the slot rules place it
+  // Base + 6 is now behind the link's last L1ID, which the held fragment set
+  // and marked, so the slot rules place it
   expect_placed(1, base + 6, base + 6, 1'b0, "next after other");
+  check(seq_count("behind marked") == 1, "fragment behind a marked L not placed by the slot rules");
   // The link's own base + 7 then finds its place taken
   check(result_of(1, base + 7) == int'(R_DUP), "second fragment of base + 7 not a duplicate");
   check(closes_of(base + 4) == 0 && closes_of(base + 5) == 0 && closes_of(base + 7) == 1,
@@ -442,6 +444,260 @@ task automatic t_seq_random(int events);
         "no corrupted L1ID judged");
 endtask
 
+// Backward damage: link 1's fragment of event 4 carries an L1ID behind its
+// last one. It is held, and placed at L + 1 with EVMM once the link's next
+// fragment is not L + 1. Then the same with event 5 lost as well.
+task automatic t_seq_backward();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1D00_0100;
+  stream_with(base, base - 7);
+  drain(20000, 1'b0);
+  expect_placed(1, base - 7, base + 4, 1'b1, "backward");
+  expect_placed(1, base + 5, base + 5, 1'b0, "after the backward one");
+  check(seq_count("behind hold") == 1 && seq_count("back") == 1, "backward damage not held");
+  record_range(base, 10, complete, with_evmm);
+  check(complete == 10 && with_evmm == 1, $sformatf(
+        "%0d of 10 events complete, %0d with EVMM", complete, with_evmm));
+
+  base = base + 32'h100;
+  fresh('1);
+  stream_with(base, base - 2, 1'b1);
+  drain(20000, 1'b0);
+  expect_placed(1, base - 2, base + 4, 1'b1, "backward before a lost fragment");
+  expect_placed(1, base + 6, base + 6, 1'b0, "after the lost fragment");
+  check(closes_of(base + 4) == 1 && closes_of(base + 5) == 0 && closes_of(base + 6) == 1,
+        "events around the backward fragment");
+endtask
+
+// An extra fragment behind L, followed by L + 1, has no event of its link to
+// go to. It is dropped and counted, and every undamaged fragment is placed.
+task automatic t_seq_back_extra();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1E00_0100;
+  for (int e = 0; e < 10; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      send(k, base + e, cycle + 30 * e + k);
+      if (k == 1 && e == 4) send(k, base - 9, cycle + 30 * e + k + 1);
+    end
+  end
+  drain(20000, 1'b0);
+  placed_as_none(1, base - 9);
+  check(seq_count("back extra") == 1 && seq_count("drop") == 1, "extra fragment not dropped");
+  record_range(base, 10, complete, with_evmm);
+  check(complete == 10 && with_evmm == 0, $sformatf(
+        "%0d of 10 events complete, %0d with EVMM", complete, with_evmm));
+endtask
+
+// 100 kHz events with the reset timeout. Link 1's fragment of event 2 is
+// damaged backward and the link then pauses. The held fragment is placed at
+// L + 1 with EVMM when that event reaches three quarters of its timeout, so
+// the event closes complete.
+task automatic t_seq_back_aged();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1F00_0200;
+  timeout = RST_TIMEOUT;
+  use_sweep = 1'b1;
+  for (int e = 0; e < 6; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k == 1 && e == 2) send(k, base - 5, cycle + 4800 * e);
+      else if (k == 1 && e > 2) send(k, base + e, cycle + 4800 * e + 80000);
+      else send(k, base + e, cycle + 4800 * e + 7 * k);
+    end
+  end
+  drain(300000, 1'b0);
+  expect_placed(1, base - 5, base + 2, 1'b1, "aged backward release");
+  check(seq_count("aged back release") == 1, "held fragment not released at three quarters");
+  record_range(base + 2, 1, complete, with_evmm);
+  check(complete == 1 && with_evmm == 1, "event of the held fragment not complete with EVMM");
+  // The link returns after the later events timed out, in sequence
+  check(n_result[R_LATE] == 3 && seq_count("behind hold") == 1, $sformatf(
+        "%0d late after the pause", n_result[R_LATE]));
+endtask
+
+// The first fragments after reset reach the vote 40,000 cycles apart, more
+// than a slot count of 480-cycle units at the reduced size and less than the
+// reset timeout. The vote is not cut short. Then a lone candidate lapses
+// after the timeout and is placed at its own L1ID.
+task automatic t_vote_lapse();
+  logic   [31:0] base;
+  longint        sent;
+  longint        at;
+  bit            evmm;
+  int            complete;
+  int            with_evmm;
+  base = 32'h2000_0010;
+  timeout = RST_TIMEOUT;
+  use_sweep = 1'b1;
+  for (int e = 0; e < 4; e++) begin
+    for (int k = 0; k < Links; k++) send(k, base + e, cycle + 2 + 4 * e + ((k == 0) ? 0 : 40000));
+  end
+  drain(200000);
+  check(seq_count("acquired") == 1 && seq_count("lapse") == 0, $sformatf(
+        "vote acquired %0d, lapsed %0d", seq_count("acquired"), seq_count("lapse")));
+  record_range(base, 4, complete, with_evmm);
+  check(complete == 4 && with_evmm == 0, $sformatf(
+        "%0d of 4 events complete, %0d with EVMM", complete, with_evmm));
+
+  timeout = STAMP_W'(8 * Slots + 100);
+  reset_dut();
+  base = 32'h2100_0020;
+  sent = cycle;
+  send(0, base, cycle + 1);
+  wait_cycles(int'(timeout) + 200);
+  check(seq_count("lapse") == 1, "lone candidate did not lapse");
+  placed_as(0, base, at, evmm);
+  foreach (outcomes[i]) begin
+    if (outcomes[i].link == 0 && outcomes[i].own == base) at = outcomes[i].at;
+  end
+  check(at >= sent + longint'(timeout) && at <= sent + longint'(timeout) + 40, $sformatf(
+        "lone candidate placed %0d cycles after it was sent, timeout %0d", at - sent, timeout));
+  for (int k = 1; k < Links; k++) send(k, base, cycle + 1);
+  drain(20000);
+  check(closes_of(base) == 1, "event of the lapsed candidate not closed");
+endtask
+
+// A fragment behind L that is the last on its link: nothing resolves it, so
+// it goes to L + 1 with EVMM once the timeout has passed since it was held,
+// and that event leaves with only this link.
+task automatic t_seq_back_timeout();
+  logic   [31:0] base;
+  longint        sent;
+  longint        at;
+  logic   [31:0] place;
+  bit            evmm;
+  base = 32'h2300_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int e = 0; e < 10; e++) send_event(base + e, '1, cycle + 8 * e);
+  drain(20000);
+  sent = cycle;
+  send(2, base + 3, cycle + 1);
+  wait_cycles(int'(timeout) + 100);
+  at = -1;
+  foreach (outcomes[i]) begin
+    if (outcomes[i].link == 2 && outcomes[i].own == base + 3 && outcomes[i].at > sent) begin
+      at    = outcomes[i].at;
+      place = outcomes[i].l1id;
+      evmm  = outcomes[i].evmm;
+    end
+  end
+  check(seq_count("behind hold") == 1 && seq_count("aged back release") == 1,
+        "fragment behind L not released after the timeout");
+  check(at >= sent + longint'(timeout) && at <= sent + longint'(timeout) + 40, $sformatf(
+        "held fragment placed %0d cycles after it was sent, timeout %0d", at - sent, timeout));
+  check(at >= 0 && place == base + 10 && evmm, $sformatf(
+        "held fragment placed at %08h EVMM %b, expected %08h with EVMM", place, evmm, base + 10));
+  drain(20000);
+  check(closes_of(base + 10) == 1, "event of the held fragment not closed");
+  foreach (closes[i]) begin
+    if (closes[i].close.l1id == base + 10) begin
+      check(closes[i].close.tout && closes[i].close.present == MAX_LINKS'(4),
+            "event of the held fragment not timed out with link 2 alone");
+    end
+  end
+endtask
+
+// Runs at ECR 0x05, 0x85, 0x4D and 0x4C with nothing between them, so each
+// run starts 128, 200 and 255 ECRs after the last. Released tags of the run
+// before lie in the next-ECR part of the window after the last pause, and the
+// vote frees them.
+task automatic t_idle_gap_runs();
+  int ecrs[4] = '{8'h05, 8'h85, 8'h4D, 8'h4C};
+  foreach (ecrs[r]) begin
+    for (int n = 0; n < Slots; n++) begin
+      for (int k = 0; k < Links; k++) send(k, l1id_of(ecrs[r], n), cycle + 2 * n + 30 * k);
+    end
+    drain(40000);
+    check(count_results(R_OPEN, l1id_of(ecrs[r], 0), l1id_of(ecrs[r], Slots - 1)) == Slots,
+          $sformatf(
+          "%0d of %0d events of ECR 0x%02h opened",
+          count_results(
+              R_OPEN, l1id_of(ecrs[r], 0), l1id_of(ecrs[r], Slots - 1)
+          ),
+          Slots,
+          ecrs[r]
+          ));
+  end
+  check(n_result[R_LATE] == 0, $sformatf("%0d fragments late", n_result[R_LATE]));
+endtask
+
+// A link enabled again is fresh, so its L is stale. A damaged fragment from
+// outside the window is dropped instead of taking L + 1 from the undamaged
+// fragment that follows.
+task automatic t_seq_fresh_outside();
+  logic [31:0] base;
+  logic [31:0] bad;
+  int          complete;
+  int          with_evmm;
+  base = 32'h2400_0100;
+  bad  = (base + 10) ^ 32'h0080_0000;
+  for (int e = 0; e < 10; e++) send_event(base + e, '1, cycle + 8 * e);
+  drain(20000, 1'b0);
+  fresh((Links)'(1) << (Links - 1));
+  send(Links - 1, bad, cycle + 1);
+  for (int e = 10; e < 12; e++) send_event(base + e, '1, cycle + 40 + 8 * e);
+  drain(20000, 1'b0);
+  placed_as_none(Links - 1, bad);
+  check(seq_count("unvote") == 1 && seq_count("window drop") == 1,
+        "damaged fragment of a fresh link not dropped");
+  expect_placed(Links - 1, base + 10, base + 10, 1'b0, "after the drop on a fresh link");
+  record_range(base + 10, 2, complete, with_evmm);
+  check(complete == 2 && with_evmm == 0 && n_result[R_DUP] == 0, $sformatf(
+        "%0d of 2 events complete, %0d with EVMM, %0d duplicates",
+        complete,
+        with_evmm,
+        n_result[R_DUP]
+        ));
+endtask
+
+// No fragment at all between ECR 5 and ECR 0x91, on every link. The links
+// take the reference back by the vote and every event of ECR 0x91 opens.
+task automatic t_idle_gap_all();
+  for (int n = 0; n < Slots; n++) send_event(l1id_of(8'h05, n), '1, cycle + n);
+  drain(20000);
+  for (int n = 0; n < Slots; n++) begin
+    for (int k = 0; k < Links; k++) send(k, l1id_of(8'h91, n), cycle + 2 * n + 40 * k);
+  end
+  drain(40000);
+  check(seq_count("acquired") == 2, $sformatf("%0d votes acquired", seq_count("acquired")));
+  check(count_results(R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)) == Slots, $sformatf(
+        "%0d of %0d events of ECR 0x91 opened after an idle gap",
+        count_results(
+            R_OPEN, l1id_of(8'h91, 0), l1id_of(8'h91, Slots - 1)
+        ),
+        Slots
+        ));
+  check(n_result[R_LATE] == 0, $sformatf("%0d fragments late", n_result[R_LATE]));
+endtask
+
+// A copy of a link's last L1ID is a duplicate in every slot state, here
+// after its event timed out. The missing link's fragment for that event, one
+// past its L, is late.
+task automatic t_dup_closed();
+  logic [31:0] id;
+  id = 32'h2200_0040;
+  timeout = STAMP_W'(2 * Slots + 40);
+  use_sweep = 1'b1;
+  prime(id - 1);
+  for (int k = 0; k < Links - 1; k++) send(k, id, cycle + 1 + k);
+  wait_closed(id, 4 * Slots + 200);
+  wait_cycles(40);
+  check(closes_of(id) == 1, "event did not time out");
+  send(0, id, cycle + 1);
+  send(Links - 1, id, cycle + 1);
+  drain(20000);
+  check(result_of(0, id) == int'(R_DUP), "copy after the timeout is not a duplicate");
+  check(result_of(Links - 1, id) == int'(R_LATE), "fragment after the timeout is not late");
+  check(n_result[R_DUP] == 1 && n_result[R_LATE] == 1, $sformatf(
+        "%0d duplicates, %0d late", n_result[R_DUP], n_result[R_LATE]));
+endtask
+
 // Complete events from every link in random order
 task automatic t_basic();
   logic [31:0] base;
@@ -492,10 +748,12 @@ task automatic t_close_meet();
       end
       check(closes_of(id) == 1, $sformatf(
             "variant %0d offset %0d: %0d records", variant, off, closes_of(id)));
-      // A second commit for the closed event is late
+      // A second commit for the closed event is late, or a duplicate if it
+      // repeats the link's last L1ID
       send(1, id, cycle + 1);
       drain(2000, 1'b0);
-      check(result_of(1, id) == int'(R_LATE), "commit after the record is not late");
+      check(result_of(1, id) == int'((variant == 0) ? R_LATE : R_DUP), $sformatf(
+            "variant %0d: commit after the record is neither late nor a duplicate", variant));
       id = id + 1;
     end
   end
@@ -656,14 +914,18 @@ task automatic t_wrap();
   timeout = STAMP_W'(2 * Slots + 50);
   use_sweep = 1'b1;
   base = 32'hFFFF_FFFF - 32'(Slots / 2);
-  random_traffic(2 * Slots, 4, 6, 10, 5, 5, base);
+  random_traffic(Slots, 4, 6, 10, 5, 5, base);
   drain(100000);
-  check(count_results(R_OPEN, base, base + 32'(2 * Slots)) > Slots, "too few events opened");
+  check(count_results(R_OPEN, base, base + 32'(Slots)) > Slots / 2, "too few events opened");
   check(count_results(R_OPEN, 32'h0000_0000, 32'h0000_0000 + 32'(Slots)) > 0,
         "no event opened past the wrap");
-  // Late fragments for events before the wrap
-  for (int e = 1; e <= 4; e++) send(0, 32'hFFFF_FFFF - 32'(e), cycle + 2 * e);
-  drain(10000);
+  // Late fragments for events before the wrap, each on a fresh link so that
+  // it reaches the slot rules
+  for (int e = 1; e <= 4; e++) begin
+    fresh(1);
+    send(0, 32'hFFFF_FFFF - 32'(e), cycle + 2);
+    drain(10000);
+  end
   for (int e = 1; e <= 4; e++) begin
     check(result_of(0, 32'hFFFF_FFFF - 32'(e)) == int'(R_LATE),
           "fragment before the wrap not late");
@@ -713,7 +975,7 @@ task automatic t_dup();
   for (int k = 2; k < Links; k++) send(k, id, cycle + 1);
   send(2, id, cycle + 20);
   drain(2000);
-  check(result_of(2, id) == int'(R_LATE), "copy after the record is not late");
+  check(result_of(2, id) == int'(R_DUP), "copy after the record is not a duplicate");
   // A copy while the slot is queued and after the release
   hold_records = 1'b1;
   id = id + 1;
@@ -721,12 +983,20 @@ task automatic t_dup();
   wait_cycles(30);
   send(0, id, cycle + 1);
   wait_decided(0);
-  check(result_of(0, id) == int'(R_LATE), "copy for a queued slot is not late");
+  check(result_of(0, id) == int'(R_DUP), "copy for a queued slot is not a duplicate");
   hold_records = 1'b0;
   drain(2000);
   send(1, id, cycle + 1);
   drain(2000);
-  check(result_of(1, id) == int'(R_LATE), "copy for a released slot is not late");
+  check(result_of(1, id) == int'(R_DUP), "copy for a released slot is not a duplicate");
+  // A copy after the slot has been taken by a newer event
+  for (int k = 1; k < Links; k++) send(k, id + 32'(Slots), cycle + 1);
+  drain(2000, 1'b0);
+  check(count_results(R_OPEN, id + 32'(Slots), id + 32'(Slots)) == 1, "newer event did not open");
+  send(0, id, cycle + 1);
+  drain(2000, 1'b0);
+  check(result_of(0, id) == int'(R_DUP), "copy behind a newer tag is not a duplicate");
+  check(n_result[R_LATE] == 0, $sformatf("%0d copies counted as late", n_result[R_LATE]));
 endtask
 
 // Fragments for events that just timed out
@@ -788,6 +1058,8 @@ task automatic t_wait();
   check(blocked && m_parked[0], "waiting link unblocked early");
   check(n_result[R_OPEN] + n_result[R_JOIN] == placed_before + 5 * (Links - 1) - 1,
         "other links stopped behind the waiting one");
+  // Behind their own L the other links' fragments would be damage
+  fresh((Links)'('1) << 2);
   for (int k = 2; k < Links; k++) send(k, id, cycle + 1);
   drain(2000, 1'b0);
   check(result_of(0, id + 32'(Slots)) == int'(R_OPEN), "waiting fragment not placed after release");
@@ -847,46 +1119,49 @@ task automatic t_idle_gap();
         ));
 endtask
 
-// Released tags 64 ECRs behind the newest placed L1ID are kept and 65 are
-// taken as free, with the newest L1ID set earlier or by the decision just
-// ahead. The later L1ID compares older than the old tags.
+// A released tag outside the window is free, whichever way the serial
+// compare sees it. The reference moves on by ECR steps or by the vote of the
+// only enabled link, 64 or 140 ECRs, and the fragments that open may follow
+// the last step at once. A released tag inside the window still makes its
+// own L1ID late.
 task automatic t_stale();
   logic [Links-1:0] one;
-  int               base;
   one = (Links)'(1);
-  for (int round = 0; round < 2; round++) begin
-    base = (round == 0) ? 8'h05 : 8'hA0;
-    for (int behind = 64; behind <= 65; behind++) begin
-      logic [31:0] newest;
-      logic [31:0] later;
-      reset_dut();
-      set_link_en(one);
-      for (int n = 0; n < Slots; n++) send(0, l1id_of(base, n), cycle + n);
-      drain(20000);
-      // One event after each ECR up to the newest L1ID, all in sequence
-      for (int ecr = 1; ecr < behind; ecr++) send(0, l1id_of(base + ecr, 0), cycle + 1);
-      for (int n = 0; n < behind - 63; n++) send(0, l1id_of(base + behind, n), cycle + 1);
-      newest = l1id_of(base + behind, behind - 63);
-      later  = l1id_of(base + 8'h8C, behind - 61);
-      // The jump to the later L1ID is taken over by the vote of the only
-      // enabled link
-      if (round == 0) begin
-        send(0, newest, cycle + 1);
-        drain(20000);
-        send(0, later, cycle + 1);
-      end else begin
-        send(0, newest, cycle + 4);
-        send(0, later, cycle + 5);
-      end
-      drain(20000, 1'b0);
-      check(result_of(0, later) == int'((behind == 64) ? R_LATE : R_OPEN), $sformatf(
-            "round %0d: tag %0d ECRs behind the newest L1ID taken wrongly", round, behind));
-      if (behind == 65) plan_close(cycle + 2, slot_of(later));
-      drain(20000);
+  for (int round = 0; round < 8; round++) begin
+    int          base;
+    int          jump;
+    bit          by_vote;
+    logic [31:0] first;
+    logic [31:0] second;
+    base    = round[0] ? 8'hA0 : 8'h05;
+    jump    = round[1] ? 8'h8C : 8'h40;
+    by_vote = round[2];
+    reset_dut();
+    set_link_en(one);
+    for (int n = 0; n < Slots; n++) send(0, l1id_of(base, n), cycle + n);
+    drain(20000);
+    if (!by_vote) begin
+      for (int ecr = 1; ecr <= jump; ecr++) send(0, l1id_of(base + ecr, 0), cycle + 1);
+      if (round[0]) drain(20000);
     end
+    first  = l1id_of(base + jump, 1);
+    second = l1id_of(base + jump, 2);
+    send(0, first, cycle + 1);
+    send(0, second, cycle + 2);
+    drain(20000);
+    check(result_of(0, first) == int'(R_OPEN) && result_of(0, second) == int'(R_OPEN), $sformatf(
+          "round %0d: old tags %0d ECRs back kept %08h or %08h from opening",
+          round,
+          jump,
+          first,
+          second
+          ));
+    fresh(1);
+    send(0, first, cycle + 1);
+    drain(20000);
+    check(result_of(0, first) == int'(R_LATE), $sformatf(
+          "round %0d: copy of %08h on a fresh link not late", round, first));
   end
-  // A fragment for the same L1ID as a released tag 65 ECRs old is reached
-  // only by a step back, which the sequence rules refuse without a flush.
 endtask
 
 // Exact time of a close on time, and a round start that must not move back
@@ -1099,22 +1374,22 @@ task automatic t_free_full();
   drain(2000);
   for (int spacing = 0; spacing <= 8; spacing += 8) begin
     p_free_ready = 0;
-    late_start   = n_result[R_LATE];
+    late_start   = n_result[R_LATE] + n_result[R_DUP];
     for (int i = 0; i < FreeQueue + 2 * Links; i++) begin
       d = random_desc();
       d.pages = FRAG_PAGES_W'($urandom_range(1, 7));
       send_desc(i % Links, id, d, cycle + 1 + spacing * i);
     end
     wait_cycles(spacing * FreeQueue + 200);
-    check(n_result[R_LATE] - late_start == FreeQueue, $sformatf(
+    check(n_result[R_LATE] + n_result[R_DUP] - late_start == FreeQueue, $sformatf(
           "%0d drops taken with the free queue full, expected %0d",
-          n_result[R_LATE] - late_start,
+          n_result[R_LATE] + n_result[R_DUP] - late_start,
           FreeQueue
           ));
     check(commit_valid && !commit_ready, "commit taken with no room for its free");
     p_free_ready = 100;
     drain(4000);
-    check(n_result[R_LATE] - late_start == FreeQueue + 2 * Links, "drops lost");
+    check(n_result[R_LATE] + n_result[R_DUP] - late_start == FreeQueue + 2 * Links, "drops lost");
   end
 endtask
 
@@ -1182,6 +1457,15 @@ task automatic run_scenario(string name);
     "assemble_wait_move":          t_wait_move();
     "assemble_stale":              t_stale();
     "assemble_idle_gap":           t_idle_gap();
+    "assemble_idle_gap_all":       t_idle_gap_all();
+    "assemble_idle_gap_runs":      t_idle_gap_runs();
+    "assemble_seq_fresh_outside":  t_seq_fresh_outside();
+    "assemble_seq_back_timeout":   t_seq_back_timeout();
+    "assemble_dup_closed":         t_dup_closed();
+    "assemble_vote_lapse":         t_vote_lapse();
+    "assemble_seq_backward":       t_seq_backward();
+    "assemble_seq_back_extra":     t_seq_back_extra();
+    "assemble_seq_back_aged":      t_seq_back_aged();
     "assemble_seq_skip":           t_seq_skip();
     "assemble_seq_damaged":        t_seq_damaged();
     "assemble_seq_other":          t_seq_other();
