@@ -119,35 +119,38 @@ module lrb_page_buf
   logic              alloc_avail;
   logic [IndexW-1:0] alloc_page;
   logic              alloc_take;
+  logic              none_free;
+  logic              at_reserve;
 
   lrb_page_write #(
       .CFG     (CFG),
       .entry_t (entry_t),
       .commit_t(commit_t)
   ) u_write (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .active_i      (active_q),
-      .entry_valid_i (entry_valid_i),
-      .entry_ready_o (entry_ready_o),
-      .entry_i       (entry_i),
-      .commit_valid_o(commit_valid_o),
-      .commit_ready_i(commit_ready_i),
-      .commit_o      (commit_o),
-      .commit_block_i(commit_block_i),
-      .alloc_avail_i (alloc_avail),
-      .alloc_page_i  (alloc_page),
-      .alloc_take_o  (alloc_take),
-      .free_pages_i  (free_pages_o),
-      .reserve_i     (reserve_i),
-      .oldest_valid_i(oldest_valid_i),
-      .oldest_l1id_i (oldest_l1id_i),
-      .bank_we_o     (bank_we),
-      .bank_waddr_o  (bank_waddr),
-      .bank_wdata_o  (bank_wdata),
-      .next_we_o     (next_we),
-      .next_waddr_o  (next_waddr),
-      .next_wdata_o  (next_wdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_q),
+      .entry_valid_i   (entry_valid_i),
+      .entry_ready_o   (entry_ready_o),
+      .entry_i         (entry_i),
+      .commit_valid_o  (commit_valid_o),
+      .commit_ready_i  (commit_ready_i),
+      .commit_o        (commit_o),
+      .commit_block_i  (commit_block_i),
+      .alloc_avail_i   (alloc_avail),
+      .alloc_page_i    (alloc_page),
+      .alloc_take_o    (alloc_take),
+      .none_free_i     (none_free),
+      .at_reserve_i    (at_reserve),
+      .reserve_events_i(reserve_i.events),
+      .oldest_valid_i  (oldest_valid_i),
+      .oldest_l1id_i   (oldest_l1id_i),
+      .bank_we_o       (bank_we),
+      .bank_waddr_o    (bank_waddr),
+      .bank_wdata_o    (bank_wdata),
+      .next_we_o       (next_we),
+      .next_waddr_o    (next_waddr),
+      .next_wdata_o    (next_wdata)
   );
 
   // ==========================================================================
@@ -208,6 +211,9 @@ module lrb_page_buf
       .walk_next_addr_o(walk_next_raddr),
       .next_rdata_i    (next_rdata),
       .free_pages_o    (free_pages_o),
+      .reserve_pages_i (reserve_i.pages),
+      .none_free_o     (none_free),
+      .at_reserve_o    (at_reserve),
       .freed_o         (freed),
       .freed_page_o    (freed_page)
   );

@@ -36,6 +36,11 @@ module lrb_page_free
 
     output logic [PAGE_W:0] free_pages_o,
 
+    // Free pages at zero and at or below the reserve, registered
+    input  logic [PAGE_W:0] reserve_pages_i,
+    output logic            none_free_o,
+    output logic            at_reserve_o,
+
     // Page freed this cycle, for the assertions of the page store
     output logic              freed_o,
     output logic [IndexW-1:0] freed_page_o
@@ -200,6 +205,56 @@ module lrb_page_free
     end
   end
 
+  // ==========================================================================
+  // Count flags
+  // ==========================================================================
+
+  // The flags are registered from the count of the next cycle, so the writer
+  // reads them without a compare. Each compare is made on the registered
+  // count for the three possible steps, and the step only selects. A write
+  // of the reserve register is seen one cycle late.
+  logic [CountW-1:0] count_less;
+  logic [  PAGE_W:0] count_wide;
+  logic [  PAGE_W:0] less_wide;
+  logic              count_up;
+  logic              count_down;
+  logic              none_next;
+  logic              reserve_next;
+
+  assign count_less = free_count_q - 1'b1;
+  assign count_up   = ring_we && !alloc_take_i;
+  assign count_down = alloc_take_i && !ring_we;
+
+  always_comb begin
+    count_wide = '0;
+    less_wide = '0;
+    count_wide[CountW-1:0] = free_count_q;
+    less_wide[CountW-1:0] = count_less;
+  end
+
+  always_comb begin
+    if (count_up) begin
+      none_next    = 1'b0;
+      reserve_next = count_wide < reserve_pages_i;
+    end else if (count_down) begin
+      none_next    = (free_count_q == CountW'(1));
+      reserve_next = less_wide <= reserve_pages_i;
+    end else begin
+      none_next    = (free_count_q == '0);
+      reserve_next = count_wide <= reserve_pages_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      none_free_o  <= 1'b0;
+      at_reserve_o <= 1'b0;
+    end else begin
+      none_free_o  <= none_next;
+      at_reserve_o <= reserve_next;
+    end
+  end
+
   assign alloc_avail_o = (ready_count_q != '0);
   assign alloc_page_o  = ready_q[0];
   always_comb begin
@@ -229,6 +284,18 @@ module lrb_page_free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(free_count_q) <= Pages && 32'(ring_count_q) <= Pages && ready_count_q <= 2'd2)
   else $error("lrb_page_free: count past its bound");
+
+  a_none_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) none_free_o == (free_count_q == '0))
+  else $error("lrb_page_free: none-free flag disagrees with the count %0d", free_count_q);
+
+  a_at_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $stable(
+      reserve_pages_i
+  ) |-> at_reserve_o == (free_pages_o <= reserve_pages_i))
+  else $error("lrb_page_free: reserve flag disagrees with the count %0d", free_count_q);
 
   a_ring_fresh_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_read_q |-> !fresh_left)

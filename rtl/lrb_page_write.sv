@@ -30,12 +30,13 @@ module lrb_page_write
     input  logic              alloc_avail_i,
     input  logic [IndexW-1:0] alloc_page_i,
     output logic              alloc_take_o,
-    input  logic [  PAGE_W:0] free_pages_i,
+    input  logic              none_free_i,
+    input  logic              at_reserve_i,
 
     // Page reserve
-    input reserve_t              reserve_i,
-    input logic                  oldest_valid_i,
-    input logic     [L1ID_W-1:0] oldest_l1id_i,
+    input logic [  SLOT_W:0] reserve_events_i,
+    input logic              oldest_valid_i,
+    input logic [L1ID_W-1:0] oldest_l1id_i,
 
     // Bank and next-pointer writes, registered
     output logic [BEATS_PER_PAGE-1:0]             bank_we_o,
@@ -86,8 +87,8 @@ module lrb_page_write
   logic                               no_page;
   logic                               restricted;
 
-  assign no_page = (free_pages_i == '0);
-  assign restricted = (free_pages_i <= reserve_i.pages);
+  assign no_page = none_free_i;
+  assign restricted = at_reserve_i;
 
   for (genvar k = 0; k < Links; k++) begin : g_head
     assign head_valid[k] = entry_valid_i[k] && active_i;
@@ -114,8 +115,12 @@ module lrb_page_write
   // one page is handed out per cycle.
   logic [Banks-1:0][   Links-1:0] bank_req;
   logic [Banks-1:0][   Links-1:0] bank_gnt;
-  logic [Banks-1:0][LinkIdxW-1:0] bank_idx;
   logic [Banks-1:0]               bank_valid;
+
+  // The grants are used one-hot. Only an assertion reads an index.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Banks-1:0][LinkIdxW-1:0] bank_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar k = 0; k < Links; k++) begin : g_req
@@ -153,22 +158,43 @@ module lrb_page_write
   // Bank and next-pointer writes
   // ==========================================================================
 
+  // The granted link is selected by AND-OR over the one-hot grants, which
+  // keeps the grant encode and the index decode off the arbitration path.
+  logic [Banks-1:0][IndexW-1:0] gnt_page;
+  logic [Banks-1:0][BEAT_W-1:0] gnt_payload;
+  logic                         gnt_continues;
+
+  always_comb begin
+    gnt_page      = '0;
+    gnt_payload   = '0;
+    gnt_continues = 1'b0;
+    for (int b = 0; b < int'(Banks); b++) begin
+      for (int k = 0; k < int'(Links); k++) begin
+        gnt_page[b]    = gnt_page[b] | (page_q[k] & {IndexW{bank_gnt[b][k]}});
+        gnt_payload[b] = gnt_payload[b] | (entry_i[k].payload & {BEAT_W{bank_gnt[b][k]}});
+      end
+    end
+    for (int k = 0; k < int'(Links); k++) begin
+      gnt_continues = gnt_continues | (bank_gnt[0][k] && !head_first[k]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_we_o <= '0;
       next_we_o <= 1'b0;
     end else begin
       bank_we_o <= bank_valid;
-      next_we_o <= bank_valid[0] && !head_first[bank_idx[0]];
+      next_we_o <= gnt_continues;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < int'(Banks); b++) begin
-      bank_waddr_o[b] <= (b == 0) ? alloc_page_i : page_q[bank_idx[b]];
-      bank_wdata_o[b] <= entry_i[bank_idx[b]].payload;
+      bank_waddr_o[b] <= (b == 0) ? alloc_page_i : gnt_page[b];
+      bank_wdata_o[b] <= gnt_payload[b];
     end
-    next_waddr_o <= page_q[bank_idx[0]];
+    next_waddr_o <= gnt_page[0];
     next_wdata_o <= alloc_page_i;
   end
 
@@ -176,12 +202,40 @@ module lrb_page_write
   // Context update
   // ==========================================================================
 
-  logic [Links-1:0][L1ID_W-1:0] window_l1id;
-  logic [Links-1:0][L1ID_W-1:0] window_distance;
+  // (L1ID - oldest) mod 2^32 is below the reserve events when its low bits
+  // are below the events and its high bits are zero, that is when the high
+  // L1ID bits equal those of the oldest, plus one after a low borrow. This
+  // keeps a 32-bit subtract out of the path from the link FIFO.
+  localparam int unsigned LowW = SLOT_W + 1;
+  localparam int unsigned HighW = L1ID_W - LowW;
+
+  logic [HighW-1:0] oldest_high;
+  logic [HighW-1:0] oldest_high_next;
+
+  assign oldest_high      = oldest_l1id_i[L1ID_W-1:LowW];
+  assign oldest_high_next = oldest_high + 1'b1;
+
+  function automatic logic in_reserve(logic [L1ID_W-1:0] l1id, logic [HighW-1:0] high_same,
+                                      logic [HighW-1:0] high_borrow, logic [LowW-1:0] low_oldest,
+                                      logic [LowW-1:0] events);
+    logic [LowW:0] low;
+    logic          high_zero;
+    low = {1'b0, l1id[LowW-1:0]} - {1'b0, low_oldest};
+    high_zero = low[LowW] ? (l1id[L1ID_W-1:LowW] == high_borrow) :
+        (l1id[L1ID_W-1:LowW] == high_same);
+    return high_zero && (low[LowW-1:0] < events);
+  endfunction
+
+  logic [Links-1:0] head_in_window;
+  logic [Links-1:0] held_in_window;
 
   for (genvar k = 0; k < Links; k++) begin : g_ctx
-    assign window_l1id[k] = (head_valid[k] && head_first[k]) ? entry_i[k].l1id : l1id_q[k];
-    assign window_distance[k] = window_l1id[k] - oldest_l1id_i;
+    assign head_in_window[k] = in_reserve(
+        entry_i[k].l1id, oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_events_i
+    );
+    assign held_in_window[k] = in_reserve(
+        l1id_q[k], oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_events_i
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -190,7 +244,8 @@ module lrb_page_write
         window_q[k] <= 1'b0;
       end else begin
         stable_q[k] <= head_valid[k] && !entry_ready_o[k];
-        window_q[k] <= !oldest_valid_i || (window_distance[k] < L1ID_W'(reserve_i.events));
+        window_q[k] <= !oldest_valid_i ||
+            ((head_valid[k] && head_first[k]) ? head_in_window[k] : held_in_window[k]);
         if (discard[k]) begin
           cut_q[k] <= 1'b1;
         end else if (bank_gnt[0][k] && head_first[k]) begin
@@ -365,6 +420,18 @@ module lrb_page_write
         entry_i[k]
     ))
     else $error("lrb_page_write: link %0d entry withdrawn or changed before ready", k);
+
+    a_window_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_valid[k] && oldest_valid_i |->
+        head_in_window[k] == ((entry_i[k].l1id - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
+    else $error("lrb_page_write: link %0d head window flag disagrees with the distance", k);
+
+    a_window_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_valid_i && !$isunknown(
+        l1id_q[k]
+    ) |-> held_in_window[k] == ((l1id_q[k] - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
+    else $error("lrb_page_write: link %0d held window flag disagrees with the distance", k);
 
     a_nwords :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -67,9 +67,11 @@ module lrb_ram_1r1w #(
     logic [TileAddrWidth-1:0] tile_raddr;
     logic [  SelectWidth-1:0] write_select;
     logic [  SelectWidth-1:0] read_select;
-    logic [  SelectWidth-1:0] read_select_q;
+    logic [   DepthTiles-1:0] read_hit;
+    logic [   DepthTiles-1:0] read_hit_q;
     logic [     PadWidth-1:0] wdata_padded;
-    logic [     PadWidth-1:0] tile_rdata    [2**SelectWidth];
+    logic [     PadWidth-1:0] tile_rdata   [DepthTiles];
+    logic [     PadWidth-1:0] read_data;
 
     assign tile_waddr   = TileAddrWidth'(waddr_i);
     assign tile_raddr   = TileAddrWidth'(raddr_i);
@@ -83,10 +85,12 @@ module lrb_ram_1r1w #(
       assign read_select  = '0;
     end
 
-    // Read select follows the data out of the macro by one cycle.
+    // The tile select follows the data out of the macro by one cycle. It is
+    // kept one-hot, so the read data is an AND-OR over the tiles with no
+    // select decode behind the macro clock-to-output.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        read_select_q <= read_select;
+        read_hit_q <= read_hit;
       end
     end
 
@@ -94,8 +98,9 @@ module lrb_ram_1r1w #(
       logic tile_we;
       logic tile_re;
 
+      assign read_hit[d] = (read_select == SelectWidth'(d));
       assign tile_we = we_i && (write_select == SelectWidth'(d));
-      assign tile_re = re_i && (read_select == SelectWidth'(d));
+      assign tile_re = re_i && read_hit[d];
 
       for (genvar w = 0; w < WidthTiles; w++) begin : g_width
         if (TileDepth == 128) begin : g_128x64
@@ -138,12 +143,15 @@ module lrb_ram_1r1w #(
       end
     end
 
-    // Select codes past the last tile read zero
-    for (genvar d = DepthTiles; d < 2 ** SelectWidth; d++) begin : g_unused
-      assign tile_rdata[d] = '0;
+    // Select codes past the last tile hit no tile and read zero
+    always_comb begin
+      read_data = '0;
+      for (int d = 0; d < int'(DepthTiles); d++) begin
+        read_data = read_data | (tile_rdata[d] & {PadWidth{read_hit_q[d]}});
+      end
     end
 
-    assign rdata_o = tile_rdata[read_select_q][WIDTH-1:0];
+    assign rdata_o = read_data[WIDTH-1:0];
 
   end
 

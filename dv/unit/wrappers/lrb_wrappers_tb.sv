@@ -8,7 +8,7 @@ module lrb_wrappers_tb;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned ResetAt = 2100;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
-  localparam int unsigned Harnesses = 21;
+  localparam int unsigned Harnesses = 22;
 
   typedef struct packed {
     logic [63:0] payload;
@@ -70,6 +70,16 @@ module lrb_wrappers_tb;
       .clk_i   (clk),
       .checks_o(checks[3]),
       .errors_o(errors[3])
+  );
+
+  // Nine tiles, the last one part used, for the one-hot tile select
+  tb_ram_1r1w #(
+      .DEPTH(1100),
+      .WIDTH(13)
+  ) u_ram_1r1w_tiles (
+      .clk_i   (clk),
+      .checks_o(checks[21]),
+      .errors_o(errors[21])
   );
 
   tb_ram_1p #(

@@ -1,0 +1,36 @@
+# =============================================================================
+# asap7.mk
+# Slow-corner libraries and settings for synthesis
+# =============================================================================
+
+SYN_PLATFORM  := $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR   := $(SYN_PLATFORM)/lib/NLDM
+
+# Standard cells, RVT at the slow corner (SS)
+SYN_CELL_LIBS := $(addprefix $(SYN_LIB_DIR)/, \
+                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# The RAM macros have one corner only, in ns, so they are read last
+SYN_MACRO_LIBS := $(addprefix $(SYN_LIB_DIR)/, \
+                    fakeregfile_128x64.lib \
+                    fakeregfile_64x64.lib \
+                    fakeregfile_32x46.lib \
+                    fakeram7_2048x39.lib \
+                    fakeram7_256x256.lib \
+                    fakeram7_256x32.lib \
+                    fakeram7_64x256.lib)
+
+SYN_TECH_LEF  := $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef
+
+# The platform bars its weakest cells, scan flops and clock gates
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYN_SDC       := syn/lrb_top.sdc
+SYN_THREADS   := 4
+SYN_BUILDS    := d r
+
+export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_TECH_LEF SYN_DONT_USE SYN_SDC SYN_THREADS
