@@ -1,0 +1,14 @@
+[options]
+mode bmc
+depth 34
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_slots.sv --top lrb_fv_slots -G CloseBound=1
+prep -top lrb_fv_slots
+
+[files]
+rtl ../../rtl
+lrb_fv_slots.sv

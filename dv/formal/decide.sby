@@ -1,0 +1,14 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_decide.sv --top lrb_fv_decide
+prep -top lrb_fv_decide
+
+[files]
+rtl ../../rtl
+lrb_fv_decide.sv

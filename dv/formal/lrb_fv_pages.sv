@@ -1,0 +1,374 @@
+// =============================================================================
+// lrb_fv_pages.sv
+// Page conservation of the page buffer
+// =============================================================================
+
+// Every data beat carries a tag naming its link and fragment, so a page held
+// by two chains, or a chain that lost a page, shows up when a chain is read.
+module lrb_fv_pages
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FORMAL,
+    localparam int unsigned StimWidth = 256
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [StimWidth-1:0] stim_i,
+    output logic                 check_o
+);
+
+  localparam int unsigned Links = CFG.links;
+  localparam int unsigned Pages = CFG.pages;
+  localparam int unsigned PageBits = $clog2(Pages);
+  localparam int unsigned TagWidth = 16;
+  localparam int unsigned MaxDataEntries = 15;
+  localparam int unsigned SettleCycles = 4;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [PageBits-1:0] page_t;
+
+  // ===========================================================================
+  // Pauses
+  // ===========================================================================
+
+  // Random runs rarely go quiet by chance, so now and then the sources finish
+  // their fragments and the harness starts no drop or read for a while.
+  logic [5:0] pause_q;
+  logic       pause;
+
+  assign pause = (pause_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= '0;
+    end else if (pause) begin
+      pause_q <= pause_q - 1'b1;
+    end else if (stim_i[47:42] == '0) begin
+      pause_q <= '1;
+    end
+  end
+
+  // ===========================================================================
+  // Fragment sources, one per link
+  // ===========================================================================
+
+  // Each link sends fragments of 1 to 15 data entries and a tail entry whose
+  // word count matches. As from the link receiver, every data entry but the
+  // last holds four words. An entry is held until the page buffer takes it.
+  logic      [Links-1:0]             entry_valid_q;
+  rx_entry_t [Links-1:0]             entry_q;
+  logic      [Links-1:0]             entry_ready;
+  logic      [Links-1:0]             entry_take;
+  logic      [Links-1:0]             in_frag_q;
+  logic      [Links-1:0]             short_q;
+  logic      [Links-1:0][       3:0] data_entries_q;
+  logic      [Links-1:0][WCNT_W-1:0] words_q;
+  logic      [Links-1:0][      11:0] frag_seq_q;
+
+  for (genvar k = 0; k < Links; k++) begin : g_source
+    logic      [7:0] draw;
+    logic            send;
+    logic            end_frag;
+    logic      [2:0] nwords;
+    rx_entry_t       next;
+    rx_tail_t        tail;
+
+    assign draw = stim_i[8*k+:8];
+    assign entry_take[k] = entry_valid_q[k] && entry_ready[k];
+    assign send = (draw[0] | draw[1]) && (!pause || in_frag_q[k]);
+    assign nwords = draw[2] ? 3'd4 : 3'(draw[4:3]) + 3'd1;
+    assign end_frag   = in_frag_q[k] && (short_q[k] || draw[7:5] == 3'b000 ||
+        data_entries_q[k] == 4'(MaxDataEntries));
+
+    always_comb begin
+      tail       = '0;
+      tail.words = words_q[k];
+      next       = '0;
+      next.l1id  = L1ID_W'(frag_seq_q[k]);
+      next.bcid  = BCID_W'(draw);
+      if (end_frag) begin
+        next.tail    = 1'b1;
+        next.payload = BEAT_W'(tail);
+      end else begin
+        next.first   = !in_frag_q[k];
+        next.nwords  = nwords;
+        next.payload = BEAT_W'({4'(k), frag_seq_q[k]});
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_valid_q[k]  <= 1'b0;
+        entry_q[k]        <= '0;
+        in_frag_q[k]      <= 1'b0;
+        short_q[k]        <= 1'b0;
+        data_entries_q[k] <= '0;
+        words_q[k]        <= '0;
+        frag_seq_q[k]     <= '0;
+      end else if (!entry_valid_q[k] || entry_take[k]) begin
+        entry_valid_q[k] <= send;
+        entry_q[k]       <= next;
+        if (send) begin
+          if (next.tail) begin
+            in_frag_q[k]      <= 1'b0;
+            short_q[k]        <= 1'b0;
+            data_entries_q[k] <= '0;
+            words_q[k]        <= '0;
+            frag_seq_q[k]     <= frag_seq_q[k] + 1'b1;
+          end else begin
+            in_frag_q[k]      <= 1'b1;
+            short_q[k]        <= (next.nwords != 3'd4);
+            data_entries_q[k] <= (next.first ? 4'd0 : data_entries_q[k]) + 1'b1;
+            words_q[k]        <= (next.first ? '0 : words_q[k]) + WCNT_W'(next.nwords);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                    commit_valid;
+  logic                    commit_ready;
+  frag_commit_t            commit;
+  logic                    free_valid_q;
+  logic                    free_ready;
+  chain_t                  free_q;
+  logic                    cmd_valid_q;
+  logic                    cmd_ready;
+  rd_cmd_t                 cmd_q;
+  logic                    rd_valid;
+  logic                    rd_ready;
+  rd_beat_t                rd_beat;
+  reserve_t                reserve;
+  logic         [PAGE_W:0] free_pages;
+
+  assign commit_ready = stim_i[16] | stim_i[17];
+  assign rd_ready     = stim_i[18] | stim_i[19];
+  assign reserve      = '{pages: (PAGE_W + 1)'(stim_i[21:20]), events: (SLOT_W + 1)'(1)};
+
+  lrb_page_buf #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_valid_i (entry_valid_q),
+      .entry_ready_o (entry_ready),
+      .entry_i       (entry_q),
+      .commit_valid_o(commit_valid),
+      .commit_ready_i(commit_ready),
+      .commit_o      (commit),
+      .commit_block_i(stim_i[23:22]),
+      .free_valid_i  (free_valid_q),
+      .free_ready_o  (free_ready),
+      .free_i        (free_q),
+      .rd_cmd_valid_i(cmd_valid_q),
+      .rd_cmd_ready_o(cmd_ready),
+      .rd_cmd_i      (cmd_q),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_beat_o     (rd_beat),
+      .reserve_i     (reserve),
+      .oldest_valid_i(stim_i[24]),
+      .oldest_l1id_i (L1ID_W'(stim_i[27:25])),
+      .free_pages_o  (free_pages)
+  );
+
+  // ===========================================================================
+  // Chains held by the harness, indexed by head page
+  // ===========================================================================
+
+  logic  [Pages-1:0]                   chain_valid_q;
+  logic  [Pages-1:0][FRAG_PAGES_W-1:0] chain_pages_q;
+  logic  [Pages-1:0][FRAG_BEATS_W-1:0] chain_beats_q;
+  logic  [Pages-1:0]                   chain_whole_q;
+  tag_t  [Pages-1:0]                   chain_tag_q;
+  logic  [Links-1:0][            11:0] commit_seq_q;
+
+  logic                                commit_take;
+  logic                                commit_kept;
+  page_t                               commit_head;
+  tag_t                                commit_tag;
+
+  assign commit_take = commit_valid && commit_ready;
+  assign commit_head = page_t'(commit.head);
+  assign commit_tag  = {4'(commit.link), commit_seq_q[commit.link[0]]};
+  assign commit_kept = commit_take && (commit.pages != '0);
+
+  // Drop and read requests pick a held chain by its head
+  page_t pick;
+  logic free_take;
+  logic cmd_take;
+  logic beat_take;
+  logic reading_q;
+  tag_t read_tag_q;
+  logic [FRAG_BEATS_W-1:0] read_left_q;
+  logic free_start;
+  logic cmd_start;
+
+  assign pick = page_t'(stim_i[30:28]);
+  assign free_take = free_valid_q && free_ready;
+  assign cmd_take = cmd_valid_q && cmd_ready;
+  assign beat_take = rd_valid && rd_ready;
+  assign free_start = !pause && !free_valid_q && !cmd_valid_q && stim_i[31] && chain_valid_q[pick] &&
+      (!chain_whole_q[pick] || stim_i[32]);
+  assign cmd_start = !pause && !free_valid_q && !cmd_valid_q && !reading_q && !stim_i[31] && stim_i[33] &&
+      chain_valid_q[pick] && chain_whole_q[pick];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q <= '0;
+      chain_pages_q <= '0;
+      chain_beats_q <= '0;
+      chain_whole_q <= '0;
+      chain_tag_q   <= '0;
+      commit_seq_q  <= '0;
+      free_valid_q  <= 1'b0;
+      free_q        <= '0;
+      cmd_valid_q   <= 1'b0;
+      cmd_q         <= '0;
+      reading_q     <= 1'b0;
+      read_tag_q    <= '0;
+      read_left_q   <= '0;
+    end else begin
+      if (commit_take) begin
+        commit_seq_q[commit.link[0]] <= commit_seq_q[commit.link[0]] + 1'b1;
+      end
+      if (commit_kept) begin
+        chain_valid_q[commit_head] <= 1'b1;
+        chain_pages_q[commit_head] <= commit.pages;
+        chain_beats_q[commit_head] <= FRAG_BEATS_W'((7'(commit.words) + 7'd3) >> 2);
+        chain_whole_q[commit_head] <= !commit.err.dofl;
+        chain_tag_q[commit_head]   <= commit_tag;
+      end
+
+      if (free_start) begin
+        free_valid_q        <= 1'b1;
+        free_q.head         <= PAGE_W'(pick);
+        free_q.pages        <= chain_pages_q[pick];
+        chain_valid_q[pick] <= 1'b0;
+      end else if (free_take) begin
+        free_valid_q <= 1'b0;
+      end
+
+      if (cmd_start) begin
+        cmd_valid_q         <= 1'b1;
+        cmd_q.head          <= PAGE_W'(pick);
+        cmd_q.beats         <= chain_beats_q[pick];
+        chain_valid_q[pick] <= 1'b0;
+        reading_q           <= 1'b1;
+        read_tag_q          <= chain_tag_q[pick];
+        read_left_q         <= chain_beats_q[pick];
+      end else if (cmd_take) begin
+        cmd_valid_q <= 1'b0;
+      end
+
+      if (beat_take) begin
+        read_left_q <= read_left_q - 1'b1;
+        if (rd_beat.last) begin
+          reading_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Quiet state
+  // ===========================================================================
+
+  // With no fragment in a link, no commit owed, no drop or read under way and
+  // a few cycles to settle, the free count plus the held chains is the page
+  // count.
+  logic        [$clog2(SettleCycles+1)-1:0] settle_q;
+  logic                                     busy;
+  logic                                     quiet;
+  int unsigned                              held_pages;
+
+  always_comb begin
+    busy = free_valid_q || cmd_valid_q || reading_q || commit_valid;
+    for (int k = 0; k < int'(Links); k++) begin
+      busy |= in_frag_q[k] || entry_valid_q[k] || (commit_seq_q[k] != frag_seq_q[k]);
+    end
+    held_pages = 0;
+    for (int p = 0; p < int'(Pages); p++) begin
+      held_pages += chain_valid_q[p] ? 32'(chain_pages_q[p]) : 0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (busy) begin
+      settle_q <= '0;
+    end else if (settle_q != SettleCycles) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign quiet   = !busy && (settle_q == SettleCycles);
+  assign check_o = rst_ni && (commit_kept || beat_take || quiet);
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic head_exclusive;
+  logic within_count;
+  logic count_balanced;
+  logic beat_tagged;
+  logic beat_last;
+
+  // A new chain never starts on the head of a held one
+  assign head_exclusive = !chain_valid_q[commit_head];
+  assign within_count   = 32'(free_pages) + held_pages <= Pages;
+  assign count_balanced = 32'(free_pages) + held_pages == Pages;
+  assign beat_tagged    = reading_q && !cmd_valid_q && (tag_t'(rd_beat.data) == read_tag_q);
+  assign beat_last      = rd_beat.last == (read_left_q == FRAG_BEATS_W'(1));
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  f_reset_first :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
+
+  f_head_exclusive :
+  assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || head_exclusive);
+  f_within_count :
+  assert property (@(posedge clk_i) init_q || !rst_ni || within_count);
+  f_count_balanced :
+  assert property (@(posedge clk_i) init_q || !rst_ni || !quiet || count_balanced);
+  f_beat_tagged :
+  assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_tagged);
+  f_beat_last :
+  assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_last);
+`else
+  a_head_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_kept |-> head_exclusive)
+  else $error("lrb_fv_pages: chain committed on held head page %0d", commit_head);
+
+  a_within_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) within_count)
+  else
+    $error("lrb_fv_pages: %0d free and %0d held pages exceed %0d", free_pages, held_pages, Pages);
+
+  a_count_balanced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> count_balanced)
+  else $error("lrb_fv_pages: quiet with %0d free and %0d held pages", free_pages, held_pages);
+
+  a_beat_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> beat_tagged)
+  else
+    $error("lrb_fv_pages: beat tagged %04h in chain tagged %04h", rd_beat.data[15:0], read_tag_q);
+
+  a_beat_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> beat_last)
+  else $error("lrb_fv_pages: last flag wrong with %0d beats left", read_left_q);
+`endif
+
+endmodule

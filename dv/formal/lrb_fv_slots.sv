@@ -1,0 +1,379 @@
+// =============================================================================
+// lrb_fv_slots.sv
+// One record per slot and the slot closure bound
+// =============================================================================
+
+// The assembler and the timeout sweep are wired as in the top. The record
+// builder is replaced by a source of descriptor reads and releases that
+// takes closed slots in the order they leave.
+module lrb_fv_slots
+  import lrb_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_FORMAL,
+    // Check the closure bound instead of the slot life cycle
+    parameter bit CloseBound = 1'b0,
+    localparam int unsigned StimWidth = 256
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [StimWidth-1:0] stim_i,
+    output logic                 check_o
+);
+
+  localparam int unsigned Links = CFG.links;
+  localparam int unsigned Slots = CFG.slots;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned Margin = 16;
+  localparam int unsigned AgeWidth = 8;
+
+  typedef logic [SlotBits-1:0] slot_t;
+
+  typedef enum logic [1:0] {
+    S_FREE   = 2'd0,
+    S_OPEN   = 2'd1,
+    S_QUEUED = 2'd2,
+    S_CLOSED = 2'd3
+  } life_e;
+
+  // ===========================================================================
+  // Timeout
+  // ===========================================================================
+
+  // TIMEOUT is the slot count, the smallest value for which the bound is
+  // specified, so that the proof depth stays small.
+  logic [ STAMP_W-1:0] timeout_q;
+  logic [AgeWidth-1:0] bound;
+
+  assign timeout_q = STAMP_W'(Slots);
+
+  assign bound = AgeWidth'(timeout_q) + AgeWidth'(Slots) + AgeWidth'(Margin);
+
+  // ===========================================================================
+  // Commit source
+  // ===========================================================================
+
+  // L1IDs are drawn from a window of eight so that fragments meet in slots,
+  // repeat, arrive late and run ahead. A commit is held until taken, and is
+  // offered only while its link is not blocked, as the page writer does.
+  // For the closure bound both links stay enabled, so that the proof stays
+  // shallow.
+  logic                     commit_valid_q;
+  frag_commit_t             commit_q;
+  frag_commit_t             offer;
+  logic                     commit_ready;
+  logic         [Links-1:0] link_en_q;
+  logic                     commit_valid;
+  logic         [Links-1:0] commit_block_mask;
+
+  assign commit_valid = commit_valid_q && !commit_block_mask[commit_q.link[0]];
+
+  always_comb begin
+    offer          = '0;
+    offer.link     = LINK_W'(stim_i[8]);
+    offer.l1id     = L1ID_W'(stim_i[11:9]);
+    offer.bcid     = BCID_W'(stim_i[12]);
+    offer.head     = PAGE_W'(stim_i[15:13]);
+    offer.pages    = FRAG_PAGES_W'(stim_i[16]);
+    offer.words    = WCNT_W'(stim_i[17]) + WCNT_W'(FRAG_MIN_STORED);
+    offer.err.dofl = stim_i[18] && stim_i[19];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_q       <= '0;
+      link_en_q      <= '1;
+    end else begin
+      if (!commit_valid_q || (commit_valid && commit_ready)) begin
+        commit_valid_q <= stim_i[20] | stim_i[21];
+        commit_q       <= offer;
+      end
+      // A link is masked or enabled now and then
+      if (!CloseBound && (stim_i[27:22] == '0)) begin
+        link_en_q <= stim_i[29:28];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record builder stand-in
+  // ===========================================================================
+
+  logic  close_valid;
+  logic  close_ready;
+  close_t close;
+  logic  close_take;
+  logic  release_valid_q;
+  slot_t release_slot_q;
+  logic  release_ready;
+  logic  release_take;
+
+  // Closed slots wait in order for their release
+  slot_t [Slots-1:0]    order_q;
+  logic  [SlotBits:0]   order_count_q;
+
+  assign close_ready  = stim_i[32] | stim_i[33];
+  assign close_take   = close_valid && close_ready;
+  assign release_take = release_valid_q && release_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q         <= '0;
+      order_count_q   <= '0;
+      release_valid_q <= 1'b0;
+      release_slot_q  <= '0;
+    end else begin
+      if (!release_valid_q && (order_count_q != '0) && stim_i[34]) begin
+        release_valid_q <= 1'b1;
+        release_slot_q  <= order_q[0];
+        for (int i = 0; i < int'(Slots) - 1; i++) begin
+          order_q[i] <= order_q[i+1];
+        end
+        order_count_q <= order_count_q - 1'b1 + (SlotBits + 1)'(close_take);
+        if (close_take) begin
+          order_q[order_count_q-1'b1] <= slot_t'(close.slot);
+        end
+      end else begin
+        if (release_take) begin
+          release_valid_q <= 1'b0;
+        end
+        if (close_take) begin
+          order_q[order_count_q[SlotBits-1:0]] <= slot_t'(close.slot);
+          order_count_q <= order_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Devices under test
+  // ===========================================================================
+
+  logic                  free_valid;
+  chain_t                free;
+  logic                  tclose_valid;
+  logic                  tclose_ready;
+  tclose_t               tclose;
+  logic                  open_valid;
+  logic     [SLOT_W-1:0] open_slot;
+  logic     [ Slots-1:0] slot_open;
+  logic     [ Slots-1:0] slot_cover;
+  logic                  oldest_valid;
+  logic     [SLOT_W-1:0] oldest_slot;
+  logic     [L1ID_W-1:0] oldest_l1id;
+  desc_t    [ Links-1:0] desc;
+  logic     [  SLOT_W:0] slots_used;
+  asm_evt_t [ Links-1:0] evt;
+  asm_rpt_t              rpt;
+
+  lrb_assemble #(
+      .CFG(CFG)
+  ) u_assemble (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit_q),
+      .commit_block_o (commit_block_mask),
+      .free_valid_o   (free_valid),
+      .free_ready_i   (stim_i[35]),
+      .free_o         (free),
+      .tclose_valid_i (tclose_valid),
+      .tclose_ready_o (tclose_ready),
+      .tclose_i       (tclose),
+      .open_valid_o   (open_valid),
+      .open_slot_o    (open_slot),
+      .slot_open_o    (slot_open),
+      .slot_cover_o   (slot_cover),
+      .oldest_valid_o (oldest_valid),
+      .oldest_slot_o  (oldest_slot),
+      .oldest_l1id_o  (oldest_l1id),
+      .close_valid_o  (close_valid),
+      .close_ready_i  (close_ready),
+      .close_o        (close),
+      .desc_rd_i      (stim_i[36] && (order_count_q != '0)),
+      .desc_slot_i    (SLOT_W'(order_q[0])),
+      .desc_o         (desc),
+      .release_valid_i(release_valid_q),
+      .release_ready_o(release_ready),
+      .release_slot_i (SLOT_W'(release_slot_q)),
+      .link_en_i      (link_en_q),
+      .timeout_i      (timeout_q),
+      .slots_used_o   (slots_used),
+      .evt_o          (evt),
+      .rpt_o          (rpt)
+  );
+
+  lrb_timeout #(
+      .CFG(CFG)
+  ) u_timeout (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timeout_i     (timeout_q),
+      .open_valid_i  (open_valid),
+      .open_slot_i   (open_slot),
+      .slot_open_i   (slot_open),
+      .slot_cover_i  (slot_cover),
+      .oldest_valid_i(oldest_valid),
+      .oldest_slot_i (oldest_slot),
+      .oldest_l1id_i (oldest_l1id),
+      .tclose_valid_o(tclose_valid),
+      .tclose_ready_i(tclose_ready),
+      .tclose_o      (tclose)
+  );
+
+  // ===========================================================================
+  // Slot life from the port traffic
+  // ===========================================================================
+
+  life_e [Slots-1:0]               life_q;
+  logic  [Slots-1:0]               seen_open_q;
+  logic  [Slots-1:0][AgeWidth-1:0] age_q;
+  slot_t                           opened;
+  slot_t                           closed;
+  slot_t                           released;
+
+  assign opened   = slot_t'(open_slot);
+  assign closed   = slot_t'(close.slot);
+  assign released = release_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      life_q      <= {Slots{S_FREE}};
+      seen_open_q <= '0;
+      age_q       <= '0;
+    end else begin
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (life_q[s] == S_OPEN) begin
+          if (age_q[s] != '1) begin
+            age_q[s] <= age_q[s] + 1'b1;
+          end
+          seen_open_q[s] <= seen_open_q[s] | slot_open[s];
+          if (seen_open_q[s] && !slot_open[s]) begin
+            life_q[s] <= S_QUEUED;
+          end
+        end
+      end
+      if (open_valid) begin
+        life_q[opened]      <= S_OPEN;
+        seen_open_q[opened] <= slot_open[opened];
+        age_q[opened]       <= '0;
+      end
+      if (close_take) begin
+        life_q[closed] <= S_CLOSED;
+      end
+      if (release_take) begin
+        life_q[released] <= S_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic        open_from_free;
+  logic        close_once;
+  logic        close_slot_tag;
+  logic        release_closed;
+  logic        open_state_known;
+  logic        within_bound;
+
+  // A slot whose first fragment completes it opens and closes in one pass
+  // without open_valid_o. Such a close is let through on a free slot only
+  // while slots_used_o counts a slot that the port view does not hold.
+  int unsigned in_use;
+  logic        unseen_open;
+
+  always_comb begin
+    in_use = 0;
+    for (int s = 0; s < int'(Slots); s++) begin
+      in_use += (life_q[s] != S_FREE) ? 1 : 0;
+    end
+  end
+
+  assign unseen_open = (32'(slots_used) > in_use);
+
+  // A slot opens only when free or released, and closes once per opening
+  assign open_from_free = (life_q[opened] == S_FREE);
+  assign close_once     = (life_q[closed] == S_OPEN) || (life_q[closed] == S_QUEUED) ||
+      ((life_q[closed] == S_FREE) && unseen_open);
+  assign close_slot_tag = (slot_t'(close.l1id) == closed) && (32'(close.slot) < Slots);
+  assign release_closed = (life_q[released] == S_CLOSED);
+
+  // A slot shown open is open in the port view, and is closed within
+  // TIMEOUT + slots + 16 cycles of the cycle it opened in. The slot shows
+  // open from the cycle of open_valid_o, and age_q is the cycles since then
+  // less one.
+  always_comb begin
+    open_state_known = 1'b1;
+    within_bound     = 1'b1;
+    for (int s = 0; s < int'(Slots); s++) begin
+      if (open_valid && (opened == slot_t'(s))) begin
+        continue;
+      end
+      if (slot_open[s] && (life_q[s] != S_OPEN)) begin
+        open_state_known = 1'b0;
+      end
+      if (slot_open[s] && (age_q[s] + 1'b1 >= bound)) begin
+        within_bound = 1'b0;
+      end
+    end
+  end
+
+  assign check_o = rst_ni && (CloseBound ? (|slot_open) : (open_valid || close_take));
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  f_reset_first :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
+
+  if (!CloseBound) begin : g_life
+    f_open_from_free :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !open_valid || open_from_free);
+    f_close_once :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !close_take || close_once);
+    f_close_slot_tag :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !close_take || close_slot_tag);
+    f_release_closed :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !release_take || release_closed);
+    f_open_state_known :
+    assert property (@(posedge clk_i) init_q || !rst_ni || open_state_known);
+  end else begin : g_bound
+    f_within_bound :
+    assert property (@(posedge clk_i) init_q || !rst_ni || within_bound);
+  end
+`else
+  if (!CloseBound) begin : g_life
+    a_open_from_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_valid |-> open_from_free)
+    else $error("lrb_fv_slots: slot %0d opened while in use", opened);
+
+    a_close_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) close_take |-> close_once)
+    else $error("lrb_fv_slots: slot %0d closed while not open", closed);
+
+    a_close_slot_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) close_take |-> close_slot_tag)
+    else $error("lrb_fv_slots: slot %0d closed with L1ID %08h", closed, close.l1id);
+
+    a_release_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) release_take |-> release_closed)
+    else $error("lrb_fv_slots: harness released slot %0d while not closed", released);
+
+    a_open_state_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_state_known)
+    else $error("lrb_fv_slots: slot shown open without an opening");
+  end else begin : g_bound
+    a_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) within_bound)
+    else $error("lrb_fv_slots: slot open past TIMEOUT + slots + 16 cycles");
+  end
+`endif
+
+endmodule
