@@ -24,6 +24,9 @@ module lrb_apb_bfm (
   longint unsigned errors = 0;
   bit busy = 1'b0;
 
+  // Access-phase cycles of the last transfer, one when PREADY came at once
+  int unsigned access_cycles = 0;
+
   initial begin
     psel_o    = 1'b0;
     penable_o = 1'b0;
@@ -69,6 +72,7 @@ module lrb_apb_bfm (
     end while (pready_i !== 1'b1);
     rdata = prdata_i;
     err   = timed_out || (pslverr_i === 1'b1);
+    access_cycles = waited;
     psel_o    <= 1'b0;
     penable_o <= 1'b0;
     accesses++;

@@ -46,6 +46,9 @@ module lrb_node_farm
   bit check_headers = 1'b1;
   bit flush_on_reset = 1'b1;
 
+  // Filler words whenever no answer is due, so TVALID never falls
+  bit flood = 1'b0;
+
   // ==========================================================================
   // State and statistics
   // ==========================================================================
@@ -60,6 +63,7 @@ module lrb_node_farm
   longint unsigned notices = 0;
   longint unsigned decisions = 0;
   longint unsigned header_errors = 0;
+  longint unsigned flood_words = 0;
   longint unsigned node_received[NODES];
   longint unsigned node_answered[NODES];
 
@@ -129,6 +133,25 @@ module lrb_node_farm
     due = cycles + 1 + draw_latency();
     schedule(word, node, due);
     if (mode[node] == NODE_TWICE) schedule(word, node, due + 1 + draw_latency());
+  endfunction
+
+  // Garbage, or a recent word sent again as it was (duplicate) or with its
+  // generation, epoch or L1ID stepped (stale)
+  function automatic logic [DEC_DATA_W-1:0] flood_word();
+    dec_word_t   word;
+    int unsigned pick;
+    int unsigned back;
+    pick = $urandom_range(4);
+    if (pick == 0 || sent_q.size() == 0) return {$urandom, $urandom};
+    back = $urandom_range((sent_q.size() > 64) ? 63 : sent_q.size() - 1);
+    word = dec_word_t'(sent_q[sent_q.size()-1-back].word);
+    case (pick)
+      2:       word.gen = word.gen + 1'b1;
+      3:       word.epoch = word.epoch + 1'b1;
+      4:       word.l1id = word.l1id + 1;
+      default: ;
+    endcase
+    return word;
   endfunction
 
   // Directed word, presented after the answers already due
@@ -214,6 +237,10 @@ module lrb_node_farm
           dec_tvalid_o <= 1'b1;
           dec_tdata_o  <= answer.word;
           if (answer.node < NODES) node_answered[answer.node]++;
+        end else if (flood) begin
+          dec_tvalid_o <= 1'b1;
+          dec_tdata_o  <= flood_word();
+          flood_words++;
         end else begin
           dec_tvalid_o <= 1'b0;
         end

@@ -11,6 +11,10 @@ module lrb_perf_bench
     parameter cfg_t CFG = CFG_FULL_D
 ) ();
 
+`ifdef LRB_ROIB_R
+  import lrb_tb_req_pkg::*;
+`endif
+
   localparam int unsigned LINKS = CFG.links;
   localparam int unsigned NODES = CFG.nodes;
   localparam int unsigned HANDLES = CFG.handles;
@@ -298,12 +302,81 @@ module lrb_perf_bench
     end
   end
 
+`ifdef LRB_ROIB_R
+  // ==========================================================================
+  // Request tables and counts
+  // ==========================================================================
+
+  localparam int unsigned SPAN_ROBS = 12;
+  localparam int unsigned ROBS_MIN = 16;
+  localparam int unsigned ROBS_MAX = 20;
+  localparam int unsigned REQUEST_READY_PCT = 90;
+
+  logic [31:0] perf_map[MAP_ENTRIES];
+  int unsigned perf_servers[ROB_LIMIT];
+  logic [31:0] perf_sel[MAX_LINKS];
+  longint unsigned requests_expected = 0;
+  longint unsigned requests = 0;
+  longint unsigned request_stall_cycles = 0;
+  longint unsigned record_hold_cycles = 0;
+
+  initial begin
+    foreach (perf_map[i]) perf_map[i] = '0;
+    foreach (perf_servers[r]) perf_servers[r] = 0;
+    foreach (perf_sel[k]) perf_sel[k] = RESET_LINK_SEL;
+  end
+
+  // The builder holds the record stream through the top-level ready
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_tvalid && req_tready) requests++;
+      if (req_tvalid && !req_tready) request_stall_cycles++;
+      if (dut.rec_tvalid && !dut.robreq_ready) record_hold_cycles++;
+    end
+  end
+
+  // Map of 16 to 20 ROBs per RoI anywhere in the ROB space, twelve ROBs per
+  // server, every data word an RoI word
+  task automatic load_request_tables();
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      apb.read_ok(REG_REQ_STATUS, value);
+      polls++;
+    end while (value[REQ_STATUS_CLEARING] && polls < 3000);
+    check(!value[REQ_STATUS_CLEARING], "request tables cleared after reset");
+    apb.write_ok(REG_ROB_SPACE, ROB_LIMIT);
+    for (int k = 0; k < LINKS; k++) begin
+      perf_sel[k] = k < (LINKS * 5) / 8 ? RESET_LINK_SEL : JET_LINK_SEL;
+      apb.write_ok(REG_LINK_SEL + 16'(4 * k), perf_sel[k]);
+    end
+    apb.write_ok(REG_TABLE_ADDR, 32'h0);
+    for (int unsigned i = 0; i < MAP_ENTRIES; i++) begin
+      perf_map[i] = (32'($urandom_range(ROBS_MAX, ROBS_MIN)) << 16) |
+          32'($urandom_range(ROB_LIMIT - 1));
+      apb.write_ok(REG_TABLE_DATA, perf_map[i]);
+    end
+    apb.write_ok(REG_TABLE_ADDR, 32'h1 << TABLE_SEL_BIT);
+    for (int unsigned r = 0; r < ROB_LIMIT; r++) begin
+      perf_servers[r] = r / SPAN_ROBS;
+      apb.write_ok(REG_TABLE_DATA, perf_servers[r]);
+    end
+    apb.write_ok(REG_REQ_CTRL, 32'h1);
+    req_sink.ready_pct = REQUEST_READY_PCT;
+  endtask
+`endif
+
   function automatic lrb_event make_event(logic [L1ID_W-1:0] l1id, int unsigned data_min,
                                           int unsigned data_max, int unsigned status_words,
                                           output link_word_q_t words[MAX_LINKS]);
     lrb_event event_exp;
     logic [BCID_W-1:0] bcid;
     logic [TTYPE_W-1:0] ttype;
+`ifdef LRB_ROIB_R
+    rob_set_t event_robs;
+    event_robs = '{default: 1'b0};
+`endif
     event_exp = new(l1id);
     bcid = BCID_W'($urandom);
     ttype = TTYPE_W'($urandom);
@@ -317,10 +390,19 @@ module lrb_perf_bench
       frag.evtype = $urandom;
       frag.data_first = 1'($urandom_range(1));
       frag.fill($urandom_range(data_max, data_min), status_words);
+`ifdef LRB_ROIB_R
+      frag.data = roi_words(k < (LINKS * 5) / 8, frag.data.size(), 1);
+      foreach (frag.data[i]) begin
+        add_range(event_robs, perf_map[map_index(perf_sel[k], frag.data[i])], ROB_LIMIT);
+      end
+`endif
       words[k] = frag.build();
       event_exp.words[k] = frag.stored();
       event_exp.present[k] = 1'b1;
     end
+`ifdef LRB_ROIB_R
+    requests_expected += split_requests(event_robs, perf_servers, l1id, 0, 0, 1'b0).size();
+`endif
     expect_q[l1id] = event_exp;
     return event_exp;
   endfunction
@@ -546,7 +628,7 @@ module lrb_perf_bench
 
       if ($isunknown({link_xoff, busy})) unknown_level_cycles++;
       if (mon_tvalid) idle_output_violations++;
-      if (req_tvalid) idle_output_violations++;
+      if (req_tvalid && !CFG.robreq) idle_output_violations++;
     end
   end
 
@@ -726,6 +808,9 @@ module lrb_perf_bench
     farm.latency_dist = LAT_EXP;
     farm.latency_mean = NODE_LATENCY;
     farm.log_en = 1'b0;
+`ifdef LRB_ROIB_R
+    load_request_tables();
+`endif
     for (int unsigned wait_busy = 0; busy && wait_busy < 1000; wait_busy++) @(posedge clk);
     check(!busy, "BUSY low once the nodes are enabled");
 
@@ -771,6 +856,18 @@ module lrb_perf_bench
     figure("max_decisions_used", $sformatf("%0d", occupancy_max_used));
     figure("decisions_forwarded", $sformatf("%0d", forwarded));
     figure("decisions_outstanding", $sformatf("%0d", dispatched.size()));
+`ifdef LRB_ROIB_R
+    for (int unsigned waited = 0; requests < requests_expected && waited < 200_000; waited++) begin
+      @(posedge clk);
+    end
+    figure("requests", $sformatf("%0d", requests));
+    figure("requests_expected", $sformatf("%0d", requests_expected));
+    figure("requests_per_event", $sformatf("%0.1f", real'(requests) / events));
+    figure("request_stall_cycles", $sformatf("%0d", request_stall_cycles));
+    figure("record_hold_cycles", $sformatf("%0d", record_hold_cycles));
+    check(requests == requests_expected, $sformatf(
+          "%0d requests, the tables give %0d", requests, requests_expected));
+`endif
 
     check(xoff_pct < XOFF_LIMIT_PCT, $sformatf("XOFF on %0.4f%% of link cycles", xoff_pct));
     check(busy_rises == 0, $sformatf("BUSY rose %0d times", busy_rises));
@@ -991,6 +1088,8 @@ module lrb_perf_bench
       "top_latency_all_links": test_latency(1'b1);
       "top_throughput": test_throughput(400);
       "top_throughput_long": test_throughput(20_000);
+      "top_throughput_r": test_throughput(400);
+      "top_throughput_r_long": test_throughput(20_000);
       "top_capacity_decisions", "top_capacity_decisions_full": test_capacity_decisions();
       "top_capacity_credits", "top_capacity_credits_full": test_capacity_credits();
       default: check(1'b0, "unknown test");

@@ -7,6 +7,7 @@ package lrb_tb_pkg;
 
   import lrb_pkg::*;
   import lrb_frag_pkg::*;
+  import lrb_tb_log_pkg::*;
 
   // ==========================================================================
   // Register map
@@ -215,6 +216,9 @@ package lrb_tb_pkg;
     return diff != 0 && diff < 32'h8000_0000;
   endfunction
 
+  // Stored words per 64-byte page
+  localparam int unsigned PAGE_WORDS = BEATS_PER_PAGE * WORDS_PER_BEAT;
+
   function automatic int unsigned ceil4(int unsigned n);
     return (n + 3) / 4;
   endfunction
@@ -266,6 +270,7 @@ package lrb_tb_pkg;
     logic            [TTYPE_W-1:0] ttype;
     bit                            evmm;
     bit                            loose;
+    bit                            page_cut;
     longint unsigned               t_end;
 
     function bit idte();
@@ -273,7 +278,7 @@ package lrb_tb_pkg;
     endfunction
 
     function bit dofl();
-      return oversize;
+      return oversize || page_cut;
     endfunction
 
     function logic [WORD_W-1:0] word(int unsigned index);
@@ -296,6 +301,22 @@ package lrb_tb_pkg;
     bit                              tout;
     bit                              held_join;
     longint unsigned                 t_close;
+  endclass
+
+  // ==========================================================================
+  // Record observer
+  // ==========================================================================
+
+  // Sees every checked record, every datapath reset and every APB access
+  // before the model. An access that it claims is not judged by the model.
+  virtual class lrb_record_hook;
+    pure virtual function void record_out(tb_event tb_ev, logic [MAX_LINKS-1:0] present,
+                                          beat_q_t beats, longint unsigned now);
+    pure virtual function void loose_record(beat_q_t beats, longint unsigned now);
+    pure virtual function void datapath_reset(bit flush, longint unsigned now);
+    pure virtual function bit apb_access(bit write, logic [15:0] addr, logic [31:0] wdata,
+                                         logic [3:0] strb, logic [31:0] rdata, bit slverr,
+                                         bit in_reset, longint unsigned now);
   endclass
 
   // ==========================================================================
@@ -338,13 +359,23 @@ package lrb_tb_pkg;
     bit loose_mode = 1'b0;
     longint unsigned loose_records = 0;
 
+    // Set while the page store may run out: a fragment may then be cut to
+    // whole pages, with DOFL and without its status words
+    bit page_cut_allowed = 1'b0;
+    longint unsigned page_cuts = 0;
+
     // Sequence tracking
     bit last_valid[MAX_LINKS];
     logic [L1ID_W-1:0] last_l1id[MAX_LINKS];
     bit ref_valid;
     logic [L1ID_W-1:0] ref_l1id;
+    bit ref_prev_valid;
+    logic [L1ID_W-1:0] ref_prev;
+    bit last_marked[MAX_LINKS];
     hold_e hold_kind[MAX_LINKS];
     tb_frag held[MAX_LINKS];
+    longint unsigned cand_since[MAX_LINKS];
+    tb_frag waiting[MAX_LINKS][$];
 
     // Slots and events
     bit slot_used[];
@@ -375,6 +406,13 @@ package lrb_tb_pkg;
     overdue_info_t overdue_log[$];
     longint unsigned last_dec_activity = 0;
 
+    // Targets of records and notices against NODE_CFG
+    longint unsigned node_cfg_written[MAX_NODES];
+    longint unsigned target_settle = 0;
+    longint unsigned targets_checked = 0;
+    longint unsigned targets_unchecked = 0;
+    longint unsigned flood_slack = 0;
+
     // Monitor selector. The copy decision is taken before the record's
     // first beat, so the FIFO fill is bounded from both sides.
     int unsigned mon_ready_pct = 100;
@@ -391,12 +429,19 @@ package lrb_tb_pkg;
     longint unsigned mon_copies = 0;
     longint unsigned mon_skips = 0;
 
+    // Error log and per-node counters
+    lrb_log_model log;
+
+    // Request model of RoIB-R, when the testbench has one
+    lrb_record_hook record_hook;
+
     function new(cfg_t cfg);
       this.cfg   = cfg;
       this.links = cfg.links;
       this.slots = cfg.slots;
       slot_used  = new[cfg.slots];
       slot_tag   = new[cfg.slots];
+      log        = new(cfg);
       pin_reset();
     endfunction
 
@@ -429,13 +474,18 @@ package lrb_tb_pkg;
         frag_garbage[k]    = 1'b0;
         frag_oversize[k]   = 1'b0;
         frag_words[k].delete();
-        last_valid[k] = 1'b0;
-        last_l1id[k]  = '0;
-        hold_kind[k]  = HOLD_NONE;
-        held[k]       = null;
+        last_valid[k]  = 1'b0;
+        last_l1id[k]   = '0;
+        last_marked[k] = 1'b0;
+        hold_kind[k]   = HOLD_NONE;
+        held[k]        = null;
+        cand_since[k]  = 0;
+        waiting[k].delete();
       end
-      ref_valid = 1'b0;
-      ref_l1id  = '0;
+      ref_valid      = 1'b0;
+      ref_l1id       = '0;
+      ref_prev_valid = 1'b0;
+      ref_prev       = '0;
       foreach (slot_used[s]) begin
         slot_used[s] = 1'b0;
         slot_tag[s]  = '0;
@@ -482,6 +532,7 @@ package lrb_tb_pkg;
       end
       foreach (link_count[k, c]) link_count[k][c] = 0;
       foreach (block_count[c]) block_count[c] = 0;
+      foreach (node_cfg_written[n]) node_cfg_written[n] = 0;
       regs[REG_MON_SEL] = '0;
       regs[REG_MON_PRESCALE] = '0;
       flush_pending = 1'b0;
@@ -490,6 +541,8 @@ package lrb_tb_pkg;
       overdue_log.delete();
       mon_cands.delete();
       mon_seen.delete();
+      log.pin_reset();
+      if (record_hook != null) record_hook.datapath_reset(1'b0, 0);
       clear_datapath();
     endfunction
 
@@ -512,6 +565,8 @@ package lrb_tb_pkg;
       // Copies not yet started are lost with the monitor FIFO
       foreach (mon_cands[i]) if (mon_cands[i].copy == COPY_MUST) mon_cands[i].copy = COPY_MAY;
       mon_resolve(1'b1);
+      log.flush();
+      if (record_hook != null) record_hook.datapath_reset(1'b1, 0);
       clear_datapath();
     endfunction
 
@@ -547,7 +602,7 @@ package lrb_tb_pkg;
         default: begin
           if (is_src_reg(addr)) return 32'hFFFF_FFFF;
           if (is_node_reg(addr, REG_NODE_CFG)) return 32'h0001_0FFF;
-          return '0;
+          return log.rw_mask(addr);
         end
       endcase
     endfunction
@@ -563,6 +618,7 @@ package lrb_tb_pkg;
           addr[5:0] < 6'(4 * LINK_COUNTERS))
         return 1'b1;
       if (addr >= REG_BLOCK_CNT && addr < REG_BLOCK_CNT + 16'(4 * BLOCK_COUNTERS)) return 1'b1;
+      if (log.is_mapped(addr)) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -611,6 +667,11 @@ package lrb_tb_pkg;
       logic [31:0] care;
       logic [31:0] bytes;
       logic [31:0] mask;
+      if (record_hook != null && record_hook.apb_access(
+              write, addr, wdata, strb, rdata, slverr, in_reset || flush_pending, now
+          )) begin
+        return;
+      end
       if (!is_mapped(addr)) begin
         check(slverr, $sformatf("access to unmapped 0x%04h completed without PSLVERR", addr));
         return;
@@ -637,6 +698,10 @@ package lrb_tb_pkg;
         note($sformatf("node %0d revived at %0d", wdata[7:0], now));
       end
       if (mask == 0) return;
+      if (is_node_reg(addr, REG_NODE_CFG)) begin
+        node_cfg_written[(addr-REG_NODE_CFG)/4] = now;
+        last_dec_activity = now;
+      end
       bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       value = (reg_value(addr) & ~bytes) | (wdata & bytes);
       value &= mask;
@@ -675,6 +740,7 @@ package lrb_tb_pkg;
     // ------------------------------------------------------------------------
 
     function void start_fragment(int k);
+      log.fragment_start(k);
       in_frag[k] = 1'b1;
       frag_words[k].delete();
       frag_oversize[k]   = 1'b0;
@@ -694,6 +760,7 @@ package lrb_tb_pkg;
           start_fragment(k);
         end else begin
           link_count[k][LC_GARBAGE]++;
+          log.garbage_word(k, now);
           garbage_pending[k] = 1'b1;
         end
         return;
@@ -710,6 +777,31 @@ package lrb_tb_pkg;
       end
     endfunction
 
+    // Receive checks of a fragment, as the error log reports them
+    function rx_check_t frag_check(tb_frag frag);
+      rx_check_t check;
+      check             = '0;
+      check.marker_err  = frag.word(HDR_POS_MARKER) != regs[REG_HDR_MARKER];
+      check.size_err    = frag.word(HDR_POS_SIZE) != regs[REG_HDR_SIZE];
+      check.version_err = frag.word(HDR_POS_VERSION) != regs[REG_FMT_VERSION];
+      check.src_id_err  = frag.word(HDR_POS_SRC_ID) != regs[REG_SRC_ID+16'(4*frag.link)];
+      check.count_err   = frag.count_error;
+      check.truncated   = frag.truncated;
+      check.garbage     = frag.garbage;
+      check.oversize    = frag.oversize;
+      return check;
+    endfunction
+
+    function void log_placed(tb_frag frag, longint unsigned now);
+      log.fragment_placed(frag.link, frag.l1id, frag_check(frag),
+                          frag.dofl() || frag.status0[ES_DOFL], frag.evmm || frag.status0[ES_EVMM],
+                          now);
+    endfunction
+
+    function void log_dropped(tb_frag frag, err_code_e code, longint unsigned now);
+      log.fragment_dropped(frag.link, frag.l1id, frag_check(frag), code, now);
+    endfunction
+
     function void end_fragment(int k, bit truncated, longint unsigned now);
       tb_frag             frag;
       int unsigned        n;
@@ -720,6 +812,7 @@ package lrb_tb_pkg;
       n = frag_words[k].size();
       if (n < FRAG_MIN_STORED) begin
         link_count[k][LC_SHORT]++;
+        log.short_fragment(k, now);
         note($sformatf("link %0d short fragment of %0d words", k, n));
         return;
       end
@@ -765,6 +858,7 @@ package lrb_tb_pkg;
            frag.dofl(),
            now
            ));
+      log.fragment_end(k, frag.l1id);
       judge(frag, now);
     endfunction
 
@@ -772,23 +866,73 @@ package lrb_tb_pkg;
     // Sequence rules, interface.rst 5.3
     // ------------------------------------------------------------------------
 
-    function bit in_window(logic [L1ID_W-1:0] l1id);
-      if (!ref_valid) return 1'b0;
-      return (l1id - ref_l1id) < slots || (ref_l1id - l1id) < slots;
+    function bit near(logic [L1ID_W-1:0] x, logic [L1ID_W-1:0] y);
+      return (x - y) < slots || (y - x) < slots;
     endfunction
 
     function logic [L1ID_W-1:0] after_ecr(logic [L1ID_W-1:0] l1id);
       return {l1id[31:24] + 8'd1, 24'h0};
     endfunction
 
+    // G, the value G had before its last ECR step, and the first slot count
+    // of L1IDs after the next ECR
+    function bit in_window(logic [L1ID_W-1:0] l1id);
+      if (!ref_valid) return 1'b0;
+      if (near(l1id, ref_l1id)) return 1'b1;
+      if (ref_prev_valid && near(l1id, ref_prev)) return 1'b1;
+      return (l1id - after_ecr(ref_l1id)) < slots;
+    endfunction
+
+    // G keeps the newest in-sequence L1ID. A vote sets it outright and
+    // leaves no earlier window behind, so every released tag outside the new
+    // window counts as free.
+    function void set_reference(logic [L1ID_W-1:0] l1id, bit by_vote);
+      if (by_vote || !ref_valid) begin
+        ref_valid      = 1'b1;
+        ref_l1id       = l1id;
+        ref_prev_valid = 1'b0;
+        return;
+      end
+      if (!serial_newer(l1id, ref_l1id)) return;
+      if (l1id[31:24] != ref_l1id[31:24]) begin
+        ref_prev       = ref_l1id;
+        ref_prev_valid = 1'b1;
+      end
+      ref_l1id = l1id;
+    endfunction
+
+    function bit is_fresh(int k);
+      return !last_valid[k] || !in_window(last_l1id[k]);
+    endfunction
+
+    function void set_last(int k, logic [L1ID_W-1:0] l1id, bit marked);
+      last_valid[k]  = 1'b1;
+      last_l1id[k]   = l1id;
+      last_marked[k] = marked;
+    endfunction
+
+    function void drop_window(tb_frag frag, longint unsigned now);
+      link_count[frag.link][LC_WINDOW]++;
+      log_dropped(frag, ERR_WINDOW, frag.t_end);
+      note($sformatf("link %0d fragment 0x%08h dropped outside the window", frag.link, frag.l1id));
+    endfunction
+
     function void place_in_sequence(tb_frag frag, longint unsigned now);
-      int k;
-      k             = frag.link;
-      last_valid[k] = 1'b1;
-      last_l1id[k]  = frag.l1id;
-      ref_valid     = 1'b1;
-      ref_l1id      = frag.l1id;
+      set_last(frag.link, frag.l1id, 1'b0);
+      set_reference(frag.l1id, 1'b0);
       place(frag, frag.l1id, 1'b0, now);
+    endfunction
+
+    // Placed at L + 1 with EVMM if that is in the window, otherwise dropped
+    function void place_next(tb_frag frag, longint unsigned now, bit from_hold);
+      int k;
+      k = frag.link;
+      if (last_valid[k] && in_window(last_l1id[k] + 1)) begin
+        set_last(k, last_l1id[k] + 1, 1'b0);
+        place(frag, last_l1id[k], 1'b1, now, from_hold);
+      end else begin
+        drop_window(frag, now);
+      end
     endfunction
 
     // Held fragment of link k, resolved by the next fragment at l1id
@@ -798,33 +942,99 @@ package lrb_tb_pkg;
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
       if (next_l1id == h.l1id + 1) begin
-        last_l1id[k] = h.l1id;
+        set_last(k, h.l1id, 1'b0);
         place(h, h.l1id, 1'b0, now, 1'b1);
       end else if (next_l1id == last_l1id[k] + 2) begin
-        last_l1id[k] = last_l1id[k] + 1;
+        set_last(k, last_l1id[k] + 1, 1'b0);
         place(h, last_l1id[k], 1'b1, now, 1'b1);
       end else begin
-        last_l1id[k] = h.l1id;
+        set_last(k, h.l1id, 1'b1);
         place(h, h.l1id, 1'b1, now, 1'b1);
       end
     endfunction
 
-    // Fragment outside the window that no acquisition took
-    function void resolve_candidate(int k, longint unsigned now);
+    // The rules in table order. Without a vote, a fragment outside the
+    // window goes to L + 1 and one ahead of L + 1 is placed at once.
+    function void judge_rules(tb_frag frag, bit vote, longint unsigned now);
+      int k;
+      logic [L1ID_W-1:0] x;
+      logic [L1ID_W-1:0] last;
+      bit fresh;
+      k     = frag.link;
+      x     = frag.l1id;
+      last  = last_l1id[k];
+      fresh = is_fresh(k);
+      if (!fresh && (x == last + 1 || x == after_ecr(last))) begin
+        place_in_sequence(frag, now);
+      end else if (fresh && in_window(x)) begin
+        place_in_sequence(frag, now);
+      end else if (!ref_valid || !in_window(x)) begin
+        if (vote && link_en() [k]) begin
+          enter_candidate(frag, now);
+        end else if (!ref_valid) begin
+          note($sformatf("link %0d 0x%08h sets the reference without a vote", k, x));
+          place_in_sequence(frag, now);
+        end else begin
+          note($sformatf("link %0d 0x%08h outside the window, judged without a vote", k, x));
+          place_next(frag, now, !vote);
+        end
+      end else if (serial_newer(x, last + 1)) begin
+        if (vote) begin
+          note($sformatf("link %0d holds 0x%08h after 0x%08h", k, x, last));
+          hold_kind[k] = HOLD_AHEAD;
+          held[k] = frag;
+        end else begin
+          set_last(k, x, 1'b1);
+          place(frag, x, 1'b1, now, 1'b1);
+        end
+      end else if (x == last) begin
+        link_count[k][LC_DUP]++;
+        log_dropped(frag, ERR_DUPLICATE, now);
+        note($sformatf("link %0d repeats its last L1ID 0x%08h", k, x));
+      end else if (!last_marked[k]) begin
+        note($sformatf("link %0d 0x%08h behind 0x%08h, damaged", k, x, last));
+        place_next(frag, now, !vote);
+      end else begin
+        place(frag, x, 1'b0, now, !vote);
+      end
+    endfunction
+
+    function void enter_candidate(tb_frag frag, longint unsigned now);
+      int k;
+      k = frag.link;
+      note($sformatf("link %0d 0x%08h is a candidate (reference 0x%08h)", k, frag.l1id, ref_l1id));
+      hold_kind[k]  = HOLD_CANDIDATE;
+      held[k]       = frag;
+      cand_since[k] = now;
+      for (int j = 0; j < links; j++) begin
+        if (j != k && hold_kind[j] == HOLD_CANDIDATE && held[j].l1id == frag.l1id) begin
+          cand_since[k] = cand_since[j];
+        end
+      end
+      try_acquire(frag.l1id, now);
+    endfunction
+
+    // A candidate that no vote took, judged again
+    function void rejudge_candidate(int k, longint unsigned now);
       tb_frag h;
       h = held[k];
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
-      if (last_valid[k] && in_window(last_l1id[k] + 1)) begin
-        last_l1id[k] = last_l1id[k] + 1;
-        place(h, last_l1id[k], 1'b1, now, 1'b1);
-      end else begin
-        link_count[k][LC_WINDOW]++;
-        note($sformatf("link %0d fragment 0x%08h dropped outside the window", k, h.l1id));
+      judge_rules(h, 1'b0, now);
+    endfunction
+
+    // Fragments that waited behind a candidate, in arrival order
+    function void release_waiting(longint unsigned now);
+      for (int k = 0; k < links; k++) begin
+        while (hold_kind[k] != HOLD_CANDIDATE && waiting[k].size() > 0) begin
+          tb_frag f;
+          f = waiting[k].pop_front();
+          judge(f, now);
+        end
       end
     endfunction
 
-    // Agreeing fragments outside the window from more than half the links
+    // Agreeing candidates from more than half the enabled links
     function void try_acquire(logic [L1ID_W-1:0] l1id, longint unsigned now);
       int unsigned agree;
       agree = 0;
@@ -833,58 +1043,43 @@ package lrb_tb_pkg;
       end
       if (2 * agree <= enabled_count()) return;
       note($sformatf("reference acquired at 0x%08h by %0d links", l1id, agree));
-      ref_valid = 1'b1;
-      ref_l1id  = l1id;
+      set_reference(l1id, 1'b1);
+
+      // The vote frees every released slot but one that holds the voted L1ID
+      foreach (slot_used[s]) begin
+        if (slot_used[s] && !events.exists(slot_tag[s]) && slot_tag[s] != l1id) slot_used[s] = 1'b0;
+      end
       for (int k = 0; k < links; k++) begin
         if (hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) begin
           tb_frag h;
-          h             = held[k];
-          hold_kind[k]  = HOLD_NONE;
-          held[k]       = null;
-          last_valid[k] = 1'b1;
-          last_l1id[k]  = l1id;
+          h            = held[k];
+          hold_kind[k] = HOLD_NONE;
+          held[k]      = null;
+          set_last(k, l1id, 1'b0);
           place(h, l1id, 1'b0, now, 1'b1);
         end
       end
+      for (int k = 0; k < links; k++) begin
+        if (hold_kind[k] == HOLD_CANDIDATE) rejudge_candidate(k, now);
+      end
+      release_waiting(now);
     endfunction
 
     function void judge(tb_frag frag, longint unsigned now);
       int k;
-      logic [L1ID_W-1:0] x;
       k = frag.link;
-      x = frag.l1id;
-      if (hold_kind[k] == HOLD_AHEAD) resolve_ahead(k, x, now);
-      else if (hold_kind[k] == HOLD_CANDIDATE) resolve_candidate(k, now);
-
-      if (!last_valid[k]) begin
-        if (!ref_valid || in_window(x)) begin
-          place_in_sequence(frag, now);
-        end else begin
-          hold_kind[k] = HOLD_CANDIDATE;
-          held[k] = frag;
-          try_acquire(x, now);
+      if (hold_kind[k] == HOLD_CANDIDATE) begin
+        if (waiting[k].size() > 0 || frag.l1id == held[k].l1id + 1 || !ref_valid) begin
+          note($sformatf("link %0d 0x%08h waits for the vote on 0x%08h", k, frag.l1id,
+                         held[k].l1id));
+          waiting[k].push_back(frag);
+          return;
         end
-      end else if (x == last_l1id[k] + 1 || x == after_ecr(last_l1id[k])) begin
-        place_in_sequence(frag, now);
-      end else if (serial_newer(x, last_l1id[k] + 1) && in_window(x)) begin
-        note($sformatf("link %0d holds 0x%08h after 0x%08h", k, x, last_l1id[k]));
-        hold_kind[k] = HOLD_AHEAD;
-        held[k] = frag;
-      end else if (!in_window(x) && ref_valid && !serial_newer(x, ref_l1id)) begin
-        // Only a newer L1ID can win the reference vote, so an older one is
-        // judged at once
-        note($sformatf("link %0d 0x%08h outside the window, judged without a vote", k, x));
-        hold_kind[k] = HOLD_CANDIDATE;
-        held[k] = frag;
-        resolve_candidate(k, now);
-      end else if (!in_window(x)) begin
-        note($sformatf("link %0d 0x%08h outside the window of 0x%08h", k, x, ref_l1id));
-        hold_kind[k] = HOLD_CANDIDATE;
-        held[k] = frag;
-        try_acquire(x, now);
-      end else begin
-        place(frag, x, 1'b0, now);
+        rejudge_candidate(k, now);
+      end else if (hold_kind[k] == HOLD_AHEAD) begin
+        resolve_ahead(k, frag.l1id, now);
       end
+      judge_rules(frag, 1'b1, now);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -899,21 +1094,18 @@ package lrb_tb_pkg;
       return ev.expected & link_en();
     endfunction
 
-    // Released tags more than 64 ECRs behind the newest are freed after an ECR
     function void note_newest(logic [L1ID_W-1:0] l1id);
-      bit new_ecr;
       if (newest_valid && !serial_newer(l1id, newest)) return;
-      new_ecr = !newest_valid || l1id[31:24] != newest[31:24];
       newest_valid = 1'b1;
       newest = l1id;
-      if (!new_ecr) return;
-      foreach (slot_used[s]) begin
-        if (slot_used[s] && !events.exists(
-                slot_tag[s]
-            ) && 8'(newest[31:24] - slot_tag[s][31:24]) > 8'd64) begin
-          slot_used[s] = 1'b0;
-        end
-      end
+    endfunction
+
+    // A released slot whose tag lies outside the window is free for an L1ID
+    // inside it
+    function bit slot_free(int unsigned s, logic [L1ID_W-1:0] x);
+      if (!slot_used[s]) return 1'b1;
+      if (events.exists(slot_tag[s])) return 1'b0;
+      return in_window(x) && !in_window(slot_tag[s]);
     endfunction
 
     // Placed fragments, counted with the error bits of their summary
@@ -938,21 +1130,27 @@ package lrb_tb_pkg;
         ev = events[x];
         if (ev.present[k] || ev.maybe[k]) begin
           link_count[k][LC_DUP]++;
+          log_dropped(frag, ERR_DUPLICATE, now);
           note($sformatf("link %0d duplicate for 0x%08h", k, x));
           return;
         end
         ev.frag[k] = frag;
         count_placed(frag, 1);
         ev.held_join |= from_hold;
-        if (now < ev.t_open + timeout() - EARLY_MARGIN) ev.present[k] = 1'b1;
-        else ev.maybe[k] = 1'b1;
+        if (now < ev.t_open + timeout() - EARLY_MARGIN) begin
+          ev.present[k] = 1'b1;
+          log_placed(frag, now);
+        end else begin
+          ev.maybe[k] = 1'b1;
+        end
         note($sformatf("link %0d joins 0x%08h%s", k, x, ev.maybe[k] ? " (maybe)" : ""));
         completion_test(ev, now);
         return;
       end
       s = slot_of(x);
-      if (slot_used[s] && (slot_tag[s] == x || serial_newer(slot_tag[s], x))) begin
+      if (!slot_free(s, x) && (slot_tag[s] == x || serial_newer(slot_tag[s], x))) begin
         link_count[k][LC_LATE]++;
+        log_dropped(frag, ERR_LATE, now);
         note($sformatf("link %0d late for 0x%08h (slot tag 0x%08h)", k, x, slot_tag[s]));
         return;
       end
@@ -966,6 +1164,7 @@ package lrb_tb_pkg;
       ev.present[k] = 1'b1;
       ev.held_join  = from_hold;
       count_placed(frag, 1);
+      log_placed(frag, now);
       events[x]    = ev;
       slot_used[s] = 1'b1;
       slot_tag[s]  = x;
@@ -1005,19 +1204,14 @@ package lrb_tb_pkg;
             h = held[k];
             hold_kind[k] = HOLD_NONE;
             held[k] = null;
-            last_l1id[k] = x;
+            set_last(k, x, 1'b0);
             note($sformatf("link %0d hold of 0x%08h released at %0d", k, x, now));
             place(h, x, 1'b0, now, 1'b1);
           end
-        end else if (hold_kind[k] == HOLD_CANDIDATE && last_valid[k]) begin
-          logic [L1ID_W-1:0] x;
-          x = last_l1id[k] + 1;
-          if (events.exists(
-                  x
-              ) && !events[x].closed &&
-                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
-            resolve_candidate(k, now);
-          end
+        end else if (hold_kind[k] == HOLD_CANDIDATE && now >= cand_since[k] + timeout()) begin
+          note($sformatf("link %0d candidate 0x%08h lapses at %0d", k, held[k].l1id, now));
+          rejudge_candidate(k, now);
+          release_waiting(now);
         end
       end
       foreach (events[x]) begin
@@ -1090,6 +1284,7 @@ package lrb_tb_pkg;
       info.summary[k] = beats.size() > 2 ? beats[2].data[8*k+:8] : '0;
       info.cycle = now;
       records.push_back(info);
+      if (record_hook != null) record_hook.loose_record(beats, now);
       note($sformatf("record L1ID 0x%08h of an event lost to a full FIFO", hdr.l1id));
     endfunction
 
@@ -1122,6 +1317,7 @@ package lrb_tb_pkg;
 
       // Links present, the open ones decided by the record
       present = ev.present | (hdr.present & ev.maybe);
+      if (page_cut_allowed && beats.size() > 1) apply_page_cuts(ev, present, beats[1].data, where);
       check((hdr.present & ~present) == 0, $sformatf(
             "%s: links 0x%04h present that never joined (model 0x%04h, maybe 0x%04h)",
             where,
@@ -1133,6 +1329,9 @@ package lrb_tb_pkg;
         if (ev.maybe[k] && !hdr.present[k]) begin
           link_count[k][LC_LATE]++;
           count_placed(ev.frag[k], -1);
+          log_dropped(ev.frag[k], ERR_LATE, ev.frag[k].t_end);
+        end else if (ev.maybe[k]) begin
+          log_placed(ev.frag[k], ev.frag[k].t_end);
         end
       end
       tout = (present & required(ev)) != required(ev);
@@ -1263,9 +1462,15 @@ package lrb_tb_pkg;
       // Counters
       block_count[BC_RECORDS]++;
       if (tout) block_count[BC_TOUT_RECORDS]++;
-      for (int k = 0; k < links; k++) begin
-        if (present[k] && ev.frag[k].bcid != event_bcid) link_count[k][LC_BCMM]++;
-        if (missing[k]) link_count[k][LC_MISSING]++;
+      begin
+        logic [MAX_LINKS-1:0] bcmm;
+        bcmm = '0;
+        for (int k = 0; k < links; k++) begin
+          if (present[k] && ev.frag[k].bcid != event_bcid) link_count[k][LC_BCMM]++;
+          if (missing[k]) link_count[k][LC_MISSING]++;
+          bcmm[k] = present[k] && ev.frag[k].bcid != event_bcid;
+        end
+        log.record_out(ev.l1id, beats[0].dest, tout, missing, bcmm, now);
       end
 
       // Order of records whose events completed well apart
@@ -1302,6 +1507,7 @@ package lrb_tb_pkg;
       foreach (summary[k]) info.summary[k] = beats[2].data[8*k+:8];
       info.cycle = now;
       records.push_back(info);
+      if (record_hook != null) record_hook.record_out(ev, present, beats, now);
       events.delete(ev.l1id);
       emitted++;
       note($sformatf(
@@ -1311,6 +1517,32 @@ package lrb_tb_pkg;
            beats[0].dest,
            hdr.handle
            ));
+    endfunction
+
+    // A fragment refused a page keeps the whole pages it had, interface.rst
+    // 10.3. A shorter word count that is not a whole number of pages is left
+    // to the word comparison, which then fails.
+    function void apply_page_cuts(tb_event ev, logic [MAX_LINKS-1:0] present,
+                                  logic [BEAT_W-1:0] counts, string where);
+      for (int k = 0; k < links; k++) begin
+        tb_frag f;
+        int unsigned kept;
+        if (!present[k] || ev.frag[k] == null || ev.frag[k].loose) continue;
+        f = ev.frag[k];
+        kept = counts[8*k+:8];
+        if (kept >= f.words.size() || kept % PAGE_WORDS != 0) continue;
+        count_placed(f, -1);
+        if (ev.present[k] && !f.oversize && !f.status0[ES_DOFL]) log.page_cut(k, f.l1id, f.t_end);
+        while (f.words.size() > kept) void'(f.words.pop_back());
+        f.page_cut     = 1'b1;
+        f.status0      = '0;
+        f.status1      = '0;
+        f.status_count = 0;
+        f.data_first   = 1'b0;
+        count_placed(f, 1);
+        page_cuts++;
+        note($sformatf("%s: link %0d cut to %0d words by the page store", where, k, kept));
+      end
     endfunction
 
     function int unsigned compare_fragment(tb_frag f, beat_q_t beats, int unsigned index,
@@ -1410,19 +1642,10 @@ package lrb_tb_pkg;
     function void dispatched(logic [L1ID_W-1:0] l1id, rec_hdr0_t hdr, logic [NODE_W-1:0] node,
                              longint unsigned now);
       int unsigned h;
-      logic [31:0] node_cfg;
       h = hdr.handle;
-      node_cfg = reg_value(REG_NODE_CFG + 16'(4 * node));
       check(node < cfg.nodes, $sformatf("record 0x%08h to node %0d", l1id, node));
-      check(node_cfg[16], $sformatf("record 0x%08h to disabled node %0d", l1id, node));
       check(node_alive[node], $sformatf("record 0x%08h to dead node %0d", l1id, node));
-      check(outstanding[node] < node_cfg[7:0], $sformatf(
-            "record 0x%08h to node %0d with %0d outstanding, credit limit %0d",
-            l1id,
-            node,
-            outstanding[node],
-            node_cfg[7:0]
-            ));
+      check_target(node, $sformatf("record 0x%08h", l1id), now);
       check(h < cfg.handles, $sformatf("record 0x%08h handle %0d beyond the table", l1id, h));
       if (entries.exists(h) && entries[h].valid) begin
         fail($sformatf(
@@ -1445,6 +1668,7 @@ package lrb_tb_pkg;
       };
       outstanding[node]++;
       last_dec_activity = now;
+      log.dispatched(node);
     endfunction
 
     function void decision_in(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
@@ -1457,18 +1681,23 @@ package lrb_tb_pkg;
       last_dec_activity = now;
       if (h >= issued) begin
         block_count[BC_DEC_UNKNOWN]++;
+        log.decision_discarded(ERR_DEC_UNKNOWN, word.node, word.l1id, now);
         note($sformatf("decision handle %0d: unknown", h));
       end else if (!entries.exists(h) || !entries[h].valid) begin
         block_count[BC_DEC_DUPLICATE]++;
+        log.decision_discarded(ERR_DEC_DUPLICATE, word.node, word.l1id, now);
         note($sformatf("decision handle %0d: duplicate", h));
       end else if (word.l1id != entries[h].l1id || word.gen != entries[h].gen ||
                    word.epoch != entries[h].epoch) begin
         block_count[BC_DEC_STALE]++;
+        log.decision_discarded(ERR_DEC_STALE, word.node, word.l1id, now);
         note($sformatf("decision handle %0d: stale", h));
       end else if (word.node != entries[h].node) begin
         block_count[BC_DEC_WRONG_NODE]++;
+        log.decision_discarded(ERR_DEC_WRONG_NODE, word.node, word.l1id, now);
         note($sformatf("decision handle %0d: wrong node", h));
       end else begin
+        log.decision_forwarded(entries[h].node);
         out        = word;
         out.forced = 1'b0;
         out.l1id   = entries[h].l1id;
@@ -1533,9 +1762,34 @@ package lrb_tb_pkg;
       return (overdue_units() > 0) ? (overdue_units() - 1) * DEC_UNIT : 0;
     endfunction
 
-    // Latest age by which the sweep must have acted on an overdue entry
+    // Latest age by which the sweep must have acted on an overdue entry. A
+    // test that floods the decision input sets flood_slack, and the bound is
+    // then the pass time under a flood, interface.rst 8.3, plus that slack.
     function longint unsigned overdue_max_age();
+      if (flood_slack > 0) return overdue_units() * DEC_UNIT + 2 * longint'(issued) + 256 + flood_slack;
       return overdue_units() * DEC_UNIT + 4 * longint'(issued) + 2048;
+    endfunction
+
+    // Enable and credit of the node a record or notice went to. With
+    // target_settle set, a node whose NODE_CFG was written in the last
+    // target_settle cycles is not judged, as its pick may predate the write.
+    function void check_target(int unsigned n, string what, longint unsigned now);
+      logic [31:0] node_cfg;
+      if (n >= cfg.nodes) return;
+      if (target_settle > 0 && now < node_cfg_written[n] + target_settle) begin
+        targets_unchecked++;
+        return;
+      end
+      node_cfg = reg_value(REG_NODE_CFG + 16'(4 * n));
+      targets_checked++;
+      check(node_cfg[16], $sformatf("%s to disabled node %0d", what, n));
+      check(outstanding[n] < node_cfg[7:0], $sformatf(
+            "%s to node %0d with %0d outstanding, credit limit %0d",
+            what,
+            n,
+            outstanding[n],
+            node_cfg[7:0]
+            ));
     endfunction
 
     function bit node_eligible(int unsigned n);
@@ -1565,8 +1819,10 @@ package lrb_tb_pkg;
 
     function void node_missed(int unsigned n, longint unsigned now);
       if (node_misses[n] < 255) node_misses[n]++;
+      log.missed(n);
       if (node_misses[n] >= dead_misses() && node_alive[n]) begin
         node_alive[n] = 1'b0;
+        log.node_dead(n, now);
         note($sformatf("node %0d dead after %0d misses at %0d", n, node_misses[n], now));
       end
     endfunction
@@ -1625,8 +1881,9 @@ package lrb_tb_pkg;
             ));
       check(new_node != old_node, $sformatf(
             "notice for handle %0d reassigns it to its own node %0d", h, old_node));
-      check(new_node < cfg.nodes && node_eligible(new_node), $sformatf(
-            "notice for handle %0d to node %0d, which is not eligible", h, new_node));
+      check(new_node < cfg.nodes && node_alive[new_node], $sformatf(
+            "notice for handle %0d to node %0d, which is dead", h, new_node));
+      check_target(new_node, $sformatf("notice for handle %0d", h), now);
 
       // Lowest load, checked only when no decision or dispatch was close by
       best = best_other_node(old_node);
@@ -1646,6 +1903,7 @@ package lrb_tb_pkg;
       end
       if (outstanding[old_node] > 0) outstanding[old_node]--;
       outstanding[new_node]++;
+      log.reassigned(old_node, new_node, entries[h].l1id, now);
       node_missed(old_node, now);
       entries[h].node = NODE_W'(new_node);
       entries[h].gen  = entries[h].gen + 1'b1;
@@ -1697,6 +1955,7 @@ package lrb_tb_pkg;
             )
             ));
       if (outstanding[node] > 0) outstanding[node]--;
+      log.forced(node, entries[h].l1id, now);
       node_missed(node, now);
       info.l1id = entries[h].l1id;
       info.handle = h;
@@ -1890,7 +2149,9 @@ package lrb_tb_pkg;
     endfunction
 
     function bit holds_any();
-      for (int k = 0; k < links; k++) if (hold_kind[k] != HOLD_NONE) return 1'b1;
+      for (int k = 0; k < links; k++) begin
+        if (hold_kind[k] != HOLD_NONE || waiting[k].size() > 0) return 1'b1;
+      end
       return 1'b0;
     endfunction
 

@@ -21,10 +21,11 @@ typedef enum int {
   DMG_DUPLICATE,
   DMG_SKIPPED,
   DMG_SILENT,
+  DMG_L1ID_PREV,
   DMG_VOID
 } damage_e;
 
-localparam int unsigned DAMAGE_KINDS = 13;
+localparam int unsigned DAMAGE_KINDS = 14;
 
 typedef struct {
   logic [L1ID_W-1:0] l1id;
@@ -49,6 +50,7 @@ function automatic string damage_name(damage_e kind);
     DMG_DUPLICATE: return "duplicate";
     DMG_SKIPPED:   return "skipped";
     DMG_SILENT:    return "silent";
+    DMG_L1ID_PREV: return "l1id_previous";
     default:       return "void";
   endcase
 endfunction
@@ -81,21 +83,20 @@ endfunction
 // top_robustness
 // ============================================================================
 
-// Mask for a corrupted L1ID that the sequence rules must catch: a forward
-// step inside the window, or any step outside it. A backward step inside
-// the window meets the slot rules first (late or duplicate), so it is not
-// drawn.
+// One flipped bit of a corrupted L1ID, in either direction: a step of at
+// most an eighth of the window, or one of at least four windows. Steps near
+// the window's edge are not drawn, because the link's L and the reference
+// may lie some events apart. A step to exactly the link's previous L1ID is
+// its own kind.
 function automatic logic [WORD_W-1:0] l1id_damage_mask(logic [L1ID_W-1:0] l1id);
   int unsigned window_bits;
+  logic [WORD_W-1:0] mask;
   window_bits = $clog2(CFG.slots);
-  if ($urandom_range(1) == 0) begin
-    for (int tries = 0; tries < 8; tries++) begin
-      int unsigned b;
-      b = $urandom_range(window_bits - 3);
-      if (!l1id[b]) return WORD_W'(1) << b;
-    end
-  end
-  return WORD_W'(1) << $urandom_range(31, window_bits + 2);
+  do begin
+    if ($urandom_range(1) == 0) mask = WORD_W'(1) << $urandom_range(window_bits - 3);
+    else mask = WORD_W'(1) << $urandom_range(31, window_bits + 2);
+  end while ((l1id ^ mask) == l1id - 1);
+  return mask;
 endfunction
 
 task automatic test_robustness();
@@ -110,6 +111,9 @@ task automatic test_robustness();
   int unsigned total[DAMAGE_KINDS];
   int unsigned flagged[DAMAGE_KINDS];
   int unsigned dup_sent[LINKS];
+  int unsigned prev_sent[LINKS];
+  int unsigned l1id_backward;
+  int unsigned l1id_forward;
   int unsigned counted;
   int unsigned hits;
   int index[bit [L1ID_W-1:0]];
@@ -130,9 +134,12 @@ task automatic test_robustness();
     cool[k] = 0;
     silent_left[k] = 0;
     dup_sent[k] = 0;
+    prev_sent[k] = 0;
   end
   fragments = 0;
   planned = 0;
+  l1id_backward = 0;
+  l1id_forward = 0;
 
   // Events start on a fixed period that the record stream can carry, and
   // the timeout covers half the slots at that period. Throttling then
@@ -159,7 +166,6 @@ task automatic test_robustness();
     damage_e plan[LINKS];
     bit damaged[LINKS];
     int unsigned in_event;
-    int delay_link;
 
     wait_queue_below(6);
     l1id = base + i;
@@ -172,7 +178,6 @@ task automatic test_robustness();
       damaged[k] = 1'b0;
       if (silent_left[k] > 0) in_event++;
     end
-    delay_link = -1;
     for (int j = 0; j < LINKS; j++) begin
       int k;
       k = (j + i) % LINKS;
@@ -187,21 +192,6 @@ task automatic test_robustness();
       planned++;
     end
 
-    // A duplicate is dropped as such only while its slot is open, so one
-    // other link of that event comes late
-    for (int k = 0; k < LINKS; k++) begin
-      if (plan[k] == DMG_DUPLICATE && delay_link < 0) begin
-        for (int j = 1; j < LINKS; j++) begin
-          int other;
-          other = (k + j) % LINKS;
-          if (!damaged[other] && silent_left[other] == 0) begin
-            delay_link = other;
-            break;
-          end
-        end
-      end
-    end
-
     for (int k = 0; k < LINKS; k++) begin
       lrb_frag frag;
       link_word_t words[$];
@@ -210,7 +200,7 @@ task automatic test_robustness();
       frag  = event_frag(k, l1id, bcid, ttype, opts);
       words = frag.build();
       if (cool[k] > 0) cool[k]--;
-      push_plain(k, JOB_AT, int'(start + i * period + ((k == delay_link) ? 240 : 0)));
+      push_plain(k, JOB_AT, int'(start + i * period));
       if (opts.skew > 0) push_gap(k, $urandom_range(opts.skew));
 
       // Link silent for a few events: the sends in between are discarded
@@ -226,7 +216,17 @@ task automatic test_robustness();
         DMG_SIZE: push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 1);
         DMG_VERSION: push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 2);
         DMG_SRC_ID: push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 3);
-        DMG_L1ID: push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 4, l1id_damage_mask(l1id));
+        DMG_L1ID: begin
+          logic [WORD_W-1:0] mask;
+          mask = l1id_damage_mask(l1id);
+          if (serial_newer(l1id, l1id ^ mask)) l1id_backward++;
+          else l1id_forward++;
+          push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 4, mask);
+        end
+        DMG_L1ID_PREV: begin
+          push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 4, l1id ^ (l1id - 1));
+          prev_sent[k]++;
+        end
         DMG_BCID: push_tagged(k, JOB_BAD_HEADER, words, l1id, tag, 5);
         DMG_TRUNCATED:
         push_tagged(k, JOB_TRUNCATED, words, l1id, tag, $urandom_range(frag.stored_words() - 1, 5));
@@ -279,7 +279,7 @@ task automatic test_robustness();
     if (index.exists(d.l1id)) begin
       info = model.records[index[d.l1id]];
       case (d.kind)
-        DMG_SKIPPED, DMG_SILENT: begin
+        DMG_SKIPPED, DMG_SILENT, DMG_L1ID_PREV: begin
           ok  = info.tout && info.missing[d.link];
           why = $sformatf("tout %0b missing 0x%04h", info.tout, info.missing);
         end
@@ -303,11 +303,13 @@ task automatic test_robustness();
       );
   end
 
-  // Duplicates are counted per link
+  // Duplicates are counted per link, together with L1IDs damaged to the
+  // link's previous one
   for (int k = 0; k < LINKS; k++) begin
     logic [31:0] dup_count;
     if (dup_sent[k] == 0) continue;
     apb_read(REG_LINK_CNT + 16'(64 * k + 4 * LC_DUP), dup_count);
+    dup_count = (dup_count > prev_sent[k]) ? dup_count - prev_sent[k] : 0;
     total[DMG_DUPLICATE] += dup_sent[k];
     flagged[DMG_DUPLICATE] += (dup_count < dup_sent[k]) ? dup_count : dup_sent[k];
     if (dup_count < dup_sent[k]) begin
@@ -331,6 +333,7 @@ task automatic test_robustness();
     $display("LRB-FIGURE top_robustness_flagged_pct_%s %.2f", damage_name(damage_e'(d)),
              100.0 * flagged[d] / total[d]);
   end
+  $display("tb: L1ID damage %0d backward, %0d forward", l1id_backward, l1id_forward);
   pct = (counted > 0) ? 100.0 * hits / counted : 0.0;
   $display("tb: %0d of %0d fragments damaged (%.2f%%), %0d flagged", counted, fragments,
            100.0 * counted / fragments, hits);

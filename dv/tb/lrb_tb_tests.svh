@@ -363,6 +363,7 @@ task automatic test_errors();
   event_opts_t opts;
   logic [L1ID_W-1:0] base;
   int unsigned events_n;
+  lrb_frag withheld[$];
   opts = fixed_opts(6, 2, 1);
   base = 32'h0000_0300;
   events_n = 24;
@@ -396,40 +397,37 @@ task automatic test_errors();
           push_plain(k, JOB_GARBAGE, 3);
           push_job(k, JOB_SEND, words);
         end
-        {8'd2, 8'(2 % LINKS)} :   push_job(k, JOB_BAD_HEADER, words, 0);
-        {8'd3, 8'(3 % LINKS)} :   push_job(k, JOB_BAD_HEADER, words, 1);
-        {8'd4, 8'(4 % LINKS)} :   push_job(k, JOB_BAD_HEADER, words, 2);
-        {8'd5, 8'(5 % LINKS)} :   push_job(k, JOB_BAD_HEADER, words, 3);
-        {8'd6, 8'(6 % LINKS)} :   push_job(k, JOB_OVERSIZE, words, 3);
+        {8'd2, 8'(2 % LINKS)} :              push_job(k, JOB_BAD_HEADER, words, 0);
+        {8'd3, 8'(3 % LINKS)} :              push_job(k, JOB_BAD_HEADER, words, 1);
+        {8'd4, 8'(4 % LINKS)} :              push_job(k, JOB_BAD_HEADER, words, 2);
+        {8'd5, 8'(5 % LINKS)} :              push_job(k, JOB_BAD_HEADER, words, 3);
+        {8'd6, 8'(6 % LINKS)} :              push_job(k, JOB_OVERSIZE, words, 3);
         {
           8'd7, 8'(7 % LINKS)
         } : begin
           words[words.size()-3] = words[words.size()-3] + 1;
           push_job(k, JOB_SEND, words);
         end
-        {8'd8, 8'(8 % LINKS)} :   push_job(k, JOB_TRUNCATED, words, 9);
-        {8'd9, 8'(9 % LINKS)} :   push_job(k, JOB_NO_END, words);
-        {8'd11, 8'(10 % LINKS)} : push_job(k, JOB_TRUNCATED, words, 3);
-        {8'd13, 8'(11 % LINKS)} : push_job(k, JOB_BAD_HEADER, words, 5);
-        {8'd14, 8'(12 % LINKS)} : push_job(k, JOB_BAD_HEADER, words, 4, 32'h4000_0000);
-        {8'd16, 8'(13 % LINKS)} : push_job(k, JOB_BAD_HEADER, words, 4, 32'h0000_0004);
-        {8'd18, 8'(14 % LINKS)} : push_job(k, JOB_DUPLICATE, words);
-        default:                  push_job(k, JOB_SEND, words);
+        {8'd8, 8'(8 % LINKS)} :              push_job(k, JOB_TRUNCATED, words, 9);
+        {8'd9, 8'(9 % LINKS)} :              push_job(k, JOB_NO_END, words);
+        {8'd11, 8'(10 % LINKS)} :            push_job(k, JOB_TRUNCATED, words, 3);
+        {8'd13, 8'(11 % LINKS)} :            push_job(k, JOB_BAD_HEADER, words, 5);
+        {8'd14, 8'(12 % LINKS)} :            push_job(k, JOB_BAD_HEADER, words, 4, 32'h4000_0000);
+        {8'd16, 8'(13 % LINKS)} :            push_job(k, JOB_BAD_HEADER, words, 4, 32'h0000_0004);
+        {8'd18, 8'(14 % LINKS)} :            push_job(k, JOB_DUPLICATE, words);
+        {8'(events_n - 1), 8'(10 % LINKS)} : withheld.push_back(frag);
+        {8'(events_n - 1), 8'd0} :           withheld.push_back(frag);
+        default:                             push_job(k, JOB_SEND, words);
       endcase
     end
     wait_queue_below(8);
   end
   wait_links();
 
-  // Late fragments: one for the event that timed out, one for a complete one
+  // Late fragments: the last event times out without links 0 and 10, whose
+  // fragments then arrive in sequence but after the close
   repeat (5000) @(posedge clk);
-  begin
-    lrb_frag frag;
-    frag = new_frag(10 % LINKS, base + 11, 12'h0, 8'h0, 2, 0, 1'b1);
-    push_job(10 % LINKS, JOB_SEND, frag.build());
-    frag = new_frag(0, base, 12'h0, 8'h0, 2, 0, 1'b1);
-    push_job(0, JOB_SEND, frag.build());
-  end
+  foreach (withheld[j]) push_job(withheld[j].link, JOB_SEND, withheld[j].build());
   drain();
 
   // Each check fired as built
@@ -446,7 +444,7 @@ task automatic test_errors();
   tb_check(model.link_count[13%LINKS][LC_EVMM] == 1, "no EVMM built on link 13");
   tb_check(model.link_count[11%LINKS][LC_BCMM] == 1, "no BCMM built on link 11");
   tb_check(model.link_count[14%LINKS][LC_DUP] == 1, "no duplicate built on link 14");
-  tb_check(model.block_count[BC_TOUT_RECORDS] == 1, "no timed-out record built");
+  tb_check(model.block_count[BC_TOUT_RECORDS] == 2, "timed-out records not as built");
   check_quiet_registers();
   fifo_overflow(base + events_n);
 endtask

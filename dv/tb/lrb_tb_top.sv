@@ -8,6 +8,9 @@ module lrb_tb_top;
   import lrb_pkg::*;
   import lrb_frag_pkg::*;
   import lrb_tb_pkg::*;
+`ifdef LRB_ROIB_R
+  import lrb_tb_req_pkg::*;
+`endif
 
 `ifdef LRB_TB_REDUCED
   localparam cfg_t CFG = CFG_REDUCED;
@@ -535,13 +538,74 @@ module lrb_tb_top;
     mon_prev_payload = payload;
   endfunction
 
-  // RoIB-R does not build requests yet, so the request stream stays idle
-  function automatic void monitor_idle_streams();
+`ifdef LRB_ROIB_R
+  // Requests go to the request model, which owes them to checked records
+  lrb_req_model req_model;
+  bit req_prev_valid = 1'b0;
+  bit req_prev_ready = 1'b0;
+  logic [BEAT_W+SERVER_W:0] req_prev_payload;
+  longint unsigned req_presented = 0;
+  longint unsigned req_stalls = 0;
+  bit req_after_reset = 1'b1;
+  bit req_flush_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      req_after_reset = 1'b1;
+      req_prev_valid  = 1'b0;
+    end
+  end
+
+  function automatic void monitor_requests();
+    logic [BEAT_W+SERVER_W:0] payload;
+    bit held;
+    if (req_after_reset) begin
+      req_model.pin_released(cycle);
+      req_after_reset = 1'b0;
+    end
+    if (flush_active && !req_flush_seen) req_model.flush_started(cycle);
+    req_flush_seen = flush_active;
+
+    payload = {req_tdata, req_tdest, req_tlast};
+    held = req_prev_valid && !req_prev_ready;
+    if (held) begin
+      tb_check(req_tvalid === 1'b1, "request stream dropped TVALID before TREADY");
+      tb_check(payload === req_prev_payload, "request stream payload changed while stalled");
+    end
+    if (req_tvalid === 1'b1 && !held) begin
+      req_presented = cycle;
+      if (flush_active && cycle > flush_write_cycle + GRACE) begin
+        model.fail($sformatf(
+                   "request for L1ID 0x%08h presented %0d cycles after CTRL.FLUSH",
+                   req_tdata[31:0],
+                   cycle - flush_write_cycle
+                   ));
+      end
+    end
+    if (req_tvalid === 1'b1 && req_tready === 1'b1) begin
+      tb_req_t beat;
+      tb_check(req_tlast === 1'b1, $sformatf(
+               "request for L1ID 0x%08h without TLAST", req_tdata[31:0]));
+      beat = request_beat('0, 0, 0, 0, 1'b0, '0);
+      beat.data = req_tdata;
+      beat.dest = req_tdest;
+      req_model.request_in(beat, req_presented, cycle);
+    end else if (req_tvalid === 1'b1) begin
+      req_stalls++;
+    end
+    req_prev_valid   = req_tvalid === 1'b1;
+    req_prev_ready   = req_tready === 1'b1;
+    req_prev_payload = payload;
+  endfunction
+`else
+  // RoIB-D has no request builder, so the request stream stays idle
+  function automatic void monitor_requests();
     if (req_tvalid !== 1'b0 && !req_reported) begin
-      model.fail("request stream presented a beat; it stays idle in this release");
+      model.fail("request stream presented a beat in RoIB-D");
       req_reported = 1'b1;
     end
   endfunction
+`endif
 
   always @(posedge clk) begin
     if (model != null) begin
@@ -556,7 +620,7 @@ module lrb_tb_top;
         monitor_decisions();
         monitor_records();
         monitor_copies();
-        monitor_idle_streams();
+        monitor_requests();
         if (link_xoff != '0) begin
           model.xoff_seen = 1'b1;
           model.last_xoff = cycle;
@@ -886,6 +950,10 @@ module lrb_tb_top;
   endtask
 
   task automatic finish_test(string name);
+`ifdef LRB_ROIB_R
+    req_model.final_checks();
+    $display("tb: %0d request cycles stalled", req_stalls);
+`endif
     model.final_checks();
     $display("tb: %0d cycles, %0d records (%0d beats, %0d stalled cycles), %0d decisions in",
              cycle, model.emitted, rec_beats, rec_stalls, model.block_count[BC_DEC_IN]);
@@ -904,6 +972,11 @@ module lrb_tb_top;
 
   `include "lrb_tb_tests.svh"
   `include "lrb_tb_robust.svh"
+  `include "lrb_tb_corner_tests.svh"
+  `include "lrb_tb_csr_tests.svh"
+`ifdef LRB_ROIB_R
+  `include "lrb_tb_req_tests.svh"
+`endif
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -917,7 +990,18 @@ module lrb_tb_top;
     if ($test$plusargs("verbose")) model.verbose = 1'b1;
     $display("tb: test %s, %0d links, %0d slots, %0d pages, %0d handles, RoIB-%s", test_name,
              LINKS, CFG.slots, CFG.pages, CFG.handles, CFG.robreq ? "R" : "D");
-    run_test(test_name);
+`ifdef LRB_ROIB_R
+    req_model = new(model, CFG);
+    model.record_hook = req_model;
+    if (is_req_test(test_name)) run_req_test(test_name);
+    else if (is_csr_test(test_name)) run_csr_test(test_name);
+    else if (is_corner_test(test_name)) run_corner_test(test_name);
+    else run_test(test_name);
+`else
+    if (is_csr_test(test_name)) run_csr_test(test_name);
+    else if (is_corner_test(test_name)) run_corner_test(test_name);
+    else run_test(test_name);
+`endif
     finish_test(test_name);
   end
 
