@@ -42,18 +42,21 @@ module lrb_decide
     input  logic                        quiesce_i,
     output logic                        quiet_o,
     output logic       [    HANDLE_W:0] used_o,
-    output dec_evt_t                    evt_o
+    output dec_evt_t                    evt_o,
+    output dec_rpt_t                    rpt_o
 );
 
   localparam int unsigned Handles = CFG.handles;
   localparam int unsigned AddrWidth = (Handles > 1) ? $clog2(Handles) : 1;
+  localparam int unsigned BankDepth = Handles / 2;
+  localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned NoticeDepth = 2;
   localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned ClockWidth = DEC_TIME_SHIFT + DEC_TIME_W;
   localparam int unsigned ReassignWidth = 4;
-  localparam int unsigned FreeCountWidth = $clog2(Handles + 1);
+  localparam int unsigned SweepLagLimit = 256;
 
   typedef logic [HANDLE_W-1:0] handle_t;
   typedef logic [HANDLE_W:0] count_t;
@@ -88,11 +91,14 @@ module lrb_decide
     RES_FORCE      = 3'd7
   } result_e;
 
+  // A sweep read covers the even and odd entry of a handle pair, from its
+  // start handle on and below the fresh counter.
   typedef struct packed {
     op_kind_e              kind;
     logic                  retry;
     logic                  kill;
     logic                  unknown;
+    logic [1:0]            banks;
     handle_t               handle;
     logic [L1ID_W-1:0]     l1id;
     logic [NODE_W-1:0]     node;
@@ -108,6 +114,8 @@ module lrb_decide
     handle_t               handle;
     entry_t                entry;
     logic [NODE_W-1:0]     old_node;
+    logic [L1ID_W-1:0]     word_l1id;
+    logic [NODE_W-1:0]     word_node;
     logic [DECISION_W-1:0] decision;
   } write_t;
 
@@ -115,62 +123,28 @@ module lrb_decide
   // Handle allocation
   // ===========================================================================
 
-  count_t                       fresh_q;
-  count_t                       used_q;
-  logic                         fresh_avail;
-  logic                         free_push;
-  logic                         free_push_ready;
-  handle_t                      free_push_handle;
-  logic                         free_pop_valid;
-  logic                         free_pop;
-  handle_t                      free_head;
-  logic    [FreeCountWidth-1:0] free_count;
-  logic                         alloc_take;
-  handle_t                      alloc_handle;
+  count_t  fresh_q;
+  logic    free_push;
+  handle_t free_push_handle;
+  logic    alloc_take;
+  handle_t alloc_handle;
 
-  // Never-used handles go first, so nothing depends on the table contents
-  // after reset. Recycled handles follow in the order they were freed.
-  assign fresh_avail = (fresh_q < count_t'(Handles));
-  assign alloc_handle = fresh_avail ? handle_t'(fresh_q) : free_head;
-  assign alloc_ready_o = fresh_avail || free_pop_valid;
-  assign alloc_take = alloc_valid_i && alloc_ready_o;
-  assign free_pop = alloc_take && !fresh_avail;
-
-  always_comb begin
-    alloc_rsp_o        = '0;
-    alloc_rsp_o.handle = alloc_handle;
-  end
-
-  lrb_fifo #(
-      .DEPTH (Handles),
-      .data_t(handle_t)
-  ) u_free (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(free_push),
-      .push_ready_o(free_push_ready),
-      .push_data_i (free_push_handle),
-      .pop_valid_o (free_pop_valid),
-      .pop_ready_i (free_pop),
-      .pop_data_o  (free_head),
-      .count_o     (free_count)
+  lrb_decide_handles #(
+      .CFG        (CFG),
+      .alloc_rsp_t(alloc_rsp_t)
+  ) u_handles (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_ready_o (alloc_ready_o),
+      .alloc_rsp_o   (alloc_rsp_o),
+      .alloc_take_o  (alloc_take),
+      .alloc_handle_o(alloc_handle),
+      .free_push_i   (free_push),
+      .free_handle_i (free_push_handle),
+      .fresh_o       (fresh_q),
+      .used_o        (used_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q <= '0;
-      used_q  <= '0;
-    end else begin
-      if (alloc_take && fresh_avail) begin
-        fresh_q <= fresh_q + 1'b1;
-      end
-      if (alloc_take != free_push) begin
-        used_q <= alloc_take ? used_q + 1'b1 : used_q - 1'b1;
-      end
-    end
-  end
-
-  assign used_o = used_q;
 
   // ===========================================================================
   // Accept
@@ -184,13 +158,17 @@ module lrb_decide
 
   logic                          sweep_issue;
   logic                          retry_issue;
-  handle_t                       sweep_handle;
-  count_t                        sweep_next_q;
-  logic                          retry_q;
-  logic                          retry_issued_q;
-  handle_t                       retry_handle_q;
+  logic                          retry_pending;
+  handle_t                       retry_handle;
+  handle_t                       issue_handle;
+  logic                          dec_hold;
   logic                          defer;
+  logic                          restart;
+  handle_t                       act_handle;
+  count_t                        restart_next;
   logic                          notice_room;
+  logic      [              1:0] issue_banks;
+  handle_t                       odd_issue;
 
   logic                          read_valid_q;
   op_t                           read_q;
@@ -208,20 +186,43 @@ module lrb_decide
   assign out_room = (32'(out_count) + 32'(in_flight)) < OutDepth;
 
   // Allocations win the pipeline entry, as they come at most once a record.
-  assign dec_in_tready_o = !quiesce_i && !alloc_take && out_room;
+  assign dec_in_tready_o = !quiesce_i && !alloc_take && out_room && !dec_hold;
   assign dec_take = dec_in_tvalid_i && dec_in_tready_o;
 
-  // The sweep takes only cycles that neither allocations nor decisions use.
-  // It covers handles below the fresh counter, because the entries above
-  // were never written since reset.
-  assign sweep_handle = (sweep_next_q < fresh_q) ? handle_t'(sweep_next_q) : '0;
-  assign sweep_issue = !alloc_take && !dec_in_tvalid_i && !quiesce_i && out_room &&
-      (fresh_q != '0) && !retry_q;
+  lrb_decide_sweep #(
+      .LAG_LIMIT(SweepLagLimit)
+  ) u_sweep (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .quiesce_i       (quiesce_i),
+      .out_room_i      (out_room),
+      .alloc_take_i    (alloc_take),
+      .dec_valid_i     (dec_in_tvalid_i),
+      .fresh_i         (fresh_q),
+      .reassign_ready_i(reassign_ready_i),
+      .notice_room_i   (notice_room),
+      .defer_i         (defer),
+      .restart_i       (restart),
+      .restart_handle_i(act_handle),
+      .restart_next_i  (restart_next),
+      .retry_done_i    (check_valid_q && check_q.retry),
+      .dec_hold_o      (dec_hold),
+      .sweep_issue_o   (sweep_issue),
+      .retry_issue_o   (retry_issue),
+      .issue_handle_o  (issue_handle),
+      .retry_pending_o (retry_pending),
+      .retry_handle_o  (retry_handle)
+  );
 
-  // An overdue entry that needs a new node is read again once the
-  // dispatcher holds a fresh view for it. Only one is pending at a time.
-  assign retry_issue = !alloc_take && !dec_in_tvalid_i && !quiesce_i && out_room && retry_q &&
-      !retry_issued_q && reassign_ready_i && notice_room;
+  // A retry reads its own entry alone
+  assign odd_issue = {issue_handle[HANDLE_W-1:1], 1'b1};
+  always_comb begin
+    if (retry_issue) begin
+      issue_banks = issue_handle[0] ? 2'b10 : 2'b01;
+    end else begin
+      issue_banks = {count_t'(odd_issue) < fresh_q, !issue_handle[0]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,6 +238,7 @@ module lrb_decide
       read_q.retry    <= 1'b0;
       read_q.kill     <= 1'b0;
       read_q.unknown  <= 1'b0;
+      read_q.banks    <= '0;
       read_q.handle   <= alloc_handle;
       read_q.l1id     <= alloc_req_i.l1id;
       read_q.node     <= alloc_req_i.node;
@@ -248,6 +250,7 @@ module lrb_decide
       read_q.retry    <= 1'b0;
       read_q.kill     <= 1'b0;
       read_q.unknown  <= (count_t'(dec_in.handle) >= fresh_q);
+      read_q.banks    <= dec_in.handle[0] ? 2'b10 : 2'b01;
       read_q.handle   <= dec_in.handle;
       read_q.l1id     <= dec_in.l1id;
       read_q.node     <= dec_in.node;
@@ -257,9 +260,10 @@ module lrb_decide
     end else begin
       read_q.kind     <= OP_SWEEP;
       read_q.retry    <= retry_issue;
-      read_q.kill     <= defer;
+      read_q.kill     <= restart;
       read_q.unknown  <= 1'b0;
-      read_q.handle   <= retry_issue ? retry_handle_q : sweep_handle;
+      read_q.banks    <= issue_banks;
+      read_q.handle   <= issue_handle;
       read_q.l1id     <= '0;
       read_q.node     <= '0;
       read_q.gen      <= '0;
@@ -268,65 +272,55 @@ module lrb_decide
     end
   end
 
-  // A deferred entry cancels the sweep reads behind it, and the sweep
-  // starts again after it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_next_q   <= '0;
-      retry_q        <= 1'b0;
-      retry_issued_q <= 1'b0;
-      retry_handle_q <= '0;
-    end else begin
-      if (defer) begin
-        sweep_next_q <= count_t'(check_q.handle) + 1'b1;
-      end else if (sweep_issue) begin
-        sweep_next_q <= count_t'(sweep_handle) + 1'b1;
-      end
-
-      if (defer) begin
-        retry_q        <= 1'b1;
-        retry_handle_q <= check_q.handle;
-      end else if (check_valid_q && check_q.retry) begin
-        retry_q <= 1'b0;
-      end
-
-      if (retry_issue) begin
-        retry_issued_q <= 1'b1;
-      end else if (check_valid_q && check_q.retry) begin
-        retry_issued_q <= 1'b0;
-      end
-    end
-  end
-
-  assign reassign_req_o = retry_q;
+  assign reassign_req_o = retry_pending;
 
   // ===========================================================================
   // Table read
   // ===========================================================================
 
-  logic                  table_re;
-  logic [ AddrWidth-1:0] table_raddr;
-  logic [EntryWidth-1:0] table_rdata;
-  logic                  table_we;
-  logic [ AddrWidth-1:0] table_waddr;
+  logic                     table_re;
+  logic                     even_re;
+  logic                     odd_re;
+  logic [BankAddrWidth-1:0] table_raddr;
+  logic [   EntryWidth-1:0] even_rdata;
+  logic [   EntryWidth-1:0] odd_rdata;
+  logic                     table_we;
+  logic [BankAddrWidth-1:0] table_waddr;
 
-  // Handles at or above the fresh counter were never written since reset
+  // Entries are banked by handle parity, so that one sweep read takes a
+  // pair. Handles at or above the fresh counter were never written since
+  // reset and are left out by the bank bits.
   assign table_re    = read_valid_q && (read_q.kind != OP_ALLOC) && !read_q.unknown;
-  assign table_raddr = AddrWidth'(read_q.handle);
+  assign even_re     = table_re && read_q.banks[0];
+  assign odd_re      = table_re && read_q.banks[1];
+  assign table_raddr = BankAddrWidth'(read_q.handle >> 1);
   assign table_we    = write_valid_q && write_q.we;
-  assign table_waddr = AddrWidth'(write_q.handle);
+  assign table_waddr = BankAddrWidth'(write_q.handle >> 1);
 
   lrb_ram_1r1w #(
-      .DEPTH(Handles),
+      .DEPTH(BankDepth),
       .WIDTH(EntryWidth)
-  ) u_table (
+  ) u_table_even (
       .clk_i  (clk_i),
-      .we_i   (table_we),
+      .we_i   (table_we && !write_q.handle[0]),
       .waddr_i(table_waddr),
       .wdata_i(write_q.entry),
-      .re_i   (table_re),
+      .re_i   (even_re),
       .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
+      .rdata_o(even_rdata)
+  );
+
+  lrb_ram_1r1w #(
+      .DEPTH(BankDepth),
+      .WIDTH(EntryWidth)
+  ) u_table_odd (
+      .clk_i  (clk_i),
+      .we_i   (table_we && write_q.handle[0]),
+      .waddr_i(table_waddr),
+      .wdata_i(write_q.entry),
+      .re_i   (odd_re),
+      .raddr_i(table_raddr),
+      .rdata_o(odd_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,7 +334,7 @@ module lrb_decide
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
       check_q      <= read_q;
-      check_q.kill <= read_q.kill || (defer && (read_q.kind == OP_SWEEP));
+      check_q.kill <= read_q.kill || (restart && (read_q.kind == OP_SWEEP));
     end
   end
 
@@ -348,22 +342,43 @@ module lrb_decide
   // Check and update
   // ===========================================================================
 
-  logic    [ClockWidth-1:0] clock_q;
-  logic                     last_valid_q;
-  handle_t                  last_handle_q;
-  entry_t                   last_entry_q;
-  entry_t                   current;
-  entry_t                   updated;
-  result_e                  result;
-  logic                     match_key;
-  logic    [DEC_TIME_W-1:0] now;
-  logic    [DEC_TIME_W-1:0] age;
-  logic                     overdue;
-  logic                     want_move;
-  logic                     best_other;
-  logic                     second_other;
-  logic    [    NODE_W-1:0] target;
-  logic                     write_entry;
+  logic    [   ClockWidth-1:0] clock_q;
+  logic                        last_valid_q;
+  handle_t                     last_handle_q;
+  entry_t                      last_entry_q;
+  handle_t                     even_handle;
+  handle_t                     odd_handle;
+  entry_t                      even_entry;
+  entry_t                      odd_entry;
+  logic    [   DEC_TIME_W-1:0] even_age;
+  logic    [   DEC_TIME_W-1:0] odd_age;
+  logic                        even_due;
+  logic                        odd_due;
+  logic                        act_odd;
+  logic                        sweeping;
+  entry_t                      own_entry;
+  logic                        even_move;
+  logic                        odd_move;
+  entry_t                      current;
+  entry_t                      updated;
+  result_e                     result;
+  logic                        match_key;
+  logic    [   DEC_TIME_W-1:0] now;
+  logic                        overdue;
+  logic                        want_move;
+  logic                        sweep_defer;
+  logic                        retry_live_q;
+  logic    [       NODE_W-1:0] retry_node_q;
+  logic    [ReassignWidth-1:0] retry_reassigns_q;
+  logic                        retry_gone;
+  logic                        retry_live;
+  logic                        retry_want_move;
+  logic                        best_other;
+  logic                        second_other;
+  logic    [       NODE_W-1:0] target;
+  logic                        move;
+  logic                        force_accept;
+  logic                        write_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,32 +390,99 @@ module lrb_decide
 
   // The read missed the writes of the two operations ahead: the one now
   // writing and the one that wrote in the read cycle.
+  assign even_handle = {check_q.handle[HANDLE_W-1:1], 1'b0};
+  assign odd_handle  = {check_q.handle[HANDLE_W-1:1], 1'b1};
+
   always_comb begin
-    if (write_valid_q && write_q.we && (write_q.handle == check_q.handle)) begin
-      current = write_q.entry;
-    end else if (last_valid_q && (last_handle_q == check_q.handle)) begin
-      current = last_entry_q;
+    if (write_valid_q && write_q.we && (write_q.handle == even_handle)) begin
+      even_entry = write_q.entry;
+    end else if (last_valid_q && (last_handle_q == even_handle)) begin
+      even_entry = last_entry_q;
     end else begin
-      current = entry_t'(table_rdata);
+      even_entry = entry_t'(even_rdata);
+    end
+
+    if (write_valid_q && write_q.we && (write_q.handle == odd_handle)) begin
+      odd_entry = write_q.entry;
+    end else if (last_valid_q && (last_handle_q == odd_handle)) begin
+      odd_entry = last_entry_q;
+    end else begin
+      odd_entry = entry_t'(odd_rdata);
     end
   end
 
-  assign match_key = (current.l1id == check_q.l1id) && (current.gen == check_q.gen) &&
-      (current.epoch == check_q.epoch);
-
-  // Overdue test and the lowest eligible node other than the entry's own
+  // Overdue test of both entries of a sweep read. The sweep acts on the
+  // first overdue entry, and every other operation on its own handle.
   assign now = clock_q[ClockWidth-1:DEC_TIME_SHIFT];
-  assign age = now - current.stamp;
-  assign overdue = (check_q.kind == OP_SWEEP) && !check_q.kill && current.valid &&
-      (age >= cfg_i.overdue);
-  assign want_move = (cfg_i.mode == MODE_REASSIGN) && (current.reassigns < cfg_i.max_reassign);
-  assign best_other = reassign_best_valid_i && (reassign_best_i != current.node);
-  assign second_other = reassign_second_valid_i && (reassign_second_i != current.node);
+  assign even_age = now - even_entry.stamp;
+  assign odd_age = now - odd_entry.stamp;
+  assign even_due = check_q.banks[0] && even_entry.valid && (even_age >= cfg_i.overdue);
+  assign odd_due = check_q.banks[1] && odd_entry.valid && (odd_age >= cfg_i.overdue);
+
+  // Decisions are judged on their own entry, selected by a flop, so that the
+  // overdue tests stay out of the decision checks.
+  assign sweeping = (check_q.kind == OP_SWEEP) && !check_q.retry;
+  assign act_odd = sweeping ? !even_due : check_q.handle[0];
+  assign act_handle = {check_q.handle[HANDLE_W-1:1], act_odd};
+
+  // The handle after the acted one, with the pair increment formed ahead
+  assign restart_next = act_odd ? count_t'({check_q.handle[HANDLE_W-1:1], 1'b0}) + count_t'(2) :
+      count_t'(odd_handle);
+  assign own_entry = check_q.handle[0] ? odd_entry : even_entry;
+  assign current = sweeping ? (even_due ? even_entry : odd_entry) : own_entry;
+
+  assign match_key = (own_entry.l1id == check_q.l1id) && (own_entry.gen == check_q.gen) &&
+      (own_entry.epoch == check_q.epoch);
+
+  assign overdue = (check_q.kind == OP_SWEEP) && !check_q.retry && !check_q.kill &&
+      (even_due || odd_due);
+  // Both halves are judged before the select, which comes late from the
+  // overdue tests
+  assign even_move = (cfg_i.mode == MODE_REASSIGN) && (even_entry.reassigns < cfg_i.max_reassign);
+  assign odd_move = (cfg_i.mode == MODE_REASSIGN) && (odd_entry.reassigns < cfg_i.max_reassign);
+  assign want_move = act_odd ? odd_move : even_move;
+  assign sweep_defer = overdue && want_move;
+
+  // A deferred entry keeps its node and reassignment count in flops, so the
+  // retry decides its move from flops and the dispatcher charges the new node
+  // in the same cycle as it is checked. Only a forwarded decision can change
+  // the entry while the retry waits, and that frees it.
+  assign retry_gone = table_we && (write_q.handle == retry_handle) && !write_q.entry.valid;
+  assign retry_live = retry_live_q && !retry_gone;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_live_q      <= 1'b0;
+      retry_node_q      <= '0;
+      retry_reassigns_q <= '0;
+    end else if (check_valid_q && sweep_defer) begin
+      retry_live_q      <= 1'b1;
+      retry_node_q      <= current.node;
+      retry_reassigns_q <= current.reassigns;
+    end else if (retry_gone) begin
+      retry_live_q <= 1'b0;
+    end
+  end
+
+  // The lowest eligible node other than the entry's own. Only a retried
+  // entry may use the candidates, because only then are record picks held
+  // off and the view known to be fresh.
+  assign retry_want_move = (cfg_i.mode == MODE_REASSIGN) &&
+      (retry_reassigns_q < cfg_i.max_reassign);
+  assign best_other = reassign_best_valid_i && (reassign_best_i != retry_node_q);
+  assign second_other = reassign_second_valid_i && (reassign_second_i != retry_node_q);
   assign target = best_other ? reassign_best_i : reassign_second_i;
 
-  // Only a retried entry may use the candidates, because only then are
-  // record picks held off and the view known to be fresh.
-  assign defer = check_valid_q && overdue && want_move && !(check_q.retry && reassign_ready_i);
+  assign move = check_q.retry && retry_live && retry_want_move && reassign_ready_i &&
+      (best_other || second_other);
+  assign defer = check_valid_q && (sweep_defer ||
+      (check_q.retry && retry_live && retry_want_move && !reassign_ready_i));
+
+  // When both entries of a pair are overdue the even one is handled first
+  // and the sweep starts again at the odd one, cancelling its reads behind.
+  assign restart = defer || (check_valid_q && overdue && even_due && odd_due);
+  assign force_accept = (overdue && !want_move) ||
+      (check_q.retry && retry_live && !move && !(retry_want_move && !reassign_ready_i));
 
   always_comb begin
     updated = current;
@@ -414,24 +496,23 @@ module lrb_decide
       updated.node      = check_q.node;
       updated.l1id      = check_q.l1id;
     end else if (check_q.kind == OP_SWEEP) begin
-      if (overdue && want_move && check_q.retry && reassign_ready_i && (best_other || second_other))
-      begin
+      if (move) begin
         result            = RES_REASSIGN;
         updated.reassigns = current.reassigns + 1'b1;
         updated.stamp     = now;
         updated.gen       = current.gen + 1'b1;
         updated.node      = target;
-      end else if (overdue && !defer) begin
+      end else if (force_accept) begin
         result        = RES_FORCE;
         updated.valid = 1'b0;
       end
     end else if (check_q.unknown) begin
       result = RES_UNKNOWN;
-    end else if (!current.valid) begin
+    end else if (!own_entry.valid) begin
       result = RES_DUPLICATE;
     end else if (!match_key) begin
       result = RES_STALE;
-    end else if (current.node != check_q.node) begin
+    end else if (own_entry.node != check_q.node) begin
       result = RES_WRONG_NODE;
     end else begin
       result        = RES_FORWARD;
@@ -454,13 +535,15 @@ module lrb_decide
 
   always_ff @(posedge clk_i) begin
     if (check_valid_q) begin
-      write_q.kind     <= check_q.kind;
-      write_q.result   <= result;
-      write_q.we       <= write_entry;
-      write_q.handle   <= check_q.handle;
-      write_q.entry    <= updated;
-      write_q.old_node <= current.node;
-      write_q.decision <= (result == RES_FORCE) ? DECISION_W'(1) : check_q.decision;
+      write_q.kind      <= check_q.kind;
+      write_q.result    <= result;
+      write_q.we        <= write_entry;
+      write_q.handle    <= act_handle;
+      write_q.entry     <= updated;
+      write_q.old_node  <= current.node;
+      write_q.word_l1id <= check_q.l1id;
+      write_q.word_node <= check_q.node;
+      write_q.decision  <= (result == RES_FORCE) ? DECISION_W'(1) : check_q.decision;
     end
     if (table_we) begin
       last_handle_q <= write_q.handle;
@@ -493,8 +576,8 @@ module lrb_decide
   assign credit_ret_valid_o = forward || forced || reassigned;
   assign credit_ret_node_o  = write_q.old_node;
   assign credit_ret_miss_o  = forced || reassigned;
-  assign move_valid_o       = reassigned;
-  assign move_node_o        = write_q.entry.node;
+  assign move_valid_o       = check_valid_q && move;
+  assign move_node_o        = target;
 
   always_comb begin
     out_word          = '0;
@@ -555,6 +638,24 @@ module lrb_decide
     evt_o.wrong_node = write_valid_q && (write_q.result == RES_WRONG_NODE);
   end
 
+  // Decisions report the word as received, sweep results the entry
+  always_comb begin
+    rpt_o     = '0;
+    rpt_o.evt = evt_o;
+    if (!write_valid_q) begin
+      rpt_o.l1id = '0;
+    end else if (write_q.kind == OP_DECIDE) begin
+      rpt_o.l1id = write_q.word_l1id;
+      rpt_o.node = write_q.word_node;
+    end else begin
+      rpt_o.l1id = write_q.entry.l1id;
+      rpt_o.node = write_q.old_node;
+    end
+    if (reassigned) begin
+      rpt_o.new_node = write_q.entry.node;
+    end
+  end
+
   // ===========================================================================
   // Reassignment notices
   // ===========================================================================
@@ -597,8 +698,7 @@ module lrb_decide
 
   // Read only by the assertions, and the forced bit of an input word is ignored
   logic unused_checks;
-  assign unused_checks = (^free_count) ^ out_push_ready ^ free_push_ready ^ dec_in.forced ^
-      (^notice_count);
+  assign unused_checks = out_push_ready ^ dec_in.forced ^ (^notice_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -614,13 +714,6 @@ module lrb_decide
   ))
   else $error("lrb_decide: output beat dropped or changed before it was taken");
 
-  a_alloc_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_ready_o && !alloc_valid_i |=> alloc_ready_o && $stable(
-      alloc_rsp_o
-  ))
-  else $error("lrb_decide: offered handle withdrawn or changed");
-
   a_quiesce_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_i |-> !dec_in_tready_o)
   else $error("lrb_decide: decision accepted under quiesce");
@@ -634,31 +727,37 @@ module lrb_decide
       (credit_ret_valid_o == (evt_o.forwarded || evt_o.forced || evt_o.reassigned)) &&
       (out_push == (evt_o.forwarded || evt_o.forced)) &&
       (free_push == (evt_o.forwarded || evt_o.forced)) &&
-      (credit_ret_miss_o == (evt_o.forced || evt_o.reassigned)) &&
-      (move_valid_o == evt_o.reassigned) && $onehot0(
+      (credit_ret_miss_o == (evt_o.forced || evt_o.reassigned)) && $onehot0(
       {evt_o.forwarded, evt_o.forced, evt_o.reassigned}
   ))
   else $error("lrb_decide: credit return, output, free push and events disagree");
 
+  // The new node is charged in the check cycle, the old one returned a cycle later
+  a_move_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> ($past(
+      move_valid_o
+  ) == evt_o.reassigned) && (!evt_o.reassigned || (write_q.entry.node == $past(
+      move_node_o
+  ))))
+  else $error("lrb_decide: reassignment without its move, or to another node");
+
   a_move_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      move_valid_o |-> (move_node_o != credit_ret_node_o) && notice_push_ready)
+      move_valid_o |-> (move_node_o != current.node) && notice_push_ready)
   else $error("lrb_decide: reassignment to its own node %0d or without notice room", move_node_o);
 
-  a_retry_single :
+  a_retry_snapshot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(retry_issue && (sweep_issue || retry_issued_q)) && !(sweep_issue && retry_q) &&
-      !(defer && check_q.kill))
-  else $error("lrb_decide: sweep and retry entered together");
+      check_valid_q && check_q.retry && retry_live |-> current.valid &&
+      (current.node == retry_node_q) && (current.reassigns == retry_reassigns_q))
+  else $error("lrb_decide: retry of handle %0d found its entry changed", check_q.handle);
 
-  a_retry_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_issued_q |-> retry_q && reassign_req_o)
-  else $error("lrb_decide: retry in flight without its request");
-
-  a_sweep_issued :
+  a_kill_sweep_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_issue |-> (count_t'(sweep_handle) < fresh_q))
-  else $error("lrb_decide: sweep of handle %0d, never issued", sweep_handle);
+      !(defer && check_q.kill) && !(check_valid_q && check_q.retry && check_q.kill))
+  else $error("lrb_decide: cancelled read deferred or retried");
 
   // Shadow of the entries in use: every allocation is closed exactly once,
   // by a forwarded decision or a forced accept.
@@ -700,32 +799,36 @@ module lrb_decide
 
   a_live_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live_count + allocs_in_flight == int'(used_q))
+      live_count + allocs_in_flight == int'(used_o))
   else
     $error(
         "lrb_decide: %0d entries live and %0d allocating, used %0d",
         live_count,
         allocs_in_flight,
-        used_q
+        used_o
     );
 
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_push_ready)
   else $error("lrb_decide: output FIFO overflow");
 
-  a_free_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push |-> free_push_ready)
-  else $error("lrb_decide: free list overflow");
-
-  a_free_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fresh_q <= count_t'(Handles)) && (32'(used_q) + 32'(free_count) == 32'(fresh_q)))
-  else $error("lrb_decide: fresh %0d, used %0d and free %0d disagree", fresh_q, used_q, free_count);
-
   a_read_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_re |-> (count_t'(read_q.handle) < fresh_q))
+      (!even_re || (count_t'({read_q.handle[HANDLE_W-1:1], 1'b0}) < fresh_q)) &&
+      (!odd_re || (count_t'({read_q.handle[HANDLE_W-1:1], 1'b1}) < fresh_q)) &&
+      (!table_re || (count_t'(read_q.handle) < fresh_q)))
   else $error("lrb_decide: table read of handle %0d, never issued", read_q.handle);
+
+  a_own_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid_q && !((read_q.kind == OP_SWEEP) && !read_q.retry) |->
+      (read_q.banks == (read_q.handle[0] ? 2'b10 : 2'b01)) || (read_q.kind == OP_ALLOC))
+  else $error("lrb_decide: single read of handle %0d covers the wrong bank", read_q.handle);
+
+  a_sweep_acts_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_q && overdue |-> check_q.banks[act_odd])
+  else $error("lrb_decide: sweep acted on handle %0d outside its read", act_handle);
 
   a_write_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -86,6 +86,8 @@ module lrb_decide_sweep_tb
   logic                    quiet;
   logic       [HANDLE_W:0] used;
   dec_evt_t                evt;
+  dec_rpt_t                rpt;
+  node_dead_t              dead;
   logic                    credit_avail;
   node_stat_t [ Nodes-1:0] node_stat;
 
@@ -115,7 +117,8 @@ module lrb_decide_sweep_tb
       .move_valid_i           (move_valid),
       .move_node_i            (move_node),
       .credit_avail_o         (credit_avail),
-      .node_stat_o            (node_stat)
+      .node_stat_o            (node_stat),
+      .dead_o                 (dead)
   );
 
   lrb_decide #(
@@ -151,7 +154,8 @@ module lrb_decide_sweep_tb
       .quiesce_i              (1'b0),
       .quiet_o                (quiet),
       .used_o                 (used),
-      .evt_o                  (evt)
+      .evt_o                  (evt),
+      .rpt_o                  (rpt)
   );
 
   // ===========================================================================
@@ -217,7 +221,14 @@ module lrb_decide_sweep_tb
   bit           [63:0] exp_notice          [      $];
   int                  count               [      7];
   int                  handle_result       [Handles];
+  int                  sweep_result        [Handles];
   int                  pending_grants = 0;
+  int                  moves_charged = 0;
+  int                  moves_seen = 0;
+  int                  move_handle = -1;
+  int                  move_target = -1;
+  int                  dead_expected = -1;
+  int                  dead_next = -1;
   bit                  exact_pick = 1'b1;
   int                  last_config = 0;
   bit           [31:0] next_l1id = 32'h100;
@@ -226,6 +237,7 @@ module lrb_decide_sweep_tb
     for (int h = 0; h < Handles; h++) begin
       ent[h].valid = 1'b0;
       handle_result[h] = -1;
+      sweep_result[h] = -1;
     end
     for (int n = 0; n < Nodes; n++) begin
       outstanding[n] = 0;
@@ -237,6 +249,10 @@ module lrb_decide_sweep_tb
     m_used = 0;
     grants.delete();
     pending_grants = 0;
+    moves_charged = 0;
+    move_handle = -1;
+    dead_expected = -1;
+    dead_next = -1;
     accepted.delete();
     exp_out.delete();
     exp_notice.delete();
@@ -270,8 +286,9 @@ module lrb_decide_sweep_tb
 
   function automatic void miss(input int n);
     misses[n] = (misses[n] == 255) ? 255 : misses[n] + 1;
-    if (misses[n] >= int'(cfg.dead_misses)) begin
-      alive[n] = 1'b0;
+    if (alive[n] && (misses[n] >= int'(cfg.dead_misses))) begin
+      alive[n]  = 1'b0;
+      dead_next = n;
     end
   endfunction
 
@@ -316,6 +333,11 @@ module lrb_decide_sweep_tb
         },
         result.name()
         ));
+    check(
+        (rpt.evt == evt) && (rpt.l1id == value[31:0]) && (rpt.node == value[53:46]) &&
+              (rpt.new_node == '0),
+        $sformatf(
+        "report of a decision: L1ID %h node %0d new node %0d", rpt.l1id, rpt.node, rpt.new_node));
     count[result]++;
     if (h < Handles) begin
       handle_result[h] = result;
@@ -345,38 +367,44 @@ module lrb_decide_sweep_tb
     check(overdue_by_now(h, cycle), $sformatf("handle %0d closed by the sweep before overdue", h));
     check(ret_valid && ret_miss && (int'(ret_node) == old), $sformatf(
           "credit return of the sweep on node %0d, expected %0d", ret_node, old));
+    check((rpt.l1id == ent[h].l1id) && (int'(rpt.node) == old) && (rpt.evt == evt), $sformatf(
+          "report of handle %0d: L1ID %h node %0d", h, rpt.l1id, rpt.node));
     target = lowest_other(old);
     if (reassign) begin
       check((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)),
             "reassignment in force mode or past the limit");
-      check(move_valid && (int'(move_node) != old) && eligible(int'(move_node)), $sformatf(
-            "reassignment of handle %0d to node %0d", h, move_node));
-      if (exact_pick && (cycle - last_config > 64)) begin
-        check(int'(move_node) == target, $sformatf(
-              "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
-      end
+      check((move_handle == h) && (move_target != old), $sformatf(
+            "reassignment of handle %0d without its move (move of %0d to node %0d)",
+            h,
+            move_handle,
+            move_target
+            ));
+      check(int'(rpt.new_node) == move_target, $sformatf(
+            "report of handle %0d: new node %0d, expected %0d", h, rpt.new_node, move_target));
       miss(old);
       outstanding[old]--;
-      outstanding[move_node]++;
-      ent[h].node = int'(move_node);
+      moves_charged--;
+      move_handle = -1;
+      ent[h].node = move_target;
       ent[h].gen  = ent[h].gen + 1'b1;
       ent[h].reassigns++;
       ent[h].stamp_cycle = cycle;
       exp_notice.push_back(word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'd0, ent[h].epoch, 1'b0));
       count[RES_REASSIGNED]++;
       handle_result[h] = RES_REASSIGNED;
+      sweep_result[h]  = RES_REASSIGNED;
     end else begin
       if ((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)) &&
           exact_pick && (cycle - last_config > 64)) begin
         check(target < 0, $sformatf(
               "handle %0d forced with node %0d eligible for a reassignment", h, target));
       end
-      check(!move_valid, "move with a forced accept");
       exp_out.push_back(word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'b0001, ent[h].epoch, 1'b1));
       miss(old);
       free_entry(h);
       count[RES_FORCED]++;
       handle_result[h] = RES_FORCED;
+      sweep_result[h]  = RES_FORCED;
     end
   endtask
 
@@ -405,8 +433,13 @@ module lrb_decide_sweep_tb
             misses[n]
             ));
       end
-      check(sum == int'(used) + grants.size(), $sformatf(
-            "credits %0d, entries %0d and grants not yet allocated %0d", sum, used, grants.size()));
+      check(sum == int'(used) + grants.size() + moves_charged, $sformatf(
+            "credits %0d, entries %0d, grants not yet allocated %0d and moves not yet returned %0d",
+            sum,
+            used,
+            grants.size(),
+            moves_charged
+            ));
       check(int'(used) == m_used, $sformatf("used %0d, model %0d", used, m_used));
 
       // Picks and allocations
@@ -429,6 +462,7 @@ module lrb_decide_sweep_tb
           end
           ent[h] = '{1'b1, alloc_req.l1id, int'(alloc_req.node), 3'd0, cfg.epoch, 0, cycle};
           handle_result[h] = -1;
+          sweep_result[h] = -1;
           m_used++;
         end
         check((grants.size() > 0) && (grants[0] == int'(alloc_req.node)),
@@ -440,7 +474,43 @@ module lrb_decide_sweep_tb
       if (in_valid && in_ready) begin
         accepted.push_back(in_data);
       end
-      pending_grants = grants.size();
+
+      // A reassignment charges its new node in the cycle the node is chosen
+      if (move_valid) begin
+        int h;
+        int old;
+        int target;
+        h = int'(u_decide.retry_handle);
+        old = ent[h].node;
+        target = lowest_other(old);
+        check(ent[h].valid && (move_handle < 0), $sformatf("move of handle %0d, not in use", h));
+        check((int'(move_node) != old) && eligible(int'(move_node)), $sformatf(
+              "move of handle %0d to node %0d, enable %0b alive %0b outstanding %0d credit %0d",
+              h,
+              move_node,
+              node_cfg[move_node].enable,
+              alive[move_node],
+              outstanding[move_node],
+              node_cfg[move_node].credit
+              ));
+        if (exact_pick && (cycle - last_config > 64)) begin
+          check(int'(move_node) == target, $sformatf(
+                "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
+        end
+        outstanding[move_node]++;
+        moves_charged++;
+        move_handle = h;
+        move_target = int'(move_node);
+        moves_seen++;
+      end
+
+      // Node deaths, reported one cycle after the miss
+      check(
+          (dead.valid == (dead_expected >= 0)) &&
+                (!dead.valid || (int'(dead.node) == dead_expected)),
+          $sformatf(
+          "death report %0b node %0d, expected node %0d", dead.valid, dead.node, dead_expected));
+      dead_next = -1;
 
       // Table events, one operation at a time
       check($onehot0({evt.dec_in, evt.forced, evt.reassigned}), "two table events together");
@@ -457,14 +527,19 @@ module lrb_decide_sweep_tb
         model_sweep(evt.reassigned);
       end
       if (!(evt.forwarded || evt.forced || evt.reassigned)) begin
-        check(!ret_valid && !move_valid, "credit return or move with no table event");
+        check(!ret_valid, "credit return with no table event");
       end
+      pending_grants = grants.size() + moves_charged;
 
-      // Revival after this edge
+      // Revival after this edge, and it wins over a death in the same cycle
       if (revive_valid) begin
         alive[revive_node]  = 1'b1;
         misses[revive_node] = 0;
+        if (dead_next == int'(revive_node)) begin
+          dead_next = -1;
+        end
       end
+      dead_expected = dead_next;
 
       // Output beats and notices, every field
       if (out_valid && out_ready) begin
@@ -502,6 +577,42 @@ module lrb_decide_sweep_tb
   int                first_accept = -1;
   int                last_accept = -1;
   int                accept_count = 0;
+  bit                flood = 1'b0;
+  bit                in_planned = 1'b0;
+  int                flood_count = 0;
+
+  // Filler for a decision flood: unknown handles, duplicates of freed
+  // entries, stale or wrong-node copies of live ones, and random words
+  function automatic bit [63:0] flood_word();
+    int h;
+    int kind;
+    kind = $urandom_range(99);
+    h = $urandom_range(((m_fresh > 0) ? m_fresh : 1) - 1);
+    if ((kind < 25) || (m_fresh == 0)) begin
+      return word(
+          $urandom,
+          (m_fresh < 16384) ? $urandom_range(
+              16383, m_fresh
+          ) : $urandom_range(
+              16383
+          ),
+          $urandom_range(
+              Nodes - 1
+          ),
+          3'($urandom),
+          4'($urandom),
+          cfg.epoch,
+          1'b0
+      );
+    end else if ((kind < 50) && !ent[h].valid) begin
+      return word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'd1, ent[h].epoch, 1'b0);
+    end else if ((kind < 70) && ent[h].valid) begin
+      return word(ent[h].l1id, h, ent[h].node, ent[h].gen + 3'd1, 4'd1, ent[h].epoch, 1'b0);
+    end else if ((kind < 85) && ent[h].valid) begin
+      return word(ent[h].l1id, h, (ent[h].node + 1) % Nodes, ent[h].gen, 4'd1, ent[h].epoch, 1'b0);
+    end
+    return {$urandom, $urandom};
+  endfunction
 
   always @(posedge clk) begin
     // Record builder: one allocation for each grant taken
@@ -532,20 +643,29 @@ module lrb_decide_sweep_tb
       end
     end
 
-    // Decision input
-    if (rst_n && in_valid && in_ready && (dec_queue.size() > 0)) begin
-      void'(dec_queue.pop_front());
-      if (first_accept < 0) begin
-        first_accept = cycle;
+    // Decision input, with filler words between planned ones under a flood
+    if (rst_n && in_valid && in_ready) begin
+      if (in_planned) begin
+        void'(dec_queue.pop_front());
+        if (first_accept < 0) begin
+          first_accept = cycle;
+        end
+        last_accept = cycle;
+        accept_count++;
+      end else begin
+        flood_count++;
       end
-      last_accept = cycle;
-      accept_count++;
       in_valid <= 1'b0;
     end
     if (!(rst_n && in_valid && !in_ready)) begin
       if ((dec_queue.size() > 0) && ($urandom_range(99) >= in_gap_pct)) begin
-        in_valid <= 1'b1;
-        in_data  <= dec_queue[0];
+        in_valid   <= 1'b1;
+        in_data    <= dec_queue[0];
+        in_planned <= 1'b1;
+      end else if (rst_n && flood) begin
+        in_valid   <= 1'b1;
+        in_data    <= flood_word();
+        in_planned <= 1'b0;
       end else begin
         in_valid <= 1'b0;
       end
@@ -659,13 +779,17 @@ module lrb_decide_sweep_tb
     logic [255:0] ones;
     logic [255:0] value;
     int           width;
-    u_decide.u_table.g_flops.mem_q[0] = '1;
-    ones = {u_decide.u_table.g_flops.mem_q[0]};
+    u_decide.u_table_even.g_flops.mem_q[0] = '1;
+    ones = {u_decide.u_table_even.g_flops.mem_q[0]};
     width = $countones(ones);
     for (int h = 0; h < Handles; h++) begin
       value = {$urandom, $urandom, $urandom} & ones;
       value[width-1] = 1'b1;
-      u_decide.u_table.g_flops.mem_q[h] = value;
+      if (h % 2 == 0) begin
+        u_decide.u_table_even.g_flops.mem_q[h/2] = value;
+      end else begin
+        u_decide.u_table_odd.g_flops.mem_q[h/2] = value;
+      end
     end
   endtask
 
@@ -743,6 +867,39 @@ module lrb_decide_sweep_tb
 
   // Reassignment, the old holder's decision stale and the new one's
   // forwarded, then the limit and a forced accept
+  // Every entry falls overdue at once, so both entries of every pair are
+  // due. Each pair costs one read per entry plus the two reads cancelled
+  // behind the even one, two cycles per entry.
+  task automatic test_pair();
+    int kept  [$];
+    int taken;
+    int limit;
+    set_config(MODE_FORCE, 1, 2, 200);
+    set_nodes('1, 8);
+    dispatch(Handles);
+    for (int h = 0; h < Handles; h++) begin
+      kept.push_back(h);
+    end
+    wait_drained(500);
+    wait_boundary(0);
+
+    // The sweep may stand anywhere in its pass at the boundary
+    limit = Handles / 2 + 2 * Handles + 16;
+    wait_results(kept, RES_FORCED, 4 * limit, taken);
+    check(
+        taken <= limit, $sformatf(
+        "%0d entries overdue together forced after %0d cycles, limit %0d", kept.size(), taken, limit
+        ));
+    $display("lrb_decide_sweep_tb: %0d entries overdue together forced in %0d cycles", kept.size(),
+             taken);
+    wait_drained(500);
+    check(count[RES_FORCED] == Handles, $sformatf(
+          "%0d forced, expected %0d", count[RES_FORCED], Handles));
+    foreach (kept[i]) begin
+      check(handle_result[kept[i]] == RES_FORCED, $sformatf("handle %0d not forced", kept[i]));
+    end
+  endtask
+
   task automatic test_reassign();
     int h;
     int first;
@@ -1014,7 +1171,7 @@ module lrb_decide_sweep_tb
           count[RES_REASSIGNED],
           reassign_req
           ));
-    pending = int'(u_decide.retry_handle_q);
+    pending = int'(u_decide.retry_handle);
     check(ent[pending].valid, "pending entry not in use");
 
     // No other node left, and the output filled by forwarded decisions
@@ -1036,6 +1193,245 @@ module lrb_decide_sweep_tb
     check(!ent[pending].valid && (handle_result[pending] == RES_FORCED),
           "pending entry not forced once the output had room");
   endtask
+
+  // Waits until the sweep has closed or moved every listed handle, up to a
+  // limit, and returns the cycles taken
+  task automatic wait_results(input int handles[$], input int result, input int limit,
+                              output int taken);
+    int start;
+    bit done;
+    start = cycle;
+    done  = 1'b0;
+    while (!done && (cycle - start < limit)) begin
+      @(posedge clk);
+      done = 1'b1;
+      foreach (handles[i]) begin
+        if (sweep_result[handles[i]] != result) begin
+          done = 1'b0;
+        end
+      end
+    end
+    taken = cycle - start;
+  endtask
+
+  // A decision input valid in every cycle with filler words, duplicates and
+  // real decisions. The sweep must still reassign, then force, every overdue
+  // entry within its share, and records must still be dispatched.
+  task automatic test_flood();
+    int kept   [$];
+    int moved;
+    int forced;
+    int limit;
+    int taken;
+    int records;
+    records = (Handles / 2 < 64) ? Handles / 2 : 64;
+    set_config(MODE_REASSIGN, 1, 2, 200);
+    set_nodes('1, 8);
+    dispatch(records);
+    for (int h = 0; h < m_fresh; h++) begin
+      if (h % 4 == 0) begin
+        send(current_word(h, 4'd3));
+        send(current_word(h, 4'd3), 1);
+      end else begin
+        kept.push_back(h);
+      end
+    end
+    flood = 1'b1;
+    wait_cycles(2 * 256 + 100);
+    check(count[RES_FORWARD] == (records + 3) / 4, $sformatf(
+          "%0d forwarded under the flood, expected %0d", count[RES_FORWARD], (records + 3) / 4));
+
+    // Every kept entry falls overdue at the boundary and moves
+    wait_boundary(0);
+    records_wanted += 4;
+    limit = 2 * m_fresh + 256 + 4 + 16 * kept.size() + 8;
+    wait_results(kept, RES_REASSIGNED, limit, taken);
+    check(taken < limit, $sformatf(
+          "%0d of %0d entries reassigned after %0d cycles of flood",
+          count[RES_REASSIGNED],
+          kept.size(),
+          taken
+          ));
+    moved = taken;
+    wait_cycles(50);
+    check((records_wanted == 0) && (alloc_queue.size() == 0), $sformatf(
+          "%0d records not dispatched under the flood", records_wanted));
+
+    // Force mode: every entry in use is forced at the next boundary
+    set_config(MODE_FORCE, 1, 2, 200);
+    wait_boundary(0);
+    kept.delete();
+    for (int h = 0; h < m_fresh; h++) begin
+      if (ent[h].valid) begin
+        kept.push_back(h);
+      end
+    end
+    limit = 2 * m_fresh + 256 + 8;
+    wait_results(kept, RES_FORCED, limit, taken);
+    check(
+        taken < limit, $sformatf(
+        "%0d of %0d entries forced after %0d cycles of flood", count[RES_FORCED], kept.size(), taken
+        ));
+    forced = taken;
+
+    flood  = 1'b0;
+    wait_drained(1000);
+    check(m_used == 0, "entries left after the flood");
+    check(
+        (flood_count > Unit) && (count[RES_UNKNOWN] > 0) && (count[RES_DUPLICATE] > 0) &&
+              (count[RES_STALE] > 0) && (count[RES_WRONG_NODE] > 0),
+        $sformatf(
+        "flood of %0d words: %0d unknown, %0d duplicate, %0d stale, %0d wrong node",
+        flood_count,
+        count[RES_UNKNOWN],
+        count[RES_DUPLICATE],
+        count[RES_STALE],
+        count[RES_WRONG_NODE]
+        ));
+    $display(
+        "lrb_decide_sweep_tb: under a decision flood %0d moves in %0d cycles, %0d forced in %0d",
+        count[RES_REASSIGNED], moved, kept.size(), forced);
+  endtask
+
+  // The node chosen for a reassignment is disabled, or brought to its credit
+  // limit, at every cycle offset around the move. It must never be charged
+  // while not eligible, which the model checks in the cycle of the move.
+  task automatic test_move_window();
+    int h;
+    int chosen;
+    int away = 0;
+    int kept = 0;
+    set_config(MODE_REASSIGN, 1, 3, 200);
+    for (int offset = 0; offset < 16; offset++) begin
+      bit limit_credit;
+      limit_credit = offset[0];
+      set_nodes('1, 4);
+      wait_cycles(70);
+      dispatch(1);
+      h = -1;
+      for (int k = 0; k < m_fresh; k++) begin
+        if (ent[k].valid) begin
+          h = k;
+        end
+      end
+      check(h >= 0, "no entry");
+      chosen = lowest_other(ent[h].node);
+      check(chosen >= 0, "no candidate for the reassignment");
+
+      // The retry is requested after the boundary, and the move follows
+      while (!reassign_req) begin
+        @(posedge clk);
+      end
+      wait_cycles(offset / 2);
+      if (limit_credit) begin
+        set_node(chosen, 1'b1, outstanding[chosen]);
+      end else begin
+        set_node(chosen, 1'b0, 4);
+      end
+      while (handle_result[h] != RES_REASSIGNED) begin
+        @(posedge clk);
+      end
+      if (ent[h].node == chosen) begin
+        kept++;
+      end else begin
+        away++;
+      end
+      set_nodes('1, 4);
+      send(current_word(h, 4'd1));
+      wait_drained(500);
+      check(!ent[h].valid, "entry left after its decision");
+    end
+    check((away > 0) && (kept > 0), $sformatf(
+          "the change never met the move: %0d moved elsewhere, %0d to the chosen node", away, kept
+          ));
+    check(count[RES_REASSIGNED] == 16, "one reassignment per offset");
+    $display("lrb_decide_sweep_tb: %0d moves kept the chosen node, %0d went elsewhere", kept, away);
+  endtask
+
+  // Pass time at the specified rate, one decision and one record every 480
+  // cycles. Entries kept at every 256th handle are made overdue together
+  // and must all be forced within one pass. The pass is then timed with
+  // nothing overdue: a sweep read covers a handle pair, so it takes half the
+  // handles in reads, plus one table cycle for each decision and each record.
+  task automatic test_pass();
+    int kept  [$];
+    int chunk;
+    int start;
+    int taken;
+    int limit;
+    int reads;
+    reads = (Handles + 1) / 2;
+    set_config(MODE_FORCE, 4095, 0, 200);
+    set_nodes('1, 255);
+    chunk = 256;
+    while (m_fresh < Handles) begin
+      int first;
+      first = m_fresh;
+      dispatch(chunk);
+      for (int h = first; h < m_fresh; h++) begin
+        if (h % 256 == 0) begin
+          kept.push_back(h);
+        end else begin
+          send(current_word(h, 4'd1));
+        end
+      end
+      wait_drained(4 * chunk);
+    end
+    wait_boundary(0);
+
+    rate_on = 1'b1;
+    fork
+      while (rate_on) begin
+        wait_cycles(240);
+        send(word($urandom, $urandom_range(16383), 0, 3'd0, 4'd1, cfg.epoch, 1'b0));
+        wait_cycles(240);
+        records_wanted++;
+      end
+    join_none
+    wait_cycles(Handles + 1000);
+
+    // Overdue from the next cycle on, wherever the sweep stands
+    set_config(MODE_FORCE, 1, 0, 200);
+    sweep_starts.delete();
+    wait_results(kept, RES_FORCED, 2 * Handles, taken);
+    limit = reads + 2 * (taken / 480 + 1) + 8;
+    check(taken <= limit, $sformatf(
+          "%0d overdue entries forced after %0d cycles, limit %0d", kept.size(), taken, limit));
+
+    // The records dispatched at the rate stay open, and adjacent ones would
+    // fall overdue together, so the timed pass runs with the limit raised.
+    set_config(MODE_FORCE, 4095, 0, 200);
+    sweep_starts.delete();
+    start = cycle;
+    while ((sweep_starts.size() < 2) && (cycle - start < 2 * Handles)) begin
+      @(posedge clk);
+    end
+    rate_on = 1'b0;
+    check(sweep_starts.size() >= 2, "fewer than two sweep passes seen");
+    if (sweep_starts.size() >= 2) begin
+      int pass;
+      pass = sweep_starts[1] - sweep_starts[0];
+      check((pass >= reads) && (pass <= reads + 2 * (pass / 480 + 1) + 4), $sformatf(
+            "sweep pass of %0d cycles at one decision and one record per 480 cycles, %0d reads",
+            pass,
+            reads
+            ));
+      check(pass <= 34 * 480, $sformatf("sweep pass of %0d cycles, above 34 us", pass));
+      $display("lrb_decide_sweep_tb: sweep pass %0d cycles, %0.2f us at 480 MHz", pass,
+               real'(pass) / 480.0);
+    end
+    wait_drained(2000);
+  endtask
+
+  // Cycles in which the sweep starts a pass at handle zero
+  int sweep_starts[$];
+  bit rate_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_decide.sweep_issue && (u_decide.issue_handle == '0)) begin
+      sweep_starts.push_back(cycle);
+    end
+  end
 
   // Random traffic with every mode, death, revival and backpressure
   task automatic test_random(input int length);
@@ -1142,6 +1538,7 @@ module lrb_decide_sweep_tb
 
     case (test)
       "decide_sweep_force": test_force();
+      "decide_sweep_pair": test_pair();
       "decide_sweep_reassign": test_reassign();
       "decide_sweep_no_candidate": test_no_candidate();
       "decide_sweep_collide": test_collide();
@@ -1149,6 +1546,9 @@ module lrb_decide_sweep_tb
       "decide_sweep_throughput": test_throughput();
       "decide_sweep_backpressure": test_backpressure();
       "decide_sweep_retry_room": test_retry_room();
+      "decide_sweep_flood", "decide_sweep_flood_reduced": test_flood();
+      "decide_sweep_move_window": test_move_window();
+      "decide_sweep_pass": test_pass();
       "decide_sweep_random", "decide_sweep_random_formal": test_random(8);
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase

@@ -429,14 +429,18 @@ module lrb_decide_tb
     logic [255:0] ones;
     logic [255:0] value;
     int           width;
-    u_dut.u_table.g_flops.mem_q[0] = '1;
-    ones = {u_dut.u_table.g_flops.mem_q[0]};
+    u_dut.u_table_even.g_flops.mem_q[0] = '1;
+    ones = {u_dut.u_table_even.g_flops.mem_q[0]};
     width = $countones(ones);
     check(width > 40, $sformatf("table entry width %0d", width));
     for (int h = 0; h < int'(Handles); h++) begin
       value = {$urandom, $urandom, $urandom} & ones;
       value[width-1] = 1'b1;
-      u_dut.u_table.g_flops.mem_q[h] = value;
+      if (h % 2 == 0) begin
+        u_dut.u_table_even.g_flops.mem_q[h/2] = value;
+      end else begin
+        u_dut.u_table_odd.g_flops.mem_q[h/2] = value;
+      end
     end
   endtask
 

@@ -12,11 +12,12 @@ module lrb_dispatch_tb
   localparam int unsigned Nodes = CFG.nodes;
   localparam int unsigned WatchdogCycles = 100000;
 
-  // Selection latency: ceil(log2(nodes) / 2) cycles, at least one
+  // Selection latency: ceil(log2(nodes) / 2) cycles, at least one, plus the
+  // cycle in which the leaves are registered
   localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
-  localparam int Latency = (Levels + 1) / 2;
+  localparam int Latency = (Levels + 1) / 2 + 1;
 
-  // Cycles within which a weight change reaches the load, plus four for each
+  // Cycles within which a weight change reaches the load, plus six for each
   // other change still pending
   localparam int WeightSettle = Latency + 8;
   localparam int History = 64;
@@ -50,8 +51,10 @@ module lrb_dispatch_tb
   logic       [      7:0] best_node;
   logic                   second_valid;
   logic       [      7:0] second_node;
-  logic                   move_valid = 1'b0;
-  logic       [      7:0] move_node = '0;
+  logic                   move_valid;
+  logic       [      7:0] move_node;
+  logic                   agent_wait = 1'b0;
+  int                     agent_target;
   logic                   credit_avail;
   node_stat_t [Nodes-1:0] node_stat;
 
@@ -117,6 +120,7 @@ module lrb_dispatch_tb
 
   // State seen in each cycle, kept for the last History cycles
   int outstanding            [  Nodes];
+  int count_before           [  Nodes];
   bit alive                  [  Nodes];
   int misses                 [  Nodes];
   int deaths = 0;
@@ -263,9 +267,9 @@ module lrb_dispatch_tb
       in_reset_before = 1'b1;
       ret_valid <= 1'b0;
       ret_miss <= 1'b0;
-      move_valid <= 1'b0;
       revive_valid <= 1'b0;
       reassign_req <= 1'b0;
+      agent_wait <= 1'b0;
       agent_state = 0;
     end else begin
       int slot;
@@ -276,6 +280,7 @@ module lrb_dispatch_tb
 
       record_view(cycle);
       slot = cycle % History;
+      count_before = outstanding;
 
       // Grant offered
       if (grant_valid) begin
@@ -309,7 +314,7 @@ module lrb_dispatch_tb
         end
 
         // Both reassignment candidates, the second excluding the first
-        check(reassign_ready == !move_valid, "reassignment view not ready on a stable view");
+        check(reassign_ready, "reassignment view not ready on a stable view");
         check(best_valid == (expected >= 0), "best candidate valid");
         if (expected >= 0) begin
           int second;
@@ -366,6 +371,8 @@ module lrb_dispatch_tb
 
       // Reassignment move, then the credit return with the health update
       if (move_valid) begin
+        check(eligible_now(int'(move_node)) && (int'(move_node) != agent_old), $sformatf(
+              "move to node %0d, not eligible in the cycle it is charged", move_node));
         outstanding[move_node]++;
         moves++;
         last_pick   = cycle;
@@ -399,13 +406,14 @@ module lrb_dispatch_tb
               alive[n],
               misses[n]
               ));
+        // The load follows the count one cycle late
         if (settle_at[n] <= cycle) begin
-          check(int'(u_dut.load_q[n]) == view_outstanding[slot][n] * cost(view_weight[slot][n]),
+          check(int'(u_dut.load_q[n]) == view_outstanding[previous][n] * cost(view_weight[slot][n]),
                 $sformatf(
                 "node %0d load %0d, expected %0d x %0d",
                 n,
                 u_dut.load_q[n],
-                view_outstanding[slot][n],
+                view_outstanding[previous][n],
                 cost(
                     view_weight[slot][n]
                 )
@@ -466,6 +474,18 @@ module lrb_dispatch_tb
   int        agent_state = 0;
   int        agent_old = 0;
 
+  always_comb begin
+    agent_target = -1;
+    if (best_valid && (int'(best_node) != agent_old)) begin
+      agent_target = int'(best_node);
+    end else if (second_valid && (int'(second_node) != agent_old)) begin
+      agent_target = int'(second_node);
+    end
+  end
+
+  assign move_valid = agent_wait && reassign_ready && (agent_target >= 0);
+  assign move_node  = 8'(agent_target);
+
   function automatic int settling();
     int count = 0;
     for (int n = 0; n < int'(Nodes); n++) begin
@@ -481,10 +501,10 @@ module lrb_dispatch_tb
     // weights until it settles.
     if (int'(node_cfg[req.n].weight) != req.weight) begin
       if (settle_at[req.n] > cycle) begin
-        wild_until[req.n] = cycle + 1 + WeightSettle + 4 * settling();
+        wild_until[req.n] = cycle + 1 + WeightSettle + 6 * settling();
       end
       old_weight[req.n] = int'(node_cfg[req.n].weight);
-      settle_at[req.n]  = cycle + 1 + WeightSettle + 4 * settling();
+      settle_at[req.n]  = cycle + 1 + WeightSettle + 6 * settling();
     end
     node_cfg[req.n].enable <= req.enable;
     node_cfg[req.n].credit <= 8'(req.credit);
@@ -528,7 +548,6 @@ module lrb_dispatch_tb
 
     ret_valid    <= 1'b0;
     ret_miss     <= 1'b0;
-    move_valid   <= 1'b0;
     revive_valid <= 1'b0;
 
     if (revive_reqs.size() > 0) begin
@@ -539,25 +558,16 @@ module lrb_dispatch_tb
       revive_node  <= 8'($urandom_range(Nodes - 1));
     end
 
-    // The decision table's side of a reassignment: request, wait for a
-    // ready view, then move the credit to the lowest other node
+    // The decision table's side of a reassignment: request, then move the
+    // credit to the lowest other node in the cycle the view is ready, and
+    // return the old node's credit with a miss one cycle later
     if ((agent_state == 1) && reassign_ready) begin
-      int target;
-      target = -1;
-      if (best_valid && (int'(best_node) != agent_old)) begin
-        target = int'(best_node);
-      end else if (second_valid && (int'(second_node) != agent_old)) begin
-        target = int'(second_node);
-      end
       reassign_req <= 1'b0;
+      agent_wait   <= 1'b0;
       ret_valid    <= 1'b1;
       ret_node     <= 8'(agent_old);
       ret_miss     <= 1'b1;
-      if (target >= 0) begin
-        check(eligible_now(target) && (target != agent_old), "move target not eligible");
-        move_valid <= 1'b1;
-        move_node  <= 8'(target);
-      end else begin
+      if (!move_valid) begin
         forced_moves++;
       end
       agent_state = 2;
@@ -579,6 +589,7 @@ module lrb_dispatch_tb
           agent_old   = n;
           agent_state = 1;
           reassign_req <= 1'b1;
+          agent_wait   <= 1'b1;
           return;
         end
       end
@@ -714,7 +725,7 @@ module lrb_dispatch_tb
       end
       set_node(k, 1'b1, 255, $urandom_range(15));
       wait_cycles(WeightSettle + 2);
-      check(settle_at[k] > cycle || (int'(u_dut.load_q[k]) == outstanding[k] * cost(
+      check(settle_at[k] > cycle || (int'(u_dut.load_q[k]) == count_before[k] * cost(
             node_cfg[k].weight)), "load after a weight change at a deep count");
     end
     ready_mode = 0;
