@@ -4,7 +4,9 @@ Design review
 
 The architecture was reviewed against the requirements before design work,
 by working concrete cases through it and by recomputing its budgets. Rows 1
-to 11 come from the first review and rows 12 to 15 from a second one. Each
+to 11 come from the first review and rows 12 to 15 from a second one. Rows
+16 and 17 are faults later found in the built decision table, and rows 18
+to 20 faults found in the built assembler. Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
 covers it. Tests marked "not built yet" do not exist yet. The status column
@@ -31,9 +33,11 @@ gives the result of the make target named in it, on the design as it stands.
      - The sweep and the decision path read only handles below the
        fresh-index counter. A pass clears the counter RAM after either reset,
        and APB accesses to it wait until the pass is done.
-     - ``top_reset_mid_traffic``, ``top_flush_mid_record``, ``decide_sweep_fresh``;
-       ``make model`` (``decision``, ``decision_sweep_all``)
-     - passed (``make test``, ``make model``); the counter RAM is not built
+     - ``top_reset_mid_traffic``, ``top_flush_mid_record``, ``decide_sweep_fresh``,
+       ``csr_node_pass``, ``top_node_clear``; ``make model`` (``decision``,
+       ``decision_sweep_all``)
+     - passed (``make test``, ``make model``); the counter clearing pass by
+       ``csr_node_pass`` and ``top_node_clear``
    * - 2
      - In RoIB-R an event sets about 2,000 of the 2,048 dedupe bits. A walk
        of one ROB per cycle needs about 2,000 cycles per event against 480,
@@ -44,8 +48,10 @@ gives the result of the make target named in it, on the design as it stands.
        spans are contiguous and at most 64 ROBs long, and their boundaries
        are kept in flops, so the loop holds neither a RAM read nor a
        2,048-bit search.
-     - ``robreq_*``, not built yet
-     - open: the request builder is not built
+     - ``robreq_throughput``, ``top_throughput_r``, ``top_throughput_r_long``;
+       synthesis timing of ``lrb_robreq_walk``
+     - passed (``make test``, ``make test-long``); the walk misses 480 MHz
+       by 67.6 ps in ``make synth``, a known issue
    * - 3
      - A data-first fragment with 20 data words and 2 status words: the
        descriptor had no status count or data-first flag, so the first
@@ -53,9 +59,8 @@ gives the result of the make target named in it, on the design as it stands.
      - high
      - The descriptor carries the status count and the data-first flag, and
        the record builder marks the RoI words in its sideband.
-     - ``robreq_*``, not built yet. The descriptor fields and the sideband are
-       built and checked by ``record_directed``
-     - open: the request builder is not built
+     - ``record_directed``, ``robreq_directed``, ``top_req_random``
+     - passed (``make test``)
    * - 4
      - All 16 links deliver one event together at one word per cycle. With
        one page-write port the first record beat came 85 to 107 cycles after
@@ -65,7 +70,7 @@ gives the result of the make target named in it, on the design as it stands.
      - The page store has four banks, one per beat position, and the writer
        moves up to four beats per cycle from four links.
      - ``top_latency_all_links``, ``top_latency_isolated``
-     - passed (``make test``): at most 39 cycles with all links together, 16
+     - passed (``make test``): at most 40 cycles with all links together, 17
        isolated
    * - 5
      - 256 nodes at the default limit of 3 credits allow 768 decisions
@@ -90,8 +95,9 @@ gives the result of the make target named in it, on the design as it stands.
        in-sequence L1ID. A forward jump in the window is held until the
        link's next fragment tells a skip from damage, an L1ID outside the
        window is placed at the link's next L1ID with EVMM, and duplicates
-       are found by the present bit. The specification states that the low
-       24 bits wrap only with an ECR and that a backward step needs a flush.
+       are found by the present bit or by an L1ID equal to the link's last
+       one (row 20). The specification states that the low 24 bits wrap
+       only with an ECR and that a backward step needs a flush.
      - ``assemble_seq_*``, ``top_robustness``, ``top_errors``
      - passed (``make test``, ``make test-long``)
    * - 7
@@ -114,9 +120,12 @@ gives the result of the make target named in it, on the design as it stands.
        XOFF and BUSY well before the page reserve, so normal throttling
        truncates no good fragment, and truncation with DOFL stays for real
        exhaustion.
-     - ``top_silent_link_pages``, not written yet; ``page_buf_reserve`` and
-       ``page_buf_exhaust_small`` cover the reserve and exhaustion in the unit
-     - open: the silent-link run is not written
+     - ``top_silent_link_pages`` (320 events in ``make test``, 2,000 in
+       ``make test-long``), ``top_pages_exhausted``; ``page_buf_reserve`` and
+       ``page_buf_exhaust_small`` in the unit
+     - passed (``make test``, ``make test-long``): XOFF and BUSY rose at
+       1,023 free pages and the fewest free pages seen was 977, against a
+       reserve of 64
    * - 9
      - The sweep read open times through the tag RAM port only in cycles
        without a commit. Two links sending 5-word fragments back to back
@@ -126,9 +135,9 @@ gives the result of the make target named in it, on the design as it stands.
      - Open times have their own array, read only by the sweep, and close
        requests have first priority in the slot pipeline. The bound is the
        timeout plus the slot count plus a fixed pipeline depth.
-     - ``assemble_min_frag``, ``assemble_timeout_exact``; formal slot-closure
-       property, not built yet
-     - passed (``make test``); the formal proof is not built
+     - ``assemble_min_frag``, ``assemble_timeout_exact``; ``make formal``
+       (``close``, bounded at 34 cycles), ``fv_close``
+     - passed (``make test``, ``make formal``)
    * - 10
      - A node with 3 events outstanding changes weight from 4 to 1. Its load
        was raised at the old cost and lowered at the new one, underflowed,
@@ -156,8 +165,10 @@ gives the result of the make target named in it, on the design as it stands.
      - G is acquired by a vote: when more than half of the enabled links
        deliver agreeing L1IDs outside the window, G takes that L1ID, their L
        is reloaded and their fragments are placed without EVMM. After reset
-       the first fragments wait for the vote.
+       the first fragments wait for the vote. An L1ID behind G votes as
+       well, so links that return after 128 or more ECRs retake G.
      - ``assemble_seq_two_ecr``, ``assemble_seq_reset_damage``,
+       ``assemble_idle_gap_all``, ``assemble_idle_gap_all16``,
        ``top_seq_double_ecr``
      - passed (``make test``)
    * - 13
@@ -166,12 +177,20 @@ gives the result of the make target named in it, on the design as it stands.
        L1IDs, so good fragments for the slot are dropped as late and the
        slot stays blocked.
      - high
-     - A released slot whose tag is more than 64 ECRs behind the newest
-       placed L1ID is taken as free when a fragment reaches it.
-     - ``assemble_ecr128``, ``top_ecr_stale_tags``; ``make model``
-       (``slot_pipe``, ``slot_pipe_no_ageing``); ``assemble_idle_gap``
-     - passed (``make test``, ``make model``), except a pause with no
-       fragment at all (``assemble_idle_gap``, known issue)
+     - A released slot is taken as free when its tag lies outside the
+       window of the out-of-sequence rules and the fragment's L1ID inside
+       it, and a vote frees every released slot but that of the voted L1ID.
+       This holds after a pause with no fragment at all, where the newest
+       placed L1ID is as old as the tags, and after a pause of 255 ECRs,
+       where the old tags lie in the next-ECR part of the new window. A tag
+       can still equal an L1ID exactly 2\ :sup:`32` later, after 256 ECRs
+       without an event in its slot, which costs that one event.
+     - ``assemble_ecr128``, ``assemble_stale``, ``assemble_idle_gap``,
+       ``assemble_idle_gap_all``, ``assemble_idle_gap_all16``,
+       ``assemble_idle_gap_runs``, ``top_ecr_stale_tags``, ``top_idle_gap``;
+       ``make model``
+       (``slot_pipe``, ``slot_pipe_no_ageing``)
+     - passed (``make test``); the 2\ :sup:`32` case is a known issue
    * - 14
      - At a low trigger rate a fragment with a damaged L1ID (0x1021 for
        0x1001) is placed at its own L1ID when the hold time-out expires. It
@@ -195,3 +214,71 @@ gives the result of the make target named in it, on the design as it stands.
      - ``decide_epoch``, ``top_discards``; ``make model`` (``decision``,
        ``decision_no_epoch``)
      - passed (``make test``, ``make model``)
+   * - 16
+     - A node presents a decision in every cycle, valid or not. The sweep
+       and the retry of a pending reassignment took only cycles with no
+       decision presented, so no entry was ever found overdue, and with a
+       reassignment pending no record was dispatched.
+     - high
+     - A pending retry goes ahead of decisions. The sweep keeps a lag of
+       the cycles that decisions took from it and, once the lag reaches
+       256, takes every second cycle. The table is split by handle parity,
+       so one sweep read covers two entries. At the specified decision rate
+       a pass over 16,384 entries takes 8,226 cycles (17.1 us).
+     - ``decide_sweep_flood``, ``decide_sweep_flood_reduced``,
+       ``decide_sweep_pass``, ``decide_sweep_pair``, ``top_decision_flood``
+     - passed (``make test``)
+   * - 17
+     - The new node of a reassignment was checked as eligible in one cycle
+       and charged its credit in the next. Disabling that node, or lowering
+       its credit limit to its outstanding count, in the cycle between gave
+       it the event anyway.
+     - medium
+     - The retry decides the move from flops, and the dispatcher charges
+       the new node in the cycle in which it is checked. The old node's
+       credit returns one cycle later.
+     - ``decide_sweep_move_window``; assertion ``a_move_eligible`` in
+       ``lrb_dispatch``
+     - passed (``make test``)
+   * - 18
+     - Link 1 delivers 0x1000 and then 0x0FF9 for event 0x1001, a damaged
+       L1ID inside the window but behind the link's last one. The slot
+       rules dropped it as late or duplicate without EVMM, so the damage
+       was never flagged and event 0x1001 timed out without the link.
+     - high
+     - A link never steps back, so an L1ID behind its last one (L) is
+       damage. It is held until the link's next fragment, for at most
+       ``TIMEOUT`` cycles, and placed at L + 1 with EVMM, unless that next
+       fragment is L + 1 itself, which leaves it no event and drops it into
+       ``WINDOW``. An L1ID equal to L is a duplicate. Behind an L that a
+       damaged L1ID set, the slot rules still apply directly, so one forward-damaged fragment does not push
+       the good ones after it off their events.
+     - ``assemble_seq_backward``, ``assemble_seq_back_extra``,
+       ``assemble_seq_back_aged``, ``assemble_seq_back_timeout``,
+       ``assemble_seq_other``,
+       ``assemble_seq_random_*``
+     - passed (``assemble_*`` unit tests, ``top_seq_backward``,
+       ``top_seq_behind_last``, ``top_robustness``, which draws L1ID damage
+       in both directions)
+   * - 19
+     - After reset the links' first fragments arrive 40,000 cycles (83 us)
+       apart, within the skew of the reference documents. At the reduced size a
+       candidate of the reference vote lapsed after 64 units of 480 cycles
+       (64 us), so the first link's fragment was placed alone before the
+       others could vote.
+     - medium
+     - A candidate lapses ``TIMEOUT`` cycles after it was entered, so a
+       vote lasts as long as the event it belongs to at every
+       configuration.
+     - ``assemble_vote_lapse``, ``top_vote_skew``
+     - passed (``make test``)
+   * - 20
+     - A link repeats its fragment for 0x1000 after event 0x1000 has
+       closed. The copy was counted in ``LATE``, while the same copy
+       before the close was counted in ``DUP``.
+     - low
+     - A fragment whose L1ID equals its link's last one is a duplicate
+       whatever the state of its slot, and ``DUP`` counts it.
+     - ``assemble_dup``, ``assemble_dup_closed``, ``assemble_close_meet``,
+       ``top_seq_backward``
+     - passed (``make test``)

@@ -360,12 +360,12 @@ The per-field rows of a corrupted header give the receive check that fires.
    * - Source identifier corrupted
      - IDTE
      -
-   * - L1ID corrupted forward, or outside the window
+   * - L1ID corrupted forward or backward, or outside the window
      - EVMM (out-of-sequence rules, section 5.3)
      - placed at the link's next L1ID
-   * - L1ID corrupted backward, inside the window
-     - none
-     - slot rules of section 5.1, counted in ``LATE`` or ``DUP``
+   * - L1ID corrupted to the link's previous L1ID
+     - none, taken as a duplicate
+     - ``DUP`` counts it, and the event times out without the link
    * - BCID corrupted
      - BCMM (section 6.3)
      -
@@ -427,13 +427,14 @@ A waiting fragment stops only its own link. Fragments of other links keep
 being placed, and the link's FIFO and XOFF absorb the wait. The fragment is
 placed as soon as its slot is released or the oldest open L1ID moves on.
 
-A released slot whose tag's ECR count (L1ID bits 31:24) is more than 64 ECRs
-behind the newest placed L1ID is taken as free when a fragment reaches it. A
-released tag that old is never taken as newer than a new L1ID, so a run that
-leaves slots untouched for 128 or more ECRs loses no event, provided that
-fragments keep being placed. After a pause of 128 to 255 ECRs in which no
-fragment is placed at all, the newest placed L1ID cannot tell an old tag from
-a new one, and that case needs a flush.
+A released slot is taken as free when X lies inside the window of section
+5.3 and the slot's tag lies outside it. When G is taken by the vote, every
+released slot becomes free except the slot of the voted L1ID, and that one
+is free for the voted fragment unless its tag equals X. A released tag is
+therefore compared with X only when both lie in one window, and an old tag
+never counts as newer than a new L1ID, however long the slot or the whole
+block has been idle. A tag can still equal an L1ID exactly 2^32 later, when
+no event has used its slot for 256 ECRs, and that one event is then late.
 
 Three further rules keep one stale fragment from stalling the block. A
 fragment older than the oldest open L1ID and at least one slot count behind
@@ -448,7 +449,9 @@ L1IDs are compared in serial-number arithmetic on 32 bits: X is newer than Y
 when ``(X - Y) mod 2^32`` lies in 1 to 2^31 - 1. The wrap of the extended
 L1ID after 256 ECRs is therefore a forward step. The low 24 bits must not wrap
 without an ECR, and a run restart that steps the L1ID backwards needs a flush
-(section 11). The block gives no guarantee for either.
+(section 11). The block gives no guarantee for either. A pause of a multiple
+of 256 ECRs can bring the links back at L1IDs just behind their last ones.
+These are taken as damage (section 5.3) until the L1IDs pass the old ones.
 
 5.3 Out-of-sequence rules
 -------------------------
@@ -459,7 +462,7 @@ a placed fragment that was judged in sequence. The window holds every L1ID
 less than the slot count away from G or from the value G had before its last
 ECR step, and the first slot count of L1IDs after the next ECR. A link is
 fresh after reset, after it is enabled, and while L lies outside the window.
-The rules are listed below.
+The rules are listed below, and the first row that matches applies.
 
 .. list-table:: Sequence rules
    :header-rows: 1
@@ -475,8 +478,23 @@ The rules are listed below.
      - Candidate for the reference vote (below)
    * - Ahead of L + 1 and in the window
      - Held until the link's next fragment (below)
-   * - At or behind L, in the window
-     - Slot rules of section 5.1 apply directly
+   * - Equal to L, on a link that is not fresh
+     - Duplicate. Dropped, pages freed and counted in ``DUP``, whatever the
+       state of its slot
+   * - Behind L and in the window, with L not marked
+     - Damaged. Held until the link's next fragment (below) if L + 1 is in
+       the window, otherwise dropped and counted in ``WINDOW``
+   * - Behind L and in the window, with L marked
+     - Slot rules of section 5.1 apply directly at X
+
+A link never steps backward, so an L1ID behind L is damage. L is marked as
+set by damage when a fragment is placed at its own L1ID with EVMM, which
+happens to a fragment held ahead and resolved by any other next L1ID, and to
+a fragment ahead of L + 1 that is judged without a vote. Any other change of L
+clears the mark. The mark keeps a forward-damaged L from pushing the link's
+undamaged fragments behind it onto L + 1, because those are placed at their
+own L1IDs until one of them follows L. Such a placement, a duplicate and a
+drop leave L and its mark unchanged.
 
 A held fragment is resolved by the link's next fragment. If that carries the
 held L1ID plus one, the link skipped events and the held fragment is placed at
@@ -489,23 +507,38 @@ that L1ID and reaches three quarters of its timeout (``TIMEOUT`` minus the
 slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
 skip is never held past the event's own timeout.
 
-A fragment becomes a candidate if its link is enabled and X is newer than G,
-or G is unset. The block keeps four candidate L1IDs and the links holding
-each. When those links are more than half of the enabled links, G takes the
-L1ID, each of those links sets L to it, their fragments are placed there
-without EVMM, and every other candidate is judged again without a vote. A
-link whose next fragment carries its candidate plus one, or arrives while G
-is unset, waits for the vote. Any other next fragment has the candidate
-judged again without a vote first. A candidate lapses after the slot count of
-480-cycle units (one slot count of events at 1 MHz), counted from reset, and
-is then judged again without a vote.
+A fragment held behind L is resolved by the link's next fragment as well.
+If that carries L + 1, the held fragment belongs to no event of its link and
+is dropped and counted in ``WINDOW``. Any other next L1ID places the held
+fragment at L + 1 with EVMM before the next fragment is judged. It is also
+placed at L + 1 with EVMM when an open slot holding L + 1 reaches three
+quarters of its timeout, or once ``TIMEOUT`` cycles have passed since it was
+held, so a link that stops after it does not keep its pages.
+
+A fragment becomes a candidate if its link is enabled and X is outside the
+window, in either direction, or G is unset. The block keeps four candidate
+L1IDs and the links holding each. When those links are more than half of the
+enabled links, G takes the L1ID, each of those links sets L to it, their
+fragments are placed there without EVMM, and every other candidate is judged
+again without a vote. The vote also clears the value G had before its last
+ECR step. A link whose next fragment carries its candidate plus one, or
+arrives while G is unset, waits for the vote. Any other next fragment has the
+candidate judged again without a vote first. A candidate lapses once
+``TIMEOUT`` cycles (section 5.4) have passed since the decision that entered
+it, and is then judged again without a vote. The reset ``TIMEOUT`` of 150 us is above
+the 100 us skew of the reference documents, so a vote is never cut short
+while the fragments of its event are still arriving. Because a candidate
+can lie behind G, links that return after a pause of 128 or more ECRs, whose
+L1IDs then compare older than G, take the reference again by the vote.
 
 A fragment judged without a vote is placed at L + 1 with EVMM if it lies
-outside the window and L + 1 is inside it, and is otherwise dropped and
-counted in ``WINDOW``. If it is ahead of L + 1 in the window it is placed at
-its own L1ID with EVMM. While G is unset it is placed at its own L1ID and sets
-G. After reset and after a flush the first fragments wait for the vote, so
-one damaged first fragment cannot lock the other links out.
+outside the window, L + 1 is inside it and the link is not fresh, and is
+otherwise dropped and counted in ``WINDOW``, because the L of a fresh link is
+stale. Inside the window such a fragment is placed at its own L1ID with EVMM
+if it is ahead of L + 1, and at L + 1 with EVMM at once if it is behind an L
+that is not marked. While G is unset it is placed at its own L1ID and sets G.
+After reset and after a flush the first fragments wait for the vote, so one
+damaged first fragment cannot lock the other links out.
 
 5.4 Completion and timeout
 --------------------------
@@ -678,19 +711,23 @@ eligible when it is enabled, alive and below its credit limit. Every node is
 disabled at reset. The load of a node is its outstanding count times the cost
 ``floor(4096 / weight)``. Each record goes to an eligible node of lowest
 load, ties to the lowest node number, as seen by a selection pipeline of
-``ceil(log2(nodes) / 2)`` cycles (four at 256 nodes). After a pick the next
-pick waits for that latency, so picks come at most once every five cycles at
-full size. The selection never uses a view that misses an earlier pick, and a
-node at its credit limit, or disabled, in the cycle of the pick never receives
-the record. When no node is eligible, records wait. A reassignment (section
+``ceil(log2(nodes) / 2) + 1`` cycles (five at 256 nodes). The pipeline
+registers the eligibility and the load of every node at its input. The load
+follows the outstanding count by one cycle, so every node enters the
+pipeline as it stood in one cycle. After a pick the next pick waits for that
+latency, so picks come at most once every six cycles at full size. The
+selection never uses a view that misses an earlier pick, and a node at its
+credit limit, or disabled, in the cycle of the pick never receives the
+record. When no node is eligible, records wait. A reassignment (section
 8.3) counts as a pick for the selection latency, and records wait while a
-reassignment is pending.
+reassignment is pending. The new node of a reassignment is held to the same
+rule as a record: it is eligible in the cycle in which it is charged.
 
 A weight change recomputes the node's load from its outstanding count with
 one shared multiplier, so the load never drifts. An idle node takes the new
-weight at once. A busy node's load is recomputed within about ten cycles,
-plus about four for each other busy node whose weight changed at the same
-time. A credit limit lowered below the outstanding count takes no
+weight at once. A busy node's load is recomputed within about fourteen
+cycles, plus about six for each other busy node whose weight changed at the
+same time. A credit limit lowered below the outstanding count takes no
 credit back. The node receives no record until its outstanding count falls
 below the new limit. Configuration written during dispatch takes effect for
 the picks that follow, within the selection latency.
@@ -758,7 +795,8 @@ ignored.
      - wrong node
      - ``DEC_WRONG_NODE``
 
-One decision is accepted per cycle. Decisions leave in the order they were
+One decision is accepted per cycle, except in the cycles that section 8.3
+gives to the sweep and to a retry. Decisions leave in the order they were
 accepted, with forced accepts merged between them. The decision output has an
 eight-entry FIFO, and TREADY on the decision input falls when the FIFO and the
 decisions still in the table pipeline would exceed it.
@@ -770,23 +808,67 @@ entry of the next run.
 8.3 Overdue events
 ------------------
 
-A sweep reads one entry per cycle when the decision path does not need the
-table, covering only handles already issued, so one pass over 16,384 entries
-takes about 34 us. The sweep and reassignments use only cycles in which no
-allocation or decision is presented. An entry is overdue when
+The table is held in two banks by handle parity. A sweep read takes the even
+and the odd entry of one handle pair in a single table cycle, so the sweep
+visits the entries in handle order two at a time, covering only handles
+already issued. An entry is overdue when
 ``(now - dispatch time) mod 4096`` reaches ``OVERDUE`` (1,464 at reset, about
 50 ms), with times in units of 16,384 cycles counted from the datapath
-reset.
-In reassign mode the entry moves to the eligible node of lowest load other
-than its own, its generation is incremented, a reassignment notice goes to the
-new node and the credit moves with it. The new node is the eligible node of
-lowest load other than the entry's own, ties to the lowest number. A
-reassignment restarts the dispatch time and counts against ``MAX_REASSIGN``.
-Notices wait in a two-entry buffer. If no other node is eligible, or after
-``MAX_REASSIGN`` reassignments (2 at reset), or in force-accept mode, a forced
-accept is emitted and the entry is freed. The forced accept carries the
-entry's L1ID, handle, node, generation and epoch, decision bits 4'b0001 and
-forced set.
+reset. A sweep read handles at most one entry, the even one if it is
+overdue and otherwise the odd one. When both entries of a pair are overdue,
+the even entry is handled, the sweep reads already behind it are cancelled
+and the sweep starts again at the odd entry, which costs three more table
+cycles.
+
+The table pipeline takes one operation per cycle. An allocation always goes
+first. A pending retry (below) goes next, then a decision, then the sweep.
+To keep the sweep moving under a flood of decisions it keeps a lag count,
+which rises by one in each cycle in which the sweep was ready but a decision
+entered, and falls by one, not below zero, in each cycle in which the sweep
+entered. While the lag is 256 the sweep goes ahead of a decision. In every
+cycle that a retry or the sweep takes ahead of a decision, TREADY on the
+decision input is low. The sweep is ready when a handle has been issued, no
+reassignment is pending, no flush is under way and the output FIFO has room. A retry is ready under the same conditions,
+with the dispatcher's candidates fresh and room for a notice.
+
+The pass times that follow from these rules are listed below.
+
+.. list-table:: Sweep pass time
+   :header-rows: 1
+
+   * - Load on the table
+     - Pass over N issued handles
+   * - Decisions and records at one million per second each, nothing
+       overdue
+     - N / 2 (rounded up) plus one cycle per decision and per allocation,
+       8,226 cycles or 17.1 us at N = 16,384 (``decide_sweep_pass`` in
+       ``make test``)
+   * - Decision input valid in every cycle
+     - At most N + 256 cycles, plus one cycle per allocation and 16 cycles
+       per reassignment in the pass while the notice buffer has room
+
+A pair whose two entries are both overdue when it is read adds three cycles
+to these figures.
+
+In reassign mode an overdue entry is deferred. The sweep reads already
+behind it are cancelled, the sweep stops and records wait until its retry,
+which reads the entry again. In the retry's check cycle the new node is
+chosen, the eligible node of lowest load other than the entry's own, ties to
+the lowest number, and that node is charged its credit in the same cycle. A
+node disabled, dead or at its credit limit in that cycle is never chosen. The
+old node's credit is returned, with a miss, one cycle later, so for one cycle
+the event holds a credit on both nodes. The entry's generation is
+incremented, its dispatch time restarts, the reassignment counts against
+``MAX_REASSIGN`` and a reassignment notice for the new node enters a
+two-entry buffer in the cycle after the charge. The sweep then continues
+with the next handle. A deferred entry is moved or forced at its retry even
+if ``OVERDUE`` was raised meanwhile, and a retry finds nothing to do if a
+decision freed the entry first.
+
+If no other node is eligible at the retry, or after ``MAX_REASSIGN``
+reassignments (2 at reset), or in force-accept mode, a forced accept is
+emitted and the entry is freed. The forced accept carries the entry's L1ID,
+handle, node, generation and epoch, decision bits 4'b0001 and forced set.
 Either way the old node's miss count is incremented. A node whose miss count
 reaches ``DEAD_MISSES`` (4 at reset) is declared dead and takes no new work
 until software revives it through ``NODE_REVIVE``. A ``DEAD_MISSES`` of zero
@@ -805,11 +887,210 @@ needs 64 per node.
 9 Request stream
 ================
 
-In RoIB-R each request is one beat with TLAST set and TDEST naming the
-readout server. Bits 31:0 hold the L1ID, 39:32 the node, 47:40 the server,
-61:48 the handle, 62 LRS and 127:64 the ROB bitmap of the server's span. The
-request builder is not part of this release, and the request stream stays
-idle in both builds.
+In RoIB-R the request builder reads every record as it leaves on the record
+stream and turns the RoI words of its fragments into data requests, one
+request for each readout server that holds data of the event. Each RoI word
+is mapped through the RoI map to a range of ROB numbers, the ranges of one
+event are merged so that every ROB is requested once, and the ROBs are then
+grouped by the server table into one request per server. The request goes to
+the server on the request stream and carries the node that received the
+record, so the server can send the data straight to that node. In RoIB-D the
+request stream never asserts TVALID and the register window of section 13.1
+answers every access with PSLVERR.
+
+9.1 RoI words
+-------------
+
+The RoI words of a record are the data words of its present fragments.
+Reassignment notices carry none. With the stored word count n of a fragment,
+its status count S and its data-first flag F as they are placed in the slot
+(section 4.3), the data word count is ``D' = n - 11 - S``. When D' is at
+least one, the RoI words are the stored words at positions ``lo`` to
+``lo + D' - 1``, where ``lo`` is 8 when F is 1 and ``8 + S`` when F is 0.
+When D' is zero or negative the fragment has no RoI word. For a well-formed
+fragment D' equals the data count D of its trailer. An oversize, truncated or
+count-failing fragment has S and F of zero, so its RoI words are its stored
+words from position 8 to position n - 4.
+
+The RoI words of a record are numbered in record order: by link, lowest
+first, and within a fragment by stored position. Only the first
+``ROI_LIMIT`` RoI words of a record are mapped. When a record has more, the
+rest are ignored and every request of the event carries LRS.
+
+9.2 Map index
+-------------
+
+Each link has a field selector ``LINK_SEL[k]`` that forms a 12-bit map index
+from an RoI word w of link k. The fields of the selector are BASE, POS_LSB,
+POS_W, TYPE_LSB and TYPE_W (section 13.1). A width above 12 acts as 12. The
+index is computed as follows.
+
+1. ``p = (w >> POS_LSB) mod 2^POS_W`` (the position bits)
+2. ``t = (w >> TYPE_LSB) mod 2^TYPE_W`` (the type bits)
+3. ``index = ((t * 2^POS_W + p) mod 4096) XOR BASE``
+
+A shift is a logical shift of the 32-bit word, so bits above bit 31 read as
+zero. At reset every selector gives ``index = w[27:16]``, which holds the
+crate, module, FPGA and local coordinate of an electron/photon or tau/hadron
+RoI word as laid out in the Specification of the LVL1/LVL2 trigger
+interface, section 6.2.1. Links that carry different RoI formats are kept
+apart in the map by different BASE values or type fields.
+
+9.3 RoI map and ROB ranges
+--------------------------
+
+The RoI map has 4,096 entries, each holding a first ROB F (11 bits) and a
+ROB count C (7 bits). The ROB space R is the ``ROB_SPACE`` register, where 0
+and values above 2,048 act as 2,048. With ``c = min(C, 64)``, an entry
+requests the ROBs below.
+
+* No ROB when c is zero or F is at least R.
+* Otherwise the ROBs ``(F + i) mod R`` for i from 0 to c - 1. The range
+  wraps past the last ROB of the space to ROB 0, as in the scaling tests of
+  The Second Level Trigger of the ATLAS experiment at CERN's LHC, section
+  III.B. When c is at least R, every ROB below R is requested.
+
+The ROBs of all mapped RoI words of one record are merged, so a ROB requested
+by several RoI words is requested once. ROB numbers at or above R are never
+requested.
+
+9.4 Server table, spans and pieces
+----------------------------------
+
+The server table has 2,048 entries, one per ROB number, each holding the
+8-bit number of the readout server that holds that ROB. A span is a maximal
+run of consecutive ROB numbers whose entries hold the same server, and ROB 0
+always starts a span. A span is cut into pieces of 64 ROBs counted from its
+first ROB, and its last piece holds the rest. A piece therefore holds at most
+64 ROBs, all of one server.
+
+One request is sent for every piece that contains at least one ROB requested
+by the event. Bit i of its ROB bitmap is set when ROB ``P + i`` is requested,
+where P is the first ROB of the piece. Bits for ROB numbers outside the piece
+are zero. An event that requests no ROB sends no request, even when it has
+LRS.
+
+The table is well formed when every span that contains a ROB below R holds
+at most 64 ROBs and no two such spans have the same server. Each server then
+receives at most one request per event, and P is the first ROB of its own
+span, which the server knows. A table that is not well formed still requests
+every ROB exactly once from the server of its table entry, but a server can
+then receive several requests for one event, and the beat does not tell which
+piece each one covers. ``REQ_STATUS.SPAN_ERR`` is set when the builder forms
+a request for a piece that does not start a span, or a second request of one
+event to one server. A request is formed a few cycles before it reaches the
+head of the request queue, so the bit can be set before the request is
+presented, and it stays set if a flush then discards the request.
+
+9.5 Request beat
+----------------
+
+Each request is one beat with TLAST set, and ``req_tdest_o`` holds the
+server. The fields of the beat are listed below. The epoch of the record does
+not fit in the beat and is not sent.
+
+.. list-table:: Request beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - L1ID of the record
+   * - 39:32
+     - Node of the record (its TDEST)
+   * - 47:40
+     - Server, equal to TDEST
+   * - 61:48
+     - Handle of the record
+   * - 62
+     - LRS, the record had more than ``ROI_LIMIT`` RoI words
+   * - 63
+     - Zero
+   * - 127:64
+     - ROB bitmap, bit 64 + i for ROB P + i
+
+9.6 Order
+---------
+
+Requests leave in the order of their records, and the requests of one event
+leave together, in ascending order of P. The first request of an event is
+presented no earlier than the cycle after the last beat of its record was
+accepted on the record stream. Requests are not ordered against the record
+stream beyond that: a request can leave before the record has reached its
+node, and the record stream can run several records ahead of the requests.
+Records that leave while ``REQ_CTRL.ENABLE`` is 0 send no request.
+
+9.7 Flow control and throughput
+-------------------------------
+
+The builder takes record beats into a queue of 128 beats. Beats that hold no
+RoI word are not queued, except the first and last beat of each record. It
+maps two RoI words per cycle, so a beat with three or four RoI words takes
+two cycles, and it sends one request per cycle while ``req_tready_i`` is
+high. Two merge vectors alternate between records, so the requests of one
+event are sent while the RoI words of the next are mapped.
+
+The builder stops the record stream only while its queue is full. Then
+``rec_tvalid_o`` is held low and the record builder sees no TREADY. The queue
+fills only when a beat is accepted, so ``rec_tvalid_o`` falls only in the
+cycle after an accepted beat and never while a beat is presented. With 16
+links at 1 MHz, 8 to 48 data words per fragment and every data word an RoI
+word, an event takes about 224 cycles of mapping and one cycle per request,
+about 170 at 18 ROBs per RoI and a well-formed table with 12 ROBs per span.
+Both stay below the 480 cycles between events, and the queue absorbs events
+that arrive close together.
+
+For a record whose beats hold at most two RoI words each, with the builder
+idle and ``req_tready_i`` high, the first request of the record is presented
+at most 24 cycles after its last beat was accepted. Beats with more RoI words
+can leave mapping behind the record stream, and the requests follow later.
+
+A request stream held off by ``req_tready_i`` fills the request queue, stops
+the merging, fills the input queue and then holds the record stream.
+
+9.8 Table access under traffic
+------------------------------
+
+Software reads and writes both tables through ``TABLE_ADDR`` and
+``TABLE_DATA`` (section 13.1). The tables can be written while records flow,
+with the outcomes below.
+
+* A write to the RoI map replaces the entry in both copies in one cycle. An
+  RoI word looked up before that cycle uses the old entry, and one looked up
+  after it the new entry, so one record can see both. The order of a map
+  write against the lookups of a record in flight is free.
+* A write to the server table waits until no event is being split into
+  requests, and is then applied between two events. Every event therefore
+  uses one version of the server table. The APB transfer is held with PREADY
+  low while it waits, which lasts as long as the request stream holds the
+  builder.
+* A register write (``ROB_SPACE``, ``ROI_LIMIT``, ``LINK_SEL[k]``) takes
+  effect for the RoI words mapped after it, and its order against a record in
+  flight is free. ``REQ_CTRL.ENABLE`` is sampled when the builder takes the
+  first beat of a record from its input queue, so a change applies from a
+  record boundary. With the builder idle that happens within four cycles of
+  the beat being accepted, and later when the queue holds beats of earlier
+  records or both merge vectors are in use.
+
+9.9 Reset and flush
+-------------------
+
+The reset pin sets the registers of section 13.1 to their reset values and
+starts a clear pass that writes zero into every entry of both tables. The
+pass takes 4,096 cycles, during which ``REQ_STATUS.CLEARING`` reads 1,
+accesses to ``TABLE_DATA`` wait with PREADY low, and RoI words wait in the
+queue. After the pass every map entry requests no ROB and every ROB belongs
+to server 0. A table entry always holds the value of the clear pass or of the
+last write to it, so no request ever depends on memory that was not written.
+
+A flush leaves the registers and both tables as they are. While the flush
+quiesces the block, no new request is presented, and requests that are not
+yet presented are discarded instead of waiting for ``req_tready_i``, so the
+record in progress can finish. A request already presented stays presented
+until ``req_tready_i`` accepts it, and the flush waits for it as it waits for
+a record in progress. The datapath reset then empties the input queue, the
+merge vectors and the request queue. While the datapath is in reset the
+builder takes no record beat.
 
 10 Flow control and capacities
 ==============================
@@ -903,11 +1184,26 @@ below.
      - Applied in pipeline order. If the decision is first it is forwarded and
        the sweep finds the entry free. If the sweep reassigns first, the
        decision is stale
+   * - A decision on one entry and a sweep read of the other entry of its
+       pair
+     - Applied in pipeline order. Each sees the entry as left by the
+       operations ahead of it
+   * - Both entries of a pair overdue in one sweep read
+     - The even entry is handled first and the odd one by the next read
+       (section 8.3)
    * - A decision and an allocation of one entry
      - The allocation is first only if the entry was free, so the decision
        is a duplicate or stale
    * - An APB write to a table during lookups
      - Lookups before the write see the old value, lookups after it the new
+   * - An APB write to the RoI map and the lookups of a record in flight
+     - The order is free. Each RoI word uses the old or the new entry
+       (section 9.8)
+   * - An APB write to the server table while an event is split into
+       requests
+     - The write waits and is applied between two events (section 9.8)
+   * - An APB read of a table and a lookup in the same cycle
+     - The read goes first and the lookup waits one cycle
    * - A weight or credit change during dispatch
      - Takes effect within the selection latency (section 7)
    * - A mask change during a fragment
@@ -918,6 +1214,12 @@ below.
      - The revival wins
    * - A reassignment and a record pick
      - Never in one cycle. The record waits
+   * - A decision, a retry and the sweep wanting one table cycle
+     - The retry goes first, the sweep only while its lag is 256, and
+       otherwise the decision (section 8.3)
+   * - A reassignment and a change of the new node's enable or credit limit
+     - A change made before the cycle in which the node is charged keeps the
+       node from being chosen. A later change takes no credit back
 
 13 Registers
 ============
@@ -926,11 +1228,12 @@ Registers are 32 bits wide on a 16-bit byte address. Writes honour PSTRB.
 Reserved bits read zero and ignore writes. An access to an unmapped address,
 or with ``paddr[1:0]`` not zero, completes with PSLVERR, and a write to a
 read-only register is ignored. Writes complete in the first access cycle.
-Reads hold PREADY low for one cycle (one wait state). A transfer that starts
-while the registers are still in reset is held with PREADY low until they
-leave it (two cycles after ``rst_ni`` rises) and is then performed. Counters are 32 bits,
-wrap, and survive a flush. The register map of the first release is listed
-below.
+Reads hold PREADY low for one cycle (one wait state), except in the request
+builder window and the per-node counters (section 15.2). A transfer that
+starts while the registers are still in reset is held with PREADY low until
+they leave it (two cycles after ``rst_ni`` rises) and is then performed.
+Counters are 32 bits and wrap. The per-node counters are cleared by a flush
+and every other counter survives it. The register map is listed below.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1005,7 +1308,8 @@ below.
      - ``TIMEOUT``
      - RW
      - 72,000
-     - 16:0 cycles, larger writes saturate at 130,048
+     - 16:0 cycles. A value of bits 16:0 above 130,048 is stored as
+       130,048, and bits 31:17 take no part
    * - 0x0034
      - ``SLOT_MARKS``
      - RW
@@ -1096,6 +1400,53 @@ below.
        4 ``DEC_FORWARDED``, 5 ``DEC_FORCED``, 6 ``DEC_REASSIGNED``,
        7 ``DEC_UNKNOWN``, 8 ``DEC_STALE``, 9 ``DEC_DUPLICATE``,
        10 ``DEC_WRONG_NODE``, 11 ``MON_COPIES``, 12 ``MON_SKIPS``
+   * - 0x2800
+     - ``LOG_STATUS``
+     - RO
+     - 0
+     - 8:0 entries in the error log (section 14)
+   * - 0x2804
+     - ``LOG_LOST``
+     - RO
+     - 0
+     - error log entries lost
+   * - 0x2808
+     - ``TIME``
+     - RO
+     - 0
+     - cycles since the pin reset
+   * - 0x2810
+     - ``LOG_L1ID``
+     - RO
+     - 0
+     - L1ID of the oldest entry
+   * - 0x2814
+     - ``LOG_TIME``
+     - RO
+     - 0
+     - time of the oldest entry
+   * - 0x2818
+     - ``LOG_INFO``
+     - RO
+     - 0
+     - 7:0 code, 11:8 link, 31:16 detail of the oldest entry
+   * - 0x281C
+     - ``LOG_POP``
+     - WO
+     -
+     - any write removes the oldest entry
+   * - 0x3000 to 0x3FFF
+     - request builder window
+     - per register
+     - per register
+     - registers of the request builder
+   * - 0x4000 + 64n + 4c
+     - per-node counters
+     - RO
+     - 0 after the pass
+     - c = 0 ``RECORDS``, 1 ``FORWARDED``, 2 ``DISC_UNKNOWN``,
+       3 ``DISC_STALE``, 4 ``DISC_DUPLICATE``, 5 ``DISC_WRONG_NODE``,
+       6 ``REASSIGNED``, 7 ``FORCED``, 8 ``MISSES`` (section 15)
 
 A register marked datapath completes with PSLVERR while the datapath is in
 reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,
@@ -1106,4 +1457,396 @@ duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 bit, whether the block found the fault or the fragment's first status word
 reported it. ``EVMM`` counts in the same way. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
-The error log and the per-node counters are not part of this release.
+
+Addresses 0x3000 to 0x3FFF belong to the request builder, whose registers are
+listed in their own subsection (section 13.1). An access there is passed to the request
+builder and holds PREADY low until the request builder answers it.
+
+13.1 Request builder window
+---------------------------
+
+The registers of the request builder sit in the window 0x3000 to 0x3FFF. An
+access to the window completes when the builder answers it, one or more
+cycles after the access starts. A register access is answered in the next
+cycle. A ``TABLE_DATA`` access is answered when the table access is done,
+which takes a few cycles, and longer while the clear pass runs or, for a
+server table write, until the builder is between two events (section 9.8).
+Window registers are not datapath registers, so they can be accessed while
+the datapath is in reset. In RoIB-D every access to the window completes with
+PSLVERR. The registers are listed below.
+
+.. list-table:: Request builder registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x3000
+     - ``REQ_CTRL``
+     - RW
+     - 0
+     - 0 ENABLE, records are mapped into requests
+   * - 0x3004
+     - ``REQ_STATUS``
+     - RO, bit 0 W1C
+     - 0x2 during the clear pass, then 0
+     - 0 SPAN_ERR (section 9.4), 1 CLEARING
+   * - 0x3008
+     - ``ROB_SPACE``
+     - RW
+     - 2,048
+     - 11:0 ROB space R (0 and values above 2,048 act as 2,048)
+   * - 0x300C
+     - ``ROI_LIMIT``
+     - RW
+     - 2,047
+     - 10:0 RoI words mapped per record
+   * - 0x3010
+     - ``TABLE_ADDR``
+     - RW
+     - 0
+     - 11:0 INDEX, 16 TABLE (0 RoI map, 1 server table)
+   * - 0x3014
+     - ``TABLE_DATA``
+     - RW
+     - 0
+     - RoI map entry: 10:0 FIRST, 22:16 COUNT. Server table entry: 7:0
+       SERVER
+   * - 0x3100 + 4k
+     - ``LINK_SEL[k]``
+     - RW
+     - 0x0399_0000
+     - 11:0 BASE, 16:12 POS_LSB, 20:17 POS_W, 25:21 TYPE_LSB, 29:26 TYPE_W
+       (section 9.2)
+
+A ``TABLE_DATA`` write updates the strobed bytes of ``TABLE_DATA``, writes the
+entry at INDEX of the selected table from it and then increments INDEX. A
+``TABLE_DATA`` read returns the entry at INDEX, loads it into ``TABLE_DATA``
+and then increments INDEX. INDEX counts modulo 4,096, and the server table
+uses bits 10:0 of it. Bits that an entry does not hold are not stored and
+read zero. ``LINK_SEL[k]`` exists for the configured links only. An access
+to any other offset of the window, or with ``paddr[1:0]`` not zero,
+completes with PSLVERR.
+
+14 Error log
+============
+
+14.1 Entries
+------------
+
+The error log is a FIFO of 256 entries in which the block records every error
+it detects. Software reads the oldest entry in ``LOG_L1ID``, ``LOG_TIME`` and
+``LOG_INFO`` and removes it by writing ``LOG_POP``, with any data and strobes.
+The next entry can be read in the next APB transfer. ``LOG_STATUS`` gives the
+number of entries. While the log is empty the three entry registers read zero
+and a write to ``LOG_POP`` is ignored.
+
+The fields of an entry are listed below.
+
+.. list-table:: Error log entry
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - ``LOG_L1ID``
+     - 31:0
+     - L1ID, as listed for each code in section 14.2
+   * - ``LOG_TIME``
+     - 31:0
+     - Value of ``TIME`` in the cycle in which the unit reported the error
+   * - ``LOG_INFO``
+     - 7:0
+     - Code, never zero
+   * - ``LOG_INFO``
+     - 11:8
+     - Link
+   * - ``LOG_INFO``
+     - 15:12
+     - Zero
+   * - ``LOG_INFO``
+     - 31:16
+     - Detail
+
+``TIME`` is zero in the first cycle after the registers leave reset
+(section 13), increases by one every cycle and wraps at 2\ :sup:`32`. A
+flush does not change it.
+
+14.2 Codes
+----------
+
+Every error gets its own code. The codes are listed below. Fields not named
+in the table are zero.
+
+.. list-table:: Error codes
+   :header-rows: 1
+   :widths: 8 18 40 16 18
+
+   * - Code
+     - Name
+     - Error
+     - Link, L1ID
+     - Detail
+   * - 0x01
+     - ``GARBAGE``
+     - First word of a run of words discarded while the link hunts for a
+       start word. A run lasts until the next start word, idle cycles
+       included
+     - k, last header
+     -
+   * - 0x02
+     - ``SHORT``
+     - Fragment dropped with fewer than five stored words
+     - k, last header
+     -
+   * - 0x03
+     - ``FIFO_FULL``
+     - First word of a fragment dropped because the link FIFO was full
+     - k, last header
+     -
+   * - 0x10
+     - ``MARKER``
+     - Word 0 differs from ``HDR_MARKER``
+     - k, fragment
+     -
+   * - 0x11
+     - ``HDR_SIZE``
+     - Word 1 differs from ``HDR_SIZE``
+     - k, fragment
+     -
+   * - 0x12
+     - ``VERSION``
+     - Word 2 differs from ``FMT_VERSION``
+     - k, fragment
+     -
+   * - 0x13
+     - ``SRC_ID``
+     - Word 3 differs from ``SRC_ID[k]``
+     - k, fragment
+     -
+   * - 0x14
+     - ``COUNT``
+     - Trailer counts disagree with the stored words
+     - k, fragment
+     -
+   * - 0x15
+     - ``TRUNCATED``
+     - Start word before the end word
+     - k, fragment
+     -
+   * - 0x16
+     - ``GARBAGE_BEFORE``
+     - Garbage was discarded before the fragment
+     - k, fragment
+     -
+   * - 0x17
+     - ``OVERSIZE``
+     - More than 63 words
+     - k, fragment
+     -
+   * - 0x18
+     - ``FIFO_OVF``
+     - The fragment lost words to a full link FIFO
+     - k, fragment
+     -
+   * - 0x19
+     - ``DOFL``
+     - Fragment placed with DOFL but neither ``OVERSIZE`` nor ``FIFO_OVF``:
+       refused a page (section 10.3), or DOFL in its own first status word
+     - k, fragment
+     -
+   * - 0x1A
+     - ``EVMM``
+     - Fragment placed with EVMM, found by the block or in its own first
+       status word
+     - k, fragment
+     -
+   * - 0x1B
+     - ``DUPLICATE``
+     - Fragment dropped as a duplicate
+     - k, fragment
+     -
+   * - 0x1C
+     - ``LATE``
+     - Fragment dropped as late
+     - k, fragment
+     -
+   * - 0x1D
+     - ``WINDOW``
+     - Fragment dropped outside the window (section 5.3)
+     - k, fragment
+     -
+   * - 0x20
+     - ``TOUT``
+     - Record closed by its timeout
+     - lowest missing link, record
+     - 15:0 missing links
+   * - 0x21
+     - ``BCMM``
+     - Record with at least one link whose BCID differs from the event BCID
+       (section 6.3)
+     - lowest BCMM link, record
+     - 15:0 BCMM links
+   * - 0x30
+     - ``DEC_UNKNOWN``
+     - Decision discarded, unknown handle
+     - 0, decision word
+     - 7:0 node of the decision word
+   * - 0x31
+     - ``DEC_STALE``
+     - Decision discarded, stale
+     - 0, decision word
+     - 7:0 node of the decision word
+   * - 0x32
+     - ``DEC_DUPLICATE``
+     - Decision discarded, duplicate
+     - 0, decision word
+     - 7:0 node of the decision word
+   * - 0x33
+     - ``DEC_WRONG_NODE``
+     - Decision discarded, wrong node
+     - 0, decision word
+     - 7:0 node of the decision word
+   * - 0x34
+     - ``FORCED``
+     - Forced accept by the sweep (section 8.3)
+     - 0, entry
+     - 7:0 node of the entry
+   * - 0x35
+     - ``REASSIGNED``
+     - Event reassigned by the sweep
+     - 0, entry
+     - 7:0 old node, 15:8 new node
+   * - 0x38
+     - ``NODE_DEAD``
+     - Node declared dead
+     - 0, zero
+     - 7:0 node
+
+The last header of link k is the L1ID word of the most recent fragment on
+that link that stored its L1ID word, and is zero after a reset or a flush.
+The fragment L1ID is the fragment's own L1ID as received, also for a fragment
+placed elsewhere with EVMM. The entries with link k of codes 0x10 to 0x1D are
+written for every fragment that leaves the slot pipeline, whether it is
+placed or dropped. ``DOFL`` and ``EVMM`` entries are written only for placed
+fragments. Each code is written once per fragment or record, so a fragment
+with a wrong marker and a wrong version gives one ``MARKER`` and one
+``VERSION`` entry.
+
+14.3 Order and loss
+-------------------
+
+The units report to the log through twenty sources: links 0 to 15 are sources
+0 to 15, the assembler is source 16, the record builder 17, the decision
+table 18 and the dispatcher 19. Each source reports at most once per cycle,
+and one report can carry several codes. A report is taken into the holding
+stage of its source in the cycle after the unit presents it, and its entries
+are written in increasing code order, with one time, in consecutive writes.
+
+The log is written at most once per cycle. When several sources hold entries,
+they are served in turn. After the last entry of a report from source s, the
+next report served is that of the first source above s, wrapping from 19 to
+0, that holds one. After pin reset the turn starts at source 0. With every
+holding stage empty, the entries of a report are counted in ``LOG_STATUS``
+from the fourth cycle after the unit presents it, one entry per cycle.
+Because sources are served in turn, the log is in time order within each
+source but not across sources. Every entry that is not lost is counted in
+``LOG_STATUS`` no later than the 85th cycle after its report.
+
+A source holds one report. A report that arrives while the holding stage of
+its source still has entries left after that cycle is lost whole, and
+``LOG_LOST`` increases by its number of entries. A report is kept if the last
+entry of the previous one is written in the cycle it arrives. When the log
+holds 256 entries at the start of a cycle, the entry due to be written in
+that cycle is lost and counted in ``LOG_LOST`` instead, even if a pop removes
+an entry in the same cycle. The log therefore keeps its oldest entries. ``LOG_LOST``
+shows a loss from the third cycle after the cycle in which the entry was due
+to be held or written. The log never stalls a unit.
+
+14.4 Reset and flush
+--------------------
+
+The pin reset empties the log, clears ``LOG_LOST`` and ``TIME`` and drops the
+held reports. A flush changes none of them, so the errors that led to a flush
+can still be read after it. While the datapath is in reset its units report
+nothing. Reads of the log registers and writes to ``LOG_POP`` in the first
+cycle after either reset work as at any other time.
+
+15 Per-node counters
+====================
+
+15.1 Counters
+-------------
+
+Every node n below the node count has the nine counters listed below, at
+``0x4000 + 64n + 4c``. They are 32 bits wide and wrap. A counter counts every
+event reported to it, including events to one node in consecutive cycles and
+events to several counters of one node in one cycle. A decision that names a
+node at or above the node count is not counted.
+
+.. list-table:: Per-node counters
+   :header-rows: 1
+
+   * - c
+     - Name
+     - Events counted for node n
+   * - 0
+     - ``RECORDS``
+     - Records dispatched to n. Reassignment notices are not counted
+   * - 1
+     - ``FORWARDED``
+     - Decisions from n forwarded
+   * - 2
+     - ``DISC_UNKNOWN``
+     - Decisions naming n discarded as unknown handle
+   * - 3
+     - ``DISC_STALE``
+     - Decisions naming n discarded as stale
+   * - 4
+     - ``DISC_DUPLICATE``
+     - Decisions naming n discarded as duplicate
+   * - 5
+     - ``DISC_WRONG_NODE``
+     - Decisions naming n whose entry belongs to another node
+   * - 6
+     - ``REASSIGNED``
+     - Events reassigned away from n
+   * - 7
+     - ``FORCED``
+     - Events of n force-accepted by the sweep
+   * - 8
+     - ``MISSES``
+     - Misses charged to n, one per reassignment or forced accept away from n
+
+The counters are kept in three groups, ``RECORDS``, ``MISSES`` and the other
+seven, each in its own RAM with its own read-modify-write pipeline.
+
+15.2 Clearing and reads
+-----------------------
+
+The counter RAM is not cleared by a reset. After the pin reset, and after the
+datapath reset of every flush, a pass writes zero to the counters of every
+node, one node per cycle in each group. The pass starts in the first cycle in
+which the datapath is active. With no event reported it takes one cycle per
+node (256 cycles at full size). Events reported during the pass are counted.
+After a flush the counters hold only events reported after its datapath
+reset.
+
+Each group reads and writes its RAM once per cycle. The pass and a waiting
+read take that cycle from a counter update, which is then held inside the
+group until a later update of its node takes it along, and which every read
+includes. An update keeps its cycle only when one of its counters already
+holds such an update, and it then takes the held updates of its node along.
+Under any event traffic the pass therefore ends within 2n + 4 cycles of the
+datapath becoming active, n being the node count.
+
+APB reads of the per-node counters hold PREADY low until the pass has ended
+in every group. A read then takes at least four wait states, and at most
+n + 4 under any event traffic (260 at full size). A read that starts before
+the pass has ended, such as one in the first cycle after either reset, ends
+at most 3n + 8 cycles after the first cycle in which the datapath is active.
+A read returns the counter with every event reported up to the cycle of its
+setup phase, and may include events reported while it waits. Writes to the
+per-node counters complete in their first access cycle and are ignored.

@@ -302,7 +302,8 @@ changed the design:
    free and opened it again, although its event had been read out. The
    ageing limit must exceed the furthest behind the newest L1ID that a
    waiting or late fragment can be. In the design the placement window
-   keeps that below the slot count, and the limit is 64 ECRs.
+   keeps that below the slot count, and a released slot is freed only when
+   its tag lies outside that window (section 5.1 of the specification).
 
 Removing either forwarding path makes two commits of one L1ID, in
 consecutive cycles or with one idle cycle between, both open the slot
@@ -348,10 +349,17 @@ a fragment placed.
   register, and an ``EPOCH`` write during a run strands no decision.
 * D5. The generation of the design has three bits, so ``MAX_REASSIGN`` acts
   as at most seven, where the model's two-bit generation allows three.
-* S7. The assembler applies the ageing rule when a fragment reaches a
-  released slot, not by a request from the sweep. Every placed fragment sees
-  the same outcome. The two differ only after a pause of 128 or more ECRs in
-  which no fragment is placed at all, which the specification excludes.
+* D6. The design charges the new node of a reassignment in the cycle it is
+  chosen and returns the old node's credit one cycle later, where the model
+  moves the credit in one step. For that cycle both nodes hold the credit,
+  which can only delay a pick.
+* S7. The design has no ageing request. A released slot is free when a
+  fragment's L1ID lies inside the placement window and the slot's tag lies
+  outside it, and a vote for a new reference frees every released slot but
+  the voted one (section 5.1 of the specification). The model's ageing
+  request stands for this rule, because both free a released slot only when
+  its tag lies further behind the newest L1ID than any waiting or late
+  fragment can be.
 
 5.1 Decisions
 -------------
