@@ -33,7 +33,7 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test test-long elab model mutants synth format format-check tool-versions clean \
+.PHONY: all ci lint test test-long elab model mutants coverage formal synth format format-check tool-versions clean \
         print-tools
 
 all: ci
@@ -106,9 +106,27 @@ model:
 mutants:
 	scripts/run_mutants --jobs $(JOBS) --timeout 120
 
+# Line and branch coverage of the RTL over dv/**/tests.txt, in Verilator
+coverage:
+	scripts/coverage --jobs $(JOBS) $(T)
+
+# SymbiYosys proofs at the formal configuration, outside continuous integration
+formal:
+	scripts/formal
+
+# Full-size builds at the slow corner, against syn/lrb_top.sdc
+include $(ROOT)/syn/asap7.mk
+
 synth:
-	@echo "make synth: full-size synthesis with timing is not provided yet"
-	@exit 1
+	@failed=""; \
+	for build in $(SYN_BUILDS); do \
+	  case $$build in \
+	    d) args="$(BUILD_d)" ;; \
+	    r) args="$(BUILD_r)" ;; \
+	  esac; \
+	  $(SYNTH_CMD) $$build $$args || failed="$$failed $$build"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "synth FAILED:$$failed"; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Formatting
