@@ -5,8 +5,11 @@ Design review
 The architecture was reviewed against the requirements before design work,
 by working concrete cases through it and by recomputing its budgets. Rows 1
 to 11 come from the first review and rows 12 to 15 from a second one. Rows
-16 and 17 are faults later found in the built decision table, and rows 18
-to 20 faults found in the built assembler. Each
+16 and 17 are faults later found in the built decision table, rows 18
+to 20 faults found in the built assembler, and rows 21 to 28 come from a
+review of the later changes (the request builder, the assembler's window
+and vote rules, the split decision table, the error log and the per-node
+counters). Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
 covers it. Tests marked "not built yet" do not exist yet. The status column
@@ -282,3 +285,78 @@ gives the result of the make target named in it, on the design as it stands.
      - ``assemble_dup``, ``assemble_dup_closed``, ``assemble_close_meet``,
        ``top_seq_backward``
      - passed (``make test``)
+   * - 21
+     - Every link has placed events B to B + 9 and traffic stops. Link 2
+       repeats its fragment for B + 3, which is held behind L. No next
+       fragment comes, so after ``TIMEOUT`` it is placed at L + 1 = B + 10
+       with EVMM, opens that slot alone and closes it with TOUT. When the
+       real event B + 10 arrives, links 0, 1 and 3 are late and link 2 is a
+       duplicate. A candidate outside the window that lapses does the same.
+     - high
+     - At the hold time-out or the candidate lapse, place the fragment at
+       L + 1 only into an open slot that already holds L + 1, and otherwise
+       drop it into ``WINDOW``.
+     - not built yet
+     - open, a known issue
+   * - 22
+     - Link 1 sends B to B + 4 and then repeats B + 3 and B + 4. Each is
+       placed at L + 1, so L runs two events ahead and every later fragment
+       of the link is placed two events late with EVMM until a flush. A
+       pause of 256 ECRs does the same to every link.
+     - high
+     - Place a fragment held behind L at L + 1 only when the link's next
+       fragment is newer than L + 1, and otherwise drop it into ``WINDOW``
+       and leave L unchanged.
+     - not built yet
+     - open, a known issue
+   * - 23
+     - Link 1 has L = B + 4 and receives a stale fragment B - 0x400 and then
+       the real B + 5. The stale one is judged without a vote and placed at
+       B + 5 with EVMM, and the real B + 5 is dropped as a duplicate.
+     - medium
+     - Apply the next-fragment test of row 22 to a candidate judged without
+       a vote.
+     - not built yet
+     - open, a known issue
+   * - 24
+     - After a flush the first fragment of link k is B + k. Links 0 to 3
+       fill the four vote candidates, and links 4 to 15 find no room and
+       drop every fragment into ``WINDOW`` until the first candidate lapses,
+       up to ``TIMEOUT``.
+     - medium
+     - Keep one candidate per link, and state the outcome in section 5.3.
+     - not built yet
+     - open, a known issue
+   * - 25
+     - Section 9.6 says a record that leaves while ``REQ_CTRL.ENABLE`` is 0
+       sends no request, but section 9.8 samples ENABLE when the record's
+       first beat leaves the input queue, which can be after software sets
+       it.
+     - low
+     - Section 9.6 refers to the sampling rule of section 9.8.
+     - not built yet
+     - open
+   * - 26
+     - Section 8.3 says a retry is ready under the same conditions as the
+       sweep, which include that no reassignment is pending, while a retry
+       exists only when one is pending.
+     - low
+     - State the retry's own conditions.
+     - none, a specification wording
+     - open
+   * - 27
+     - Each reassignment adds 16 cycles to a sweep pass. Eight nodes of 64
+       credits declared dead together give 16,418 cycles (34.2 us), and a
+       decision flood gives about 34.7 us, both above 34 us.
+     - low
+     - None yet. The misses are listed.
+     - ``decide_sweep_flood``, ``decide_sweep_pair``
+     - open, a known issue
+   * - 28
+     - With ``OVERDUE`` at 4,095 and a pass longer than 16,384 cycles, an
+       entry seen at age 4,094 is next seen at age 0 modulo 4,096 and
+       escapes for a further 140 ms.
+     - low
+     - Clamp ``OVERDUE`` a few units below its maximum and state the limit.
+     - not built yet
+     - open, a known issue
