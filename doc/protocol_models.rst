@@ -355,8 +355,9 @@ a fragment placed.
   which can only delay a pick.
 * S7. The design has no ageing request. A released slot is free when a
   fragment's L1ID lies inside the placement window and the slot's tag lies
-  outside it, and a vote for a new reference frees every released slot but
-  the voted one (section 5.1 of the specification). The model's ageing
+  outside it, and after a vote for a new reference a released slot is free
+  when its tag lies a slot count or more from the voted L1ID (section 5.1 of
+  the specification). The model's ageing
   request stands for this rule, because both free a released slot only when
   its tag lies further behind the newest L1ID than any waiting or late
   fragment can be.

@@ -156,6 +156,7 @@ module lrb_assemble
   slot_state_e                      d_state_q;
   mask_t                            d_present_q;
   mask_t                            d_expected_q;
+  logic                             d_voted_q;
   wb_t                              wb_q;
   tag_hist_t                        hist_q;
 
@@ -181,6 +182,7 @@ module lrb_assemble
   logic                             evmm;
   logic                             acquire;
   logic                             tag_free;
+  logic                             tag_voted;
   logic                             clear_q;
   slot_t                            clear_keep_q;
   logic                             held_valid;
@@ -312,6 +314,7 @@ module lrb_assemble
   slot_state_e rd_state;
   mask_t       rd_present;
   mask_t       rd_expected;
+  logic        rd_voted;
 
   assign s2_tag = (s2_fwd_q && wb_q.tag_write) ? wb_q.l1id : s2_tag_q;
   assign diff_tag = l1id_sub(s2_q.l1id, s2_tag);
@@ -354,6 +357,7 @@ module lrb_assemble
       .rd_state_o   (rd_state),
       .rd_present_o (rd_present),
       .rd_expected_o(rd_expected),
+      .rd_voted_o   (rd_voted),
       .wr_valid_i   (wr_valid),
       .wr_slot_i    (d_q.slot),
       .wr_state_i   (wr_state),
@@ -381,6 +385,7 @@ module lrb_assemble
     d_state_q    <= rd_state;
     d_present_q  <= rd_present;
     d_expected_q <= rd_expected;
+    d_voted_q    <= rd_voted;
   end
 
   // ==========================================================================
@@ -413,6 +418,7 @@ module lrb_assemble
       .state_i          (d_state_q),
       .present_i        (d_present_q),
       .expected_i       (d_expected_q),
+      .voted_i          (d_voted_q),
       .prev_tag_write_i (wb_q.tag_write),
       .prev_l1id_i      (wb_q.l1id),
       .prev_set_ptr_i   (wb_q.set_ptr),
@@ -421,6 +427,7 @@ module lrb_assemble
       .clear_i          (clear_q),
       .acquire_i        (acquire),
       .tag_free_i       (tag_free),
+      .tag_voted_i      (tag_voted),
       .act_i            (act),
       .evmm_i           (evmm),
       .tag_value_o      (tag_value),
@@ -523,6 +530,7 @@ module lrb_assemble
       .park_entry_o(park_entry),
       .acquire_o(acquire),
       .tag_free_o(tag_free),
+      .tag_voted_o(tag_voted),
       .aged_valid_i(aged_valid),
       .aged_tag_i(tag_value),
       .busy_i(busy),

@@ -75,6 +75,7 @@ package lrb_assemble_pkg;
     logic tag_window_old;
     logic tag_ecr_start;
     logic tag_ecr_start_prev;
+    logic tag_window_voted;
     logic [lrb_pkg::L1ID_W-1:0] step;
   } seq_rel_t;
 

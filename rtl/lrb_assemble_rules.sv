@@ -21,6 +21,7 @@ module lrb_assemble_rules
     input slot_state_e                 state_i,
     input logic        [CFG.links-1:0] present_i,
     input logic        [CFG.links-1:0] expected_i,
+    input logic                        voted_i,
 
     // Decision of the cycle before
     input logic              prev_tag_write_i,
@@ -34,6 +35,7 @@ module lrb_assemble_rules
     // Sequence rules of the same decision
     input logic acquire_i,
     input logic tag_free_i,
+    input logic tag_voted_i,
     input act_e act_i,
     input logic evmm_i,
 
@@ -79,6 +81,7 @@ module lrb_assemble_rules
   logic        newest_newer;
   logic        newest_far;
   logic        stale;
+  logic        vote_free;
   slot_state_e state;
   outcome_e    outcome;
   logic        is_place;
@@ -99,10 +102,12 @@ module lrb_assemble_rules
   assign newest_far = prev_set_newest_i ? rel_i.prev_far : rel_i.newest_far;
 
   // A released tag from outside the window is taken as free, because after
-  // 128 ECRs an old tag compares newer than new L1IDs. A vote frees every
-  // released slot but its own, and the table takes that a cycle later. The
-  // decision right after the vote compared its slot with the vote's.
-  assign stale = (acquire_i ? !tag_eq : tag_free_i) || (clear_i && !rel_i.prev_same);
+  // 128 ECRs an old tag compares newer than new L1IDs. A slot released at a
+  // vote is free once its tag lies outside the voted L1ID's window. The table
+  // marks it a cycle after the vote, so the decision right after the vote
+  // takes every released slot but the vote's own as marked.
+  assign vote_free = (voted_i || (clear_i && !rel_i.prev_same)) && !tag_voted_i;
+  assign stale = acquire_i ? !tag_eq : (tag_free_i || vote_free);
   assign state = ((state_i == SLOT_RELEASED) && stale) ? SLOT_FREE : state_i;
 
   assign is_commit_o = valid_i && (op_i.kind == OP_COMMIT);

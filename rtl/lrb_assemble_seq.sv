@@ -40,6 +40,7 @@ module lrb_assemble_seq
     output entry_t                park_entry_o,
     output logic                  acquire_o,
     output logic                  tag_free_o,
+    output logic                  tag_voted_o,
 
     // Open slot at three quarters of its timeout
     input logic              aged_valid_i,
@@ -105,6 +106,10 @@ module lrb_assemble_seq
   block_t                     prev_up_q;
   block_t                     prev_down_q;
   logic                       ref_old_valid_q;
+  l1id_t                      voted_q;
+  block_t                     voted_up_q;
+  block_t                     voted_down_q;
+  logic                       acquired_q;
   logic       [  Entries-1:0] vote_valid_q;
   l1id_t                      vote_l1id_q           [Entries];
   logic       [  Entries-1:0] vote_match_q;
@@ -146,22 +151,25 @@ module lrb_assemble_seq
   lrb_assemble_seq_cmp #(
       .CFG(CFG)
   ) u_cmp (
-      .l1id_i     (cmp_l1id_i),
-      .tag_i      (cmp_tag_i),
-      .last_i     (sel_last_q),
-      .step_i     (sel_step_q),
-      .ecr_i      (sel_ecr_q),
-      .held_next_i(sel_held_next_q),
-      .ref_i      (ref_q),
-      .ref_up_i   (ref_up_q),
-      .ref_down_i (ref_down_q),
-      .old_i      (ref_old_q),
-      .old_up_i   (old_up_q),
-      .old_down_i (old_down_q),
-      .prev_i     (dec_entry_i.l1id),
-      .prev_up_i  (prev_up_q),
-      .prev_down_i(prev_down_q),
-      .rel_o      (rel_d)
+      .l1id_i      (cmp_l1id_i),
+      .tag_i       (cmp_tag_i),
+      .last_i      (sel_last_q),
+      .step_i      (sel_step_q),
+      .ecr_i       (sel_ecr_q),
+      .held_next_i (sel_held_next_q),
+      .ref_i       (ref_q),
+      .ref_up_i    (ref_up_q),
+      .ref_down_i  (ref_down_q),
+      .old_i       (ref_old_q),
+      .old_up_i    (old_up_q),
+      .old_down_i  (old_down_q),
+      .prev_i      (dec_entry_i.l1id),
+      .prev_up_i   (prev_up_q),
+      .prev_down_i (prev_down_q),
+      .voted_i     (voted_q),
+      .voted_up_i  (voted_up_q),
+      .voted_down_i(voted_down_q),
+      .rel_o       (rel_d)
   );
 
   // The compare stage's L1ID is the decision stage's one cycle later
@@ -459,6 +467,11 @@ module lrb_assemble_seq
   assign acquire_o = acquire;
   assign tag_free_o = in_win && !tag_win;
 
+  // A slot released at the latest vote keeps a tag that lies in that vote's
+  // window, so a copy of an event already emitted near the voted L1ID stays
+  // late. The decision right after the vote compares with the vote's L1ID.
+  assign tag_voted_o = acquired_q ? rel_q.tag_window_prev : rel_q.tag_window_voted;
+
   // The reference moves only with a fragment placed in sequence, so it stays
   // among the open events and the window covers all of them.
   assign set_ref = ref_cand && (act_o == ACT_SLOT) && dec_placed_i && (!ref_valid_q || ref_newer);
@@ -559,6 +572,10 @@ module lrb_assemble_seq
       ref_cross_q     <= 1'b0;
       ref_old_q       <= '0;
       ref_old_valid_q <= 1'b0;
+      voted_q         <= '0;
+      voted_up_q      <= block_t'(1);
+      voted_down_q    <= '1;
+      acquired_q      <= 1'b0;
       vote_valid_q    <= '0;
       foreach (vote_links_q[e]) begin
         vote_links_q[e] <= '0;
@@ -580,6 +597,7 @@ module lrb_assemble_seq
       lapse_q <= lapse & ~((take_vote && !acquire && !vote_hit) ? (Entries'(1) << vote_idx) : '0);
       back_due_q <= back_due & ~(write_hold ? (mask_t'(1) << link) : '0);
       ref_set_q <= set_ref || acquire;
+      acquired_q <= acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
           (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8]);
       wake <= '0;
@@ -609,6 +627,9 @@ module lrb_assemble_seq
       end
       if (acquire) begin
         ref_old_valid_q <= 1'b0;
+        voted_q         <= op.l1id;
+        voted_up_q      <= prev_up_q;
+        voted_down_q    <= prev_down_q;
       end else if (set_ref && ref_valid_q && (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8])) begin
         ref_old_q       <= ref_q;
         old_up_q        <= ref_up_q;
@@ -743,6 +764,8 @@ module lrb_assemble_seq
       (ref_down_q == ref_q[L1ID_W-1:SlotBits] - 1'b1) &&
       (old_up_q == ref_old_q[L1ID_W-1:SlotBits] + 1'b1) &&
       (old_down_q == ref_old_q[L1ID_W-1:SlotBits] - 1'b1) &&
+      (voted_up_q == voted_q[L1ID_W-1:SlotBits] + 1'b1) &&
+      (voted_down_q == voted_q[L1ID_W-1:SlotBits] - 1'b1) &&
       (!$past(
       rst_ni
   ) || (prev_up_q == dec_entry_i.l1id[L1ID_W-1:SlotBits] + 1'b1)))

@@ -31,6 +31,9 @@ module lrb_assemble_seq_cmp
     input logic [   L1ID_W-1:0] prev_i,
     input logic [BlockBits-1:0] prev_up_i,
     input logic [BlockBits-1:0] prev_down_i,
+    input logic [   L1ID_W-1:0] voted_i,
+    input logic [BlockBits-1:0] voted_up_i,
+    input logic [BlockBits-1:0] voted_down_i,
 
     output seq_rel_t rel_o
 );
@@ -88,6 +91,7 @@ module lrb_assemble_seq_cmp
         ecr_start(tag_i[L1ID_W-1-:8], tag_i[L1ID_W-9:SlotBits], ref_i[L1ID_W-1-:8]);
     rel_o.tag_ecr_start_prev =
         ecr_start(tag_i[L1ID_W-1-:8], tag_i[L1ID_W-9:SlotBits], prev_i[L1ID_W-1-:8]);
+    rel_o.tag_window_voted = in_window(tag_i, voted_i, voted_up_i, voted_down_i);
     rel_o.step = step_i;
   end
 

@@ -19,6 +19,7 @@ module lrb_assemble_table
     output slot_state_e                 rd_state_o,
     output logic        [CFG.links-1:0] rd_present_o,
     output logic        [CFG.links-1:0] rd_expected_o,
+    output logic                        rd_voted_o,
 
     // Write from the decision stage
     input logic                        wr_valid_i,
@@ -28,7 +29,7 @@ module lrb_assemble_table
     input logic        [CFG.links-1:0] wr_expected_i,
     input logic                        wr_open_i,
 
-    // Released slots freed after a vote, but for one
+    // Released slots marked at a vote, but for the voted one
     input logic                clear_i,
     input logic [SlotBits-1:0] clear_keep_i,
 
@@ -43,6 +44,8 @@ module lrb_assemble_table
   logic        [   Links-1:0] present_q        [Slots];
   logic        [   Links-1:0] expected_q       [Slots];
   logic        [   Slots-1:0] cover_q;
+  logic        [   Slots-1:0] voted_q;
+  logic        [   Slots-1:0] voted;
   logic                       write_q;
   logic        [SlotBits-1:0] write_slot_q;
   slot_state_e                write_state_q;
@@ -82,10 +85,12 @@ module lrb_assemble_table
         state[s]    = write_state_q;
         present[s]  = write_present_q;
         expected[s] = write_expected_q;
+        voted[s]    = 1'b0;
       end else begin
         state[s]    = state_q[s];
         present[s]  = present_q[s];
         expected[s] = expected_q[s];
+        voted[s]    = voted_q[s];
       end
     end
   end
@@ -101,11 +106,14 @@ module lrb_assemble_table
         present_q[s]  <= '0;
         expected_q[s] <= '0;
       end
+      voted_q <= '0;
     end else begin
+      // A marked slot keeps its state and tag, and the decision stage judges
+      // its tag against the voted L1ID
       if (clear_i) begin
         foreach (state_q[s]) begin
           if ((state_q[s] == SLOT_RELEASED) && (SlotBits'(s) != clear_keep_i)) begin
-            state_q[s] <= SLOT_FREE;
+            voted_q[s] <= 1'b1;
           end
         end
       end
@@ -113,6 +121,7 @@ module lrb_assemble_table
         state_q[write_slot_q]    <= write_state_q;
         present_q[write_slot_q]  <= write_present_q;
         expected_q[write_slot_q] <= write_expected_q;
+        voted_q[write_slot_q]    <= 1'b0;
       end
     end
   end
@@ -122,12 +131,14 @@ module lrb_assemble_table
     rd_state_o    = state[rd_slot_i];
     rd_present_o  = present[rd_slot_i];
     rd_expected_o = expected[rd_slot_i];
+    rd_voted_o    = voted[rd_slot_i];
     if (wr_valid_i && (wr_slot_i == rd_slot_i)) begin
       rd_state_o    = wr_state_i;
       rd_present_o  = wr_present_i;
       rd_expected_o = wr_expected_i;
+      rd_voted_o    = 1'b0;
     end else if (clear_i && (rd_state_o == SLOT_RELEASED) && (rd_slot_i != clear_keep_i)) begin
-      rd_state_o = SLOT_FREE;
+      rd_voted_o = 1'b1;
     end
   end
 
@@ -189,6 +200,17 @@ module lrb_assemble_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (wr_valid_i && (wr_state_i inside {SLOT_OPEN, SLOT_QUEUED})) |-> (wr_present_i != '0))
   else $error("lrb_assemble_table: slot %0d opened or closed with no link present", wr_slot_i);
+
+  logic [Slots-1:0] released;
+
+  always_comb begin
+    foreach (state_q[s]) released[s] = (state_q[s] == SLOT_RELEASED);
+  end
+
+  a_voted_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (voted_q & ~released) == '0)
+  else
+    $error("lrb_assemble_table: slots %b marked at a vote but not released", voted_q & ~released);
 `endif
 
 endmodule

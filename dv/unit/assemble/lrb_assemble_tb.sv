@@ -277,6 +277,8 @@ module lrb_assemble_tb
   bit                     m_mark          [Links];
   longint                 m_hold_at       [Links];
   bit                     m_voted;
+  bit                     m_vflag         [Slots];
+  logic       [     31:0] m_vote;
   mhold_e                 m_hold_kind     [Links];
   mop_t                   m_hold          [Links];
   bit                     m_aged          [Links];
@@ -360,7 +362,9 @@ module lrb_assemble_tb
       m_open_at[s]     = 0;
       m_cover_since[s] = -1;
       m_cover_last[s]  = -1;
+      m_vflag[s]       = 1'b0;
     end
+    m_vote = '0;
     m_closed_at.delete();
     for (int k = 0; k < Links; k++) begin
       m_last[k]      = '0;
@@ -392,10 +396,13 @@ module lrb_assemble_tb
   endfunction
 
   // A released tag outside the window, for an L1ID inside it. A fragment that
-  // took the reference by the vote sees only its own L1ID in its slot.
+  // took the reference by the vote sees only its own L1ID in its slot. A slot
+  // released at a vote is also free once its tag lies a slot count or more
+  // from the L1ID of the latest vote.
   function automatic bit m_stale(int s, logic [31:0] l1id);
     if (m_state[s] != MS_RELEASED) return 1'b0;
     if (m_voted) return m_tag[s] != l1id;
+    if (m_vflag[s] && !m_window(m_tag[s], m_vote)) return 1'b1;
     return m_in_window_x(l1id) && !m_in_window_x(m_tag[s]);
   endfunction
 
@@ -616,10 +623,11 @@ module lrb_assemble_tb
           m_first[k]      = 1'b0;
           m_mark[k]       = 1'b0;
           m_voted         = 1'b1;
-          // Every released slot but the voted L1ID's own becomes free
+          // Every released slot is judged against the voted L1ID from now on
           for (int s = 0; s < Slots; s++) begin
-            if (m_state[s] == MS_RELEASED && s != slot_of(x)) m_state[s] = MS_FREE;
+            if (m_state[s] == MS_RELEASED) m_vflag[s] = 1'b1;
           end
+          m_vote = x;
           // Every other candidate lapses and is judged again
           foreach (m_votes[c]) begin
             for (int j = 0; j < Links; j++) begin
@@ -838,6 +846,7 @@ module lrb_assemble_tb
     case (r)
       R_OPEN: begin
         m_state[s]       = MS_OPEN;
+        m_vflag[s]       = 1'b0;
         m_tag[s]         = op.l1id;
         m_present[s]     = bit_k;
         m_expected[s]    = link_en_prev;

@@ -698,6 +698,136 @@ task automatic t_dup_closed();
         "%0d duplicates, %0d late", n_result[R_DUP], n_result[R_LATE]));
 endtask
 
+// The last link places two events ahead of G by damage, without moving G,
+// and both time out alone. A majority of the links then votes for an L1ID
+// outside the window whose own window holds those events. A copy of the
+// first event on the last link, decided one, two or three cycles after the
+// deciding vote or long after it, is late, and the event leaves as one
+// record.
+task automatic t_vote_keep();
+  logic   [31:0] base;
+  logic   [31:0] near;
+  logic   [31:0] vote;
+  longint        at;
+  int            odd;
+  int            votes;
+  int            marked;
+  int            reached;
+  base = 32'h2600_0100;
+  near = base + 10 + Slots / 2 + 10;
+  vote = base + 10 + Slots + 6;
+  odd = Links - 1;
+  timeout = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  pick_oldest = 1'b1;
+  for (int gap = 0; gap <= 3; gap++) begin
+    if (gap > 0) reset_dut();
+    prime(base);
+    for (int e = 1; e <= 10; e++) send_event(base + e, '1, cycle + 8 * e);
+    drain(20000, 1'b0);
+
+    // Each held fragment is resolved by one that is neither its successor
+    // nor L + 2, so it is placed at its own L1ID with EVMM. The copy of the
+    // second one is a duplicate and leaves the link with nothing held.
+    send(odd, near, cycle + 1);
+    send(odd, near + 5, cycle + 20);
+    send(odd, near + 5, cycle + 40);
+    wait_closed(near + 5, 6 * Slots + 400);
+    drain(20000, 1'b0);
+    check(closes_of(near) == 1 && closes_of(near + 5) == 1 && u_assemble.u_seq.ref_q == base + 10,
+          $sformatf(
+          "events %08h and %08h closed %0d and %0d times, reference %08h",
+          near,
+          near + 5,
+          closes_of(
+              near
+          ),
+          closes_of(
+              near + 5
+          ),
+          u_assemble.u_seq.ref_q
+          ));
+
+    votes  = seq_count("acquired");
+    marked = seq_count("behind marked");
+    at     = cycle + 20;
+    for (int k = 0; k <= Links / 2; k++) send(k, vote, at + 4 * k);
+    if (gap == 0) begin
+      drain(20000, 1'b0);
+      send(odd, near, cycle + 1);
+    end else begin
+      send(odd, near, at + 4 * (Links / 2) + gap);
+    end
+    reached = 0;
+    while (!links_idle() || !model_quiet()) begin
+      @(negedge clk);
+      reached += int'(u_assemble.clear_q && u_assemble.is_commit &&
+                      (u_assemble.d_q.link == odd) &&
+                      (u_assemble.d_state_q == lrb_assemble_pkg::SLOT_RELEASED));
+      if (cycle - at > 20000) break;
+    end
+    drain(20000);
+    check(seq_count("acquired") == votes + 1, $sformatf(
+          "%0d votes acquired", seq_count("acquired") - votes));
+    check(seq_count("behind marked") == marked + 1,
+          "copy not judged by the slot rules at its own L1ID");
+    if (gap == 1) check(reached == 1, "copy not decided in the cycle after the vote");
+    check(result_of(odd, near) == int'(R_LATE), $sformatf(
+          "copy of the emitted event %08h, %0d cycles after the vote, is %0d, not late",
+          near,
+          gap,
+          result_of(
+              odd, near
+          )
+          ));
+    check(closes_of(near) == 1, $sformatf("event %08h left as %0d records", near, closes_of(near)));
+  end
+endtask
+
+// A run at ECR 0x4D leaves every slot released, and a majority of the links
+// then takes the reference at 0x4C000000, 255 ECRs later. The last link lost
+// that event, and its next fragment is decided one, two or three cycles after
+// the deciding vote. Its slot holds a tag of ECR 0x4D, in the next-ECR part
+// of the new window, and the vote frees it.
+task automatic t_vote_cycle();
+  logic   [31:0] vote;
+  longint        at;
+  int            odd;
+  int            reached;
+  vote = l1id_of(8'h4C, 0);
+  odd = Links - 1;
+  timeout = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+  pick_oldest = 1'b1;
+  for (int gap = 1; gap <= 3; gap++) begin
+    if (gap > 1) reset_dut();
+    for (int n = 0; n < Slots; n++) begin
+      for (int k = 0; k < Links; k++) send(k, l1id_of(8'h4D, n), cycle + 2 * n + 4 * k);
+    end
+    drain(40000);
+
+    // Commits are taken in not-before order, one per cycle
+    at = cycle + 20;
+    for (int k = 0; k <= Links / 2; k++) send(k, vote, at + 4 * k);
+    send(odd, vote + 1, at + 4 * (Links / 2) + gap);
+    reached = 0;
+    while (!links_idle() || !model_quiet()) begin
+      @(negedge clk);
+      reached += int'(u_assemble.clear_q && u_assemble.is_commit &&
+                      (u_assemble.d_q.link == odd) &&
+                      (u_assemble.d_state_q == lrb_assemble_pkg::SLOT_RELEASED));
+      if (cycle - at > 20000) break;
+    end
+    drain(20000);
+    check(seq_count("acquired") == 2 * gap, $sformatf(
+          "%0d votes acquired by run %0d", seq_count("acquired"), gap));
+    if (gap == 1) check(reached == 1, "no commit decided in the cycle after the vote");
+    check(result_of(odd, vote + 1) == int'(R_OPEN), $sformatf(
+          "fragment %0d cycles after the vote is %0d, not opened", gap, result_of(odd, vote + 1)));
+    check(n_result[R_LATE] == 0, $sformatf("%0d fragments late", n_result[R_LATE]));
+  end
+endtask
+
 // Complete events from every link in random order
 task automatic t_basic();
   logic [31:0] base;
@@ -1463,6 +1593,8 @@ task automatic run_scenario(string name);
     "assemble_seq_back_timeout":   t_seq_back_timeout();
     "assemble_dup_closed":         t_dup_closed();
     "assemble_vote_lapse":         t_vote_lapse();
+    "assemble_vote_keep":          t_vote_keep();
+    "assemble_vote_cycle":         t_vote_cycle();
     "assemble_seq_backward":       t_seq_backward();
     "assemble_seq_back_extra":     t_seq_back_extra();
     "assemble_seq_back_aged":      t_seq_back_aged();
