@@ -83,6 +83,7 @@ module lrb_assemble
     logic      novote;
     logic      drop;
     logic      refcand;
+    logic      lapsed;
     link_t     link;
     slot_t     slot;
     l1id_t     l1id;
@@ -101,6 +102,7 @@ module lrb_assemble
     logic      novote;
     logic      drop;
     logic      refcand;
+    logic      lapsed;
   } entry_t;
 
   // Results of a decision, applied one cycle later
@@ -517,7 +519,8 @@ module lrb_assemble
           seq: d_q.seq,
           novote: d_q.novote,
           drop: d_q.drop,
-          refcand: d_q.refcand
+          refcand: d_q.refcand,
+          lapsed: d_q.lapsed
       }
       ),
       .dec_wait_i(dec_wait),

@@ -95,6 +95,7 @@ module lrb_assemble_issue
       s0_o.novote  = back.novote;
       s0_o.drop    = back.drop;
       s0_o.refcand = back.refcand;
+      s0_o.lapsed  = back.lapsed;
     end else if (take_commit_o) begin
       s0_valid_o             = 1'b1;
       s0_o.kind              = OP_COMMIT;

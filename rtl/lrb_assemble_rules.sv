@@ -197,7 +197,7 @@ module lrb_assemble_rules
   // Fields that the sequence rules judge
   /* verilator lint_off UNUSED */
   logic unused;
-  assign unused = ^{op_i.seq, op_i.novote, op_i.drop, op_i.refcand};
+  assign unused = ^{op_i.seq, op_i.novote, op_i.drop, op_i.refcand, op_i.lapsed};
   /* verilator lint_on UNUSED */
 
 endmodule

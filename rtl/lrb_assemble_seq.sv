@@ -94,6 +94,7 @@ module lrb_assemble_seq
   index_t                     hold_vote_q           [  Links];
   logic       [  STAMP_W-1:0] hold_stamp_q          [  Links];
   mask_t                      release_q;
+  mask_t                      release_drop_q;
   l1id_t                      ref_q;
   logic                       ref_valid_q;
   logic                       ref_set_q;
@@ -300,14 +301,15 @@ module lrb_assemble_seq
     end else if (dec_valid_i && dec_seq_i) begin
       case (kind)
         HOLD_BACK: begin
-          // A fragment held behind L goes to L + 1 unless the link's next
-          // fragment is L + 1 itself
+          // A fragment held behind L goes to L + 1 only when the link's next
+          // fragment is newer than L + 1. Otherwise the link replayed or
+          // restarted behind L, and placing it would shift the link.
           act_o = ACT_RESOLVE;
-          if (rel_q.next) begin
-            target.drop = 1'b1;
-          end else begin
+          if (rel_q.ahead) begin
             set_last = 1'b1;
             new_last = held.l1id;
+          end else begin
+            target.drop = 1'b1;
           end
         end
         HOLD_AHEAD, HOLD_TAKEN, HOLD_LAPSED: begin
@@ -317,6 +319,7 @@ module lrb_assemble_seq
             // Judged again, without a vote, before the next one
             target.seq    = 1'b1;
             target.novote = 1'b1;
+            target.lapsed = 1'b1;
           end else if (kind == HOLD_TAKEN || rel_q.held_next) begin
             target.l1id = held.l1id;
           end else if (rel_q.skip2) begin
@@ -335,11 +338,14 @@ module lrb_assemble_seq
             // yet to judge it by, so it waits for the vote
             act_o = ACT_BLOCK;
           end else begin
-            // The candidate is judged again without a vote
+            // The candidate is judged again without a vote. It is stale
+            // unless the next fragment is newer than L + 1, and a stale one
+            // must not take L + 1 from the undamaged fragment behind it.
             act_o         = ACT_RESOLVE;
             withdraw      = 1'b1;
             target.seq    = 1'b1;
             target.novote = 1'b1;
+            target.drop   = !fresh && !rel_q.ahead;
           end
         end
         default: begin
@@ -358,8 +364,10 @@ module lrb_assemble_seq
               end else begin
                 act_o = ACT_VOTE;
               end
-            end else if (step_win && !fresh) begin
-              // The L of a fresh link is stale and is never stepped
+            end else if (step_win && !fresh && !op.lapsed) begin
+              // The L of a fresh link is stale and is never stepped. A lapsed
+              // candidate is never stepped either, because nothing shows
+              // that the link lost L + 1.
               act_o    = ACT_STEP;
               target   = op;
               target.seq = 1'b0;
@@ -383,7 +391,7 @@ module lrb_assemble_seq
           end else if (!mark_q[link]) begin
             // A link never steps back, so an L1ID behind L is damage. It is
             // held with L + 1 as its place.
-            if (!step_win) begin
+            if (!step_win || op.lapsed) begin
               act_o = ACT_DROP;
             end else if (op.novote || (kind != HOLD_NONE)) begin
               act_o    = ACT_STEP;
@@ -519,8 +527,9 @@ module lrb_assemble_seq
     rel_entry_o         = hold_q[rel_link];
     rel_entry_o.seq     = (hold_kind_q[rel_link] == HOLD_LAPSED);
     rel_entry_o.novote  = (hold_kind_q[rel_link] == HOLD_LAPSED);
-    rel_entry_o.drop    = 1'b0;
+    rel_entry_o.drop    = release_drop_q[rel_link] && (hold_kind_q[rel_link] == HOLD_BACK);
     rel_entry_o.refcand = 1'b0;
+    rel_entry_o.lapsed  = (hold_kind_q[rel_link] == HOLD_LAPSED);
   end
 
   // ==========================================================================
@@ -537,7 +546,8 @@ module lrb_assemble_seq
 
   // A candidate lapses after the timeout, so the links of one event have the
   // whole skew allowed for the event itself to vote. A fragment held behind
-  // L goes to L + 1 after the timeout even if nothing follows it.
+  // L is dropped after the timeout if nothing follows it, unless an open
+  // slot holding L + 1 has aged first.
   always_comb begin
     for (int e = 0; e < int'(Entries); e++) begin
       lapse[e] = stamp_due(now_q, vote_stamp_q[e], timeout_i);
@@ -562,6 +572,7 @@ module lrb_assemble_seq
       release_write_q <= 1'b0;
       link_en_q       <= '0;
       release_q       <= '0;
+      release_drop_q  <= '0;
       ref_q           <= '0;
       ref_up_q        <= block_t'(1);
       ref_down_q      <= '1;
@@ -611,7 +622,7 @@ module lrb_assemble_seq
         mark_q[last_write_link_q] <= last_write_mark_q;
         if (last_write_first_q) first_q[last_write_link_q] <= 1'b0;
       end
-      release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED);
+      release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED) && !rel_entry_o.drop;
       if (release_write_q) begin
         last_q[release_write_link_q] <= release_write_value_q;
         mark_q[release_write_link_q] <= 1'b0;
@@ -644,6 +655,8 @@ module lrb_assemble_seq
       end
       release_q <= (release_q | aged_match | back_due_q) & held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
+      release_drop_q <= (release_drop_q | (back_due_q & ~release_q)) & ~aged_match & held_ahead &
+          ~({Links{rel_take_i}} & (mask_t'(1) << rel_link));
 
       // Votes
       if (take_vote && !acquire) begin
@@ -809,6 +822,16 @@ module lrb_assemble_seq
   a_release_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_take_i |-> !busy_i[rel_link])
   else $error("lrb_assemble_seq: held fragment of busy link %0d sent", rel_link);
+
+  a_lapsed_no_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_valid_i && dec_seq_i && op.lapsed |-> (act_o != ACT_STEP))
+  else $error("lrb_assemble_seq: lapsed candidate of link %0d stepped to L + 1", link);
+
+  a_back_drop_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_drop_q[rel_link] && rel_valid_o |-> (hold_kind_q[rel_link] == HOLD_BACK))
+  else $error("lrb_assemble_seq: time-out drop of link %0d without a fragment behind L", rel_link);
 
   a_vote_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

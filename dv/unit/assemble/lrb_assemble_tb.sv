@@ -206,6 +206,7 @@ module lrb_assemble_tb
     bit          novote;
     bit          drop;
     bit          refcand;
+    bit          lapsed;
     logic [31:0] own;
     rx_check_t   check;
     longint      issue;
@@ -282,6 +283,7 @@ module lrb_assemble_tb
   mhold_e                 m_hold_kind     [Links];
   mop_t                   m_hold          [Links];
   bit                     m_aged          [Links];
+  bit                     m_back_drop     [Links];
   logic       [Links-1:0] m_en_hist       [    2];
   logic       [     31:0] m_ref;
   bit                     m_ref_valid;
@@ -305,6 +307,7 @@ module lrb_assemble_tb
     o.novote = 1'b0;
     o.drop = 1'b0;
     o.refcand = 1'b0;
+    o.lapsed = 1'b0;
     o.own = '0;
     o.check = '0;
     o.issue = cycle;
@@ -374,6 +377,7 @@ module lrb_assemble_tb
       m_mark[k]      = 1'b0;
       m_hold_kind[k] = H_NONE;
       m_aged[k]      = 1'b0;
+      m_back_drop[k] = 1'b0;
     end
     m_ref           = '0;
     m_ref_valid     = 1'b0;
@@ -534,7 +538,7 @@ module lrb_assemble_tb
         park_op        = held;
         park_op.seq    = 1'b0;
         park_op.novote = 1'b0;
-        if (x == step) begin
+        if (!newer(x, step)) begin
           m_count("back extra");
           park_op.drop = 1'b1;
         end else begin
@@ -546,6 +550,7 @@ module lrb_assemble_tb
         m_hold[k]      = op;
         m_hold_kind[k] = H_NEXT;
         m_aged[k]      = 1'b0;
+        m_back_drop[k] = 1'b0;
         return A_PARK;
       end
       H_AHEAD, H_TAKEN, H_LAPSED: begin
@@ -556,6 +561,7 @@ module lrb_assemble_tb
           m_count("lapsed");
           park_op.seq    = 1'b1;
           park_op.novote = 1'b1;
+          park_op.lapsed = 1'b1;
         end else if (m_hold_kind[k] == H_TAKEN || x == held.l1id + 1) begin
           m_count(m_hold_kind[k] == H_TAKEN ? "taken" : "skip");
         end else if (x == last + 2) begin
@@ -575,6 +581,7 @@ module lrb_assemble_tb
         m_hold[k]      = op;
         m_hold_kind[k] = H_NEXT;
         m_aged[k]      = 1'b0;
+        m_back_drop[k] = 1'b0;
         return A_PARK;
       end
       H_VOTE: begin
@@ -585,10 +592,12 @@ module lrb_assemble_tb
         m_votes[held.l1id].links[k] = 1'b0;
         if (m_votes[held.l1id].links == '0) m_votes.delete(held.l1id);
         m_count("unvote");
-        // Judged again without a vote
+        // Judged again without a vote, or dropped as stale when the next
+        // fragment is not newer than L + 1
         park_op        = held;
         park_op.seq    = 1'b1;
         park_op.novote = 1'b1;
+        park_op.drop   = !(m_first[k] || !m_in_window(last)) && !newer(x, step);
         m_hold[k]      = op;
         m_hold_kind[k] = H_NEXT;
         return A_PARK;
@@ -650,7 +659,7 @@ module lrb_assemble_tb
         m_hold_kind[k]      = H_VOTE;
         return A_VOTE;
       end
-      if (m_in_window(step) && !fresh) begin
+      if (m_in_window(step) && !fresh && !op.lapsed) begin
         m_count("step");
         park_op.seq           = 1'b0;
         park_op.l1id          = step;
@@ -669,6 +678,7 @@ module lrb_assemble_tb
       m_hold[k]      = op;
       m_hold_kind[k] = H_AHEAD;
       m_aged[k]      = 1'b0;
+      m_back_drop[k] = 1'b0;
       return A_HOLD;
     end
     if (newer(x, step)) begin
@@ -688,7 +698,7 @@ module lrb_assemble_tb
       m_count("behind marked");
       return A_SLOT;
     end
-    if (!m_in_window(step)) begin
+    if (!m_in_window(step) || op.lapsed) begin
       m_count("behind drop");
       return A_DROP;
     end
@@ -700,6 +710,7 @@ module lrb_assemble_tb
       m_hold[k].desc.err.evmm = 1'b1;
       m_hold_kind[k]          = H_BACK;
       m_aged[k]               = 1'b0;
+      m_back_drop[k]          = 1'b0;
       m_hold_at[k]            = m_edge - 1;
       return A_HOLD;
     end
@@ -720,7 +731,10 @@ module lrb_assemble_tb
     logic [31:0] gone[$];
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] == H_BACK && (m_edge - 1) - m_hold_at[k] >= longint'(timeout)) begin
-        if (!m_aged[k]) m_count("back due");
+        if (!m_aged[k]) begin
+          m_count("back due");
+          m_back_drop[k] = 1'b1;
+        end
         m_aged[k] = 1'b1;
       end
     end
@@ -933,7 +947,8 @@ module lrb_assemble_tb
     if (m_state[op.slot] != MS_OPEN) return;
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_hold[k].l1id == m_tag[op.slot]) begin
-        m_aged[k] = 1'b1;
+        m_aged[k]      = 1'b1;
+        m_back_drop[k] = 1'b0;
       end
     end
   endfunction
@@ -1209,7 +1224,8 @@ module lrb_assemble_tb
               u_assemble.retry_entry.seq == m_park[k].seq &&
               u_assemble.retry_entry.novote == m_park[k].novote &&
               u_assemble.retry_entry.drop == m_park[k].drop &&
-              u_assemble.retry_entry.refcand == m_park[k].refcand,
+              u_assemble.retry_entry.refcand == m_park[k].refcand &&
+              (!m_park[k].seq || u_assemble.retry_entry.lapsed == m_park[k].lapsed),
             $sformatf(
             "retry on link %0d carries %08h %b%b%b%b, model %08h %b%b%b%b",
             k,
@@ -1241,14 +1257,18 @@ module lrb_assemble_tb
         op        = m_hold[k];
         op.seq    = (m_hold_kind[k] == H_LAPSED);
         op.novote = (m_hold_kind[k] == H_LAPSED);
-        op.drop   = 1'b0;
+        op.drop   = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
+        op.lapsed = (m_hold_kind[k] == H_LAPSED);
         op.issue  = cycle;
         check(
-            u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc,
+            u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc &&
+                u_assemble.held_entry.drop == op.drop,
             $sformatf(
             "held fragment of link %0d is %08h, model %08h", k, u_assemble.held_entry.l1id, op.l1id
             ));
-        if (m_hold_kind[k] != H_LAPSED) begin
+        if (op.drop) begin
+          m_count("back drop");
+        end else if (m_hold_kind[k] != H_LAPSED) begin
           m_last[k]  = op.l1id;
           m_first[k] = 1'b0;
           m_mark[k]  = 1'b0;
@@ -1258,6 +1278,7 @@ module lrb_assemble_tb
         end
         m_hold_kind[k] = H_NONE;
         m_aged[k]      = 1'b0;
+        m_back_drop[k] = 1'b0;
         m_busy[k]      = 1'b1;
         pending.push_back(op);
       end

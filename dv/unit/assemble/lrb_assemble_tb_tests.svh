@@ -562,45 +562,166 @@ task automatic t_vote_lapse();
   check(closes_of(base) == 1, "event of the lapsed candidate not closed");
 endtask
 
-// A fragment behind L that is the last on its link: nothing resolves it, so
-// it goes to L + 1 with EVMM once the timeout has passed since it was held,
-// and that event leaves with only this link.
+// A fragment behind L that is the last on its link: nothing resolves it and
+// no open slot holds L + 1, so it is dropped once the timeout has passed
+// since it was held. It opens no event and L stays.
 task automatic t_seq_back_timeout();
-  logic   [31:0] base;
-  longint        sent;
-  longint        at;
-  logic   [31:0] place;
-  bit            evmm;
+  logic [31:0] base;
   base = 32'h2300_0100;
   timeout = STAMP_W'(8 * Slots + 100);
   use_sweep = 1'b1;
   for (int e = 0; e < 10; e++) send_event(base + e, '1, cycle + 8 * e);
   drain(20000);
-  sent = cycle;
+  outcomes.delete();
+
   send(2, base + 3, cycle + 1);
-  wait_cycles(int'(timeout) + 100);
-  at = -1;
-  foreach (outcomes[i]) begin
-    if (outcomes[i].link == 2 && outcomes[i].own == base + 3 && outcomes[i].at > sent) begin
-      at    = outcomes[i].at;
-      place = outcomes[i].l1id;
-      evmm  = outcomes[i].evmm;
-    end
-  end
-  check(seq_count("behind hold") == 1 && seq_count("aged back release") == 1,
-        "fragment behind L not released after the timeout");
-  check(at >= sent + longint'(timeout) && at <= sent + longint'(timeout) + 40, $sformatf(
-        "held fragment placed %0d cycles after it was sent, timeout %0d", at - sent, timeout));
-  check(at >= 0 && place == base + 10 && evmm, $sformatf(
-        "held fragment placed at %08h EVMM %b, expected %08h with EVMM", place, evmm, base + 10));
+  wait_cycles(int'(timeout) - 40);
+  check(seq_count("behind hold") == 1 && seq_count("back drop") == 0,
+        "fragment behind L not held, or dropped before the timeout");
+  wait_cycles(140);
+  check(seq_count("back drop") == 1 && seq_count("aged back release") == 0,
+        "fragment behind L not dropped after the timeout");
   drain(20000);
-  check(closes_of(base + 10) == 1, "event of the held fragment not closed");
-  foreach (closes[i]) begin
-    if (closes[i].close.l1id == base + 10) begin
-      check(closes[i].close.tout && closes[i].close.present == MAX_LINKS'(4),
-            "event of the held fragment not timed out with link 2 alone");
+  placed_as_none(2, base + 3);
+  check(closes_of(base + 10) == 0, "held fragment opened an event");
+
+  send(2, base + 10, cycle + 1);
+  drain(20000, 1'b0);
+  expect_placed(2, base + 10, base + 10, 1'b0, "after the drop");
+endtask
+
+// Stale copy behind L at a low rate
+task automatic t_seq_back_lowrate();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h2300_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int e = 0; e < 10; e++) send_event(base + e, '1, cycle + 8 * e);
+  drain(20000);
+
+  send(2, base + 3, cycle + 1);
+  wait_cycles(3 * int'(timeout) + 500);
+  for (int k = 0; k < Links; k++) send(k, base + 10, cycle + 1 + k);
+  drain(20000, 1'b0);
+
+  record_range(base + 10, 1, complete, with_evmm);
+  check(closes_of(base + 10) == 1, $sformatf(
+        "event %08h left as %0d records", base + 10, closes_of(base + 10)));
+  check(complete == 1, $sformatf("event %08h not complete", base + 10));
+  check(n_result[R_LATE] == 0, $sformatf("%0d fragments late", n_result[R_LATE]));
+endtask
+
+// Stale copy outside the window at a low rate
+task automatic t_seq_outside_lowrate();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h2300_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int e = 0; e < 10; e++) send_event(base + e, '1, cycle + 8 * e);
+  drain(20000);
+
+  send(2, base - 32'h400, cycle + 1);
+  wait_cycles(3 * int'(timeout) + 500);
+  for (int k = 0; k < Links; k++) send(k, base + 10, cycle + 1 + k);
+  drain(20000, 1'b0);
+
+  record_range(base + 10, 1, complete, with_evmm);
+  check(closes_of(base + 10) == 1, $sformatf(
+        "event %08h left as %0d records", base + 10, closes_of(base + 10)));
+  check(complete == 1, $sformatf("event %08h not complete", base + 10));
+  check(n_result[R_LATE] == 0, $sformatf("%0d fragments late", n_result[R_LATE]));
+endtask
+
+// Stale copy outside the window followed by L + 1
+task automatic t_seq_outside_stale();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1E00_0100;
+  for (int e = 0; e < 10; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      send(k, base + e, cycle + 30 * e + k);
+      if (k == 1 && e == 4) send(k, base - 32'h400, cycle + 30 * e + k + 1);
     end
   end
+  drain(20000, 1'b0);
+
+  for (int e = 5; e < 10; e++) expect_placed(1, base + e, base + e, 1'b0, "after the stale copy");
+  record_range(base, 10, complete, with_evmm);
+  check(complete == 10 && with_evmm == 0, $sformatf(
+        "%0d of 10 events complete, %0d with EVMM", complete, with_evmm));
+endtask
+
+// Link replays its last two fragments
+task automatic t_seq_replay_two();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h1E00_0100;
+  for (int e = 0; e < 20; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      send(k, base + e, cycle + 30 * e + k);
+      if (k == 1 && e == 4) begin
+        send(k, base + 3, cycle + 30 * e + k + 1);
+        send(k, base + 4, cycle + 30 * e + k + 2);
+      end
+    end
+  end
+  drain(40000, 1'b0);
+
+  for (int e = 5; e < 20; e++) expect_placed(1, base + e, base + e, 1'b0, "after the replay");
+  record_range(base, 20, complete, with_evmm);
+  check(complete == 20 && with_evmm == 0, $sformatf(
+        "%0d of 20 events complete, %0d with EVMM", complete, with_evmm));
+endtask
+
+// Links return 256 ECRs later, 16 events behind L
+task automatic t_seq_pause256();
+  int own_place;
+  int shifted;
+  for (int n = 0; n < 16; n++) send_event(l1id_of(8'h05, n), '1, cycle + 1 + 20 * n);
+  drain(20000, 1'b0);
+  outcomes.delete();
+
+  for (int n = 0; n < 60; n++) send_event(l1id_of(8'h05, n), '1, cycle + 1 + 20 * n);
+  drain(40000, 1'b0);
+
+  own_place = 0;
+  shifted   = 0;
+  foreach (outcomes[i]) begin
+    if (outcomes[i].link == 0 && outcomes[i].own >= l1id_of(8'h05, 16)) begin
+      own_place += int'(outcomes[i].own == outcomes[i].l1id &&
+                        outcomes[i].result inside {R_OPEN, R_JOIN});
+      shifted += int'(outcomes[i].own != outcomes[i].l1id);
+    end
+  end
+  check(own_place == 44 && shifted == 0, $sformatf(
+        "%0d of 44 fragments past the old L1IDs placed at their own, %0d elsewhere",
+        own_place,
+        shifted
+        ));
+endtask
+
+// First fragments after reset on sixteen different L1IDs
+task automatic t_vote_five();
+  logic [31:0] base;
+  int          placed;
+  base = 32'h3000_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int e = 0; e < 40; e++) begin
+    for (int k = 0; k < Links; k++) send(k, base + k + e, cycle + 1 + 20 * e + k);
+  end
+  drain(200000, 1'b0);
+
+  placed = 0;
+  foreach (outcomes[i]) placed += int'(outcomes[i].result inside {R_OPEN, R_JOIN});
+  check(placed == 40 * Links, $sformatf("%0d of %0d undamaged fragments placed", placed, 40 * Links
+        ));
 endtask
 
 // Runs at ECR 0x05, 0x85, 0x4D and 0x4C with nothing between them, so each
@@ -1569,52 +1690,58 @@ endtask
 
 task automatic run_scenario(string name);
   case (name)
-    "assemble_basic":              t_basic();
-    "assemble_close_meet":         t_close_meet();
-    "assemble_forward":            t_forward();
-    "assemble_min_frag":           t_min_frag();
-    "assemble_wrap":               t_wrap();
-    "assemble_ecr128":             t_ecr128();
-    "assemble_dup":                t_dup();
-    "assemble_late":               t_late();
-    "assemble_wait":               t_wait();
-    "assemble_mask":               t_mask();
-    "assemble_release_order":      t_release_order();
-    "assemble_timeout_order":      t_timeout_order();
-    "assemble_timeout_exact":      t_timeout_exact();
-    "assemble_timeout_burst":      t_timeout_burst();
-    "assemble_free_full":          t_free_full();
-    "assemble_wait_move":          t_wait_move();
-    "assemble_stale":              t_stale();
-    "assemble_idle_gap":           t_idle_gap();
-    "assemble_idle_gap_all":       t_idle_gap_all();
-    "assemble_idle_gap_runs":      t_idle_gap_runs();
-    "assemble_seq_fresh_outside":  t_seq_fresh_outside();
-    "assemble_seq_back_timeout":   t_seq_back_timeout();
-    "assemble_dup_closed":         t_dup_closed();
-    "assemble_vote_lapse":         t_vote_lapse();
-    "assemble_vote_keep":          t_vote_keep();
-    "assemble_vote_cycle":         t_vote_cycle();
-    "assemble_seq_backward":       t_seq_backward();
-    "assemble_seq_back_extra":     t_seq_back_extra();
-    "assemble_seq_back_aged":      t_seq_back_aged();
-    "assemble_seq_skip":           t_seq_skip();
-    "assemble_seq_damaged":        t_seq_damaged();
-    "assemble_seq_other":          t_seq_other();
-    "assemble_seq_outside":        t_seq_outside();
-    "assemble_seq_drop":           t_seq_drop();
-    "assemble_seq_aged":           t_seq_aged();
-    "assemble_seq_two_ecr":        t_seq_two_ecr();
-    "assemble_seq_reset_damage":   t_seq_reset_damage();
-    "assemble_seq_lost_ecr":       t_seq_lost_ecr();
-    "assemble_seq_silent":         t_seq_silent();
-    "assemble_seq_random_reduced": t_seq_random(400);
-    "assemble_seq_random_full":    t_seq_random(200);
-    "assemble_seq_random_formal":  t_seq_random(400);
-    "assemble_reset":              t_reset();
-    "assemble_random_formal":      t_random(400);
-    "assemble_random_reduced":     t_random(300);
-    "assemble_random_full":        t_random(150);
-    default:                       check(1'b0, {"unknown scenario ", name});
+    "assemble_basic":               t_basic();
+    "assemble_close_meet":          t_close_meet();
+    "assemble_forward":             t_forward();
+    "assemble_min_frag":            t_min_frag();
+    "assemble_wrap":                t_wrap();
+    "assemble_ecr128":              t_ecr128();
+    "assemble_dup":                 t_dup();
+    "assemble_late":                t_late();
+    "assemble_wait":                t_wait();
+    "assemble_mask":                t_mask();
+    "assemble_release_order":       t_release_order();
+    "assemble_timeout_order":       t_timeout_order();
+    "assemble_timeout_exact":       t_timeout_exact();
+    "assemble_timeout_burst":       t_timeout_burst();
+    "assemble_free_full":           t_free_full();
+    "assemble_wait_move":           t_wait_move();
+    "assemble_stale":               t_stale();
+    "assemble_idle_gap":            t_idle_gap();
+    "assemble_idle_gap_all":        t_idle_gap_all();
+    "assemble_idle_gap_runs":       t_idle_gap_runs();
+    "assemble_seq_fresh_outside":   t_seq_fresh_outside();
+    "assemble_seq_back_timeout":    t_seq_back_timeout();
+    "assemble_seq_back_lowrate":    t_seq_back_lowrate();
+    "assemble_seq_outside_lowrate": t_seq_outside_lowrate();
+    "assemble_seq_outside_stale":   t_seq_outside_stale();
+    "assemble_seq_replay_two":      t_seq_replay_two();
+    "assemble_seq_pause256":        t_seq_pause256();
+    "assemble_vote_five":           t_vote_five();
+    "assemble_dup_closed":          t_dup_closed();
+    "assemble_vote_lapse":          t_vote_lapse();
+    "assemble_vote_keep":           t_vote_keep();
+    "assemble_vote_cycle":          t_vote_cycle();
+    "assemble_seq_backward":        t_seq_backward();
+    "assemble_seq_back_extra":      t_seq_back_extra();
+    "assemble_seq_back_aged":       t_seq_back_aged();
+    "assemble_seq_skip":            t_seq_skip();
+    "assemble_seq_damaged":         t_seq_damaged();
+    "assemble_seq_other":           t_seq_other();
+    "assemble_seq_outside":         t_seq_outside();
+    "assemble_seq_drop":            t_seq_drop();
+    "assemble_seq_aged":            t_seq_aged();
+    "assemble_seq_two_ecr":         t_seq_two_ecr();
+    "assemble_seq_reset_damage":    t_seq_reset_damage();
+    "assemble_seq_lost_ecr":        t_seq_lost_ecr();
+    "assemble_seq_silent":          t_seq_silent();
+    "assemble_seq_random_reduced":  t_seq_random(400);
+    "assemble_seq_random_full":     t_seq_random(200);
+    "assemble_seq_random_formal":   t_seq_random(400);
+    "assemble_reset":               t_reset();
+    "assemble_random_formal":       t_random(400);
+    "assemble_random_reduced":      t_random(300);
+    "assemble_random_full":         t_random(150);
+    default:                        check(1'b0, {"unknown scenario ", name});
   endcase
 endtask
