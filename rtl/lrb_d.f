@@ -5,7 +5,6 @@ rtl/lrb_ram_1p.sv
 rtl/lrb_fifo.sv
 rtl/lrb_rr_arb.sv
 rtl/lrb_rst_sync.sv
-rtl/lrb_link_rx_out.sv
 rtl/lrb_link_rx.sv
 rtl/lrb_page_write.sv
 rtl/lrb_page_free.sv

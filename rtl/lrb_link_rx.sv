@@ -47,10 +47,6 @@ module lrb_link_rx
   localparam logic [WCNT_W-1:0] MinCounted = WCNT_W'(FRAG_HDR_WORDS + FRAG_TRL_WORDS);
   localparam logic [UsedW-1:0] Capacity = UsedW'(Entries);
 
-  // Three output entries keep one pop per cycle. An accepted entry is freed
-  // one cycle late, and its refill from the RAM takes two more cycles.
-  localparam int unsigned OutDepth = 3;
-
   typedef enum logic [1:0] {
     TAIL_IDLE,
     TAIL_WAIT_FIRST,
@@ -114,12 +110,6 @@ module lrb_link_rx
   logic                                         garbage_mark_q;
   logic        [        WCNT_W-1:0]             received_q;
   logic        [        WCNT_W-1:0]             kept_q;
-  logic                                         at_max_q;
-  logic                                         short_q;
-  logic                                         at_min_q;
-  logic                                         at_bcid_q;
-  logic                                         stage_last_q;
-  logic                                         end_partial_q;
   rx_check_t                                    check_q;
   logic        [       TTYPE_W-1:0]             ttype_q;
   logic        [        L1ID_W-1:0]             l1id_q;
@@ -134,9 +124,7 @@ module lrb_link_rx
   logic        [          PtrW-1:0]             base_q;
 
   // FIFO bookkeeping
-  logic        [          PtrW-1:0]             wr_last_q;
-  logic        [          PtrW-1:0]             wr_next_q;
-  logic        [          PtrW-1:0]             wr_ptr;
+  logic        [          PtrW-1:0]             wr_ptr_q;
   logic        [          PtrW-1:0]             rd_ptr_q;
   logic        [        CountW-1:0]             count_q;
   logic        [        CountW-1:0]             count_up_q;
@@ -145,8 +133,8 @@ module lrb_link_rx
   logic        [        CountW-1:0]             ram_count_up_q;
   logic        [        CountW-1:0]             ram_count_down_q;
   logic                                         pop_read_q;
-  logic                                         flag_read_q;
-  logic                                         written_q;
+  logic        [               1:0]             out_count_q;
+  entry_t                                       out_q            [2];
 
   // Tail entry
   rx_tail_t                                     tail_q;
@@ -175,10 +163,8 @@ module lrb_link_rx
   logic        [         LaneW-1:0]             lane;
   logic                                         in_first;
 
-  // The FIFO count takes a write one cycle after the RAM, so the entry written
-  // last cycle is counted here by written_q.
   assign used = UsedW'(count_q) + UsedW'(first_alloc_q) + UsedW'(stage_alloc_q) +
-      UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE) + UsedW'(written_q);
+      UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE);
 
   // A fragment ends on its end word, or as truncated on a start word.
   assign finish = in_frag_q && (is_end || is_start);
@@ -186,7 +172,7 @@ module lrb_link_rx
   assign garbage_word = !in_frag_q && in_valid_q && in_enable_q && !is_start;
 
   assign stored_in = in_frag_q && is_word;
-  assign drop_over = stored_in && at_max_q;
+  assign drop_over = stored_in && (received_q == MaxStored);
   assign lane = kept_q[LaneW-1:0];
   assign in_first = (kept_q < WCNT_W'(WORDS_PER_BEAT));
   assign new_entry = (lane == '0);
@@ -210,24 +196,19 @@ module lrb_link_rx
 
   logic  [2:0] reserved;
   room_t       room_q;
-  room_t       room_now;
   logic        room_top;
 
   // One more entry shifts the flags down, one fewer shifts them up.
   assign room_top = (int'(count_q) + int'(RoomSteps) <= int'(Entries));
-
-  // The entry written last cycle shifts the flags by one instead of joining
-  // the sum of reservations. The top flag is then unknown and taken as full.
-  assign room_now = written_q ? {1'b0, room_q[RoomSteps-1:1]} : room_q;
 
   assign reserved = 3'(first_alloc_q) + 3'(stage_alloc_q) + 3'(tail_reserved_q) +
       3'(tail_state_q != TAIL_IDLE);
 
   always_comb begin
     if (kept_q == '0) begin
-      space_ok = room_now[reserved+3'd2];
+      space_ok = room_q[reserved+3'd2];
     end else if (new_entry) begin
-      space_ok = room_now[reserved+3'd1];
+      space_ok = room_q[reserved+3'd1];
     end else begin
       space_ok = 1'b1;
     end
@@ -247,8 +228,6 @@ module lrb_link_rx
   logic     [WORD_W-1:0] trailer_data;
   logic                  trailer_first;
   logic                  count_ok;
-  logic                  count_ok_q;
-  logic                  readback_armed_q;
   logic                  extract;
   logic                  readback;
   logic     [WCNT_W-1:0] status0_pos;
@@ -259,7 +238,7 @@ module lrb_link_rx
   logic                  status_two;
   rx_tail_t              tail_next;
 
-  assign frag_short = short_q;
+  assign frag_short = (kept_q < MinStored);
   assign frag_kept = finish && !frag_short;
 
   // Trailer words are the last three stored words.
@@ -267,24 +246,15 @@ module lrb_link_rx
   assign trailer_data = history_q[1];
   assign trailer_first = history_q[0][0];
 
-  function automatic logic counts_match(input logic [WORD_W-1:0] status,
-                                        input logic [WORD_W-1:0] data,
-                                        input logic [WCNT_W-1:0] kept);
-    return (kept >= MinCounted) && (status[WORD_W-1:WCNT_W] == '0) &&
-        (data[WORD_W-1:WCNT_W] == '0) &&
-        ((WCNT_W + 2)'(MinCounted) + (WCNT_W + 2)'(status[WCNT_W-1:0]) +
-         (WCNT_W + 2)'(data[WCNT_W-1:0]) == (WCNT_W + 2)'(kept));
-  endfunction
-
-  // The trailer count check is registered with the word that completes it.
-  // It decides the status read-back, which shares the RAM read port with the
-  // FIFO pop, so the adder is kept off the pop and the RAM count.
-  assign count_ok = count_ok_q;
+  assign count_ok = (kept_q >= MinCounted) &&
+      (trailer_status[WORD_W-1:WCNT_W] == '0) && (trailer_data[WORD_W-1:WCNT_W] == '0) &&
+      ((WCNT_W + 2)'(MinCounted) + (WCNT_W + 2)'(trailer_status[WCNT_W-1:0]) +
+       (WCNT_W + 2)'(trailer_data[WCNT_W-1:0]) == (WCNT_W + 2)'(kept_q));
 
   assign extract = count_ok && is_end && !check_q.oversize;
   assign status_one = (trailer_status[WCNT_W-1:0] != '0);
   assign status_two = (trailer_status[WCNT_W-1:1] != '0);
-  assign readback = finish && readback_armed_q && extract;
+  assign readback = frag_kept && extract && trailer_first && status_one;
 
   // Status block position when data comes first
   assign status0_pos = WCNT_W'(FRAG_HDR_WORDS) + trailer_data[WCNT_W-1:0];
@@ -317,69 +287,6 @@ module lrb_link_rx
   logic [WCNT_W-1:0] kept_next;
 
   assign kept_next = kept_q + 1'b1;
-
-  // Position flags of kept_q and received_q, registered with the counts so
-  // the write selects start from flops.
-  typedef struct packed {
-    logic short_frag;
-    logic at_min;
-    logic at_bcid;
-    logic stage_last;
-    logic end_partial;
-  } position_t;
-
-  function automatic position_t position_of(input logic [WCNT_W-1:0] kept);
-    position_t flags;
-    flags.short_frag = (kept < MinStored);
-    flags.at_min = (kept == MinStored);
-    flags.at_bcid = (kept == WCNT_W'(HDR_POS_BCID));
-    flags.stage_last  = (kept >= WCNT_W'(WORDS_PER_BEAT)) &&
-        (kept[LaneW-1:0] == LaneW'(WORDS_PER_BEAT - 1));
-    flags.end_partial = (kept > MinStored) && (kept[LaneW-1:0] != '0);
-    return flags;
-  endfunction
-
-  position_t position_next;
-
-  always_comb begin
-    if (begin_frag) begin
-      position_next = position_of('0);
-    end else if (keep_word) begin
-      position_next = position_of(kept_next);
-    end else begin
-      position_next = position_of(kept_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      {short_q, at_min_q, at_bcid_q, stage_last_q, end_partial_q} <= position_of('0);
-      at_max_q <= 1'b0;
-    end else begin
-      {short_q, at_min_q, at_bcid_q, stage_last_q, end_partial_q} <= position_next;
-      if (begin_frag) begin
-        at_max_q <= 1'b0;
-      end else if (stored_in && !drop_over) begin
-        at_max_q <= (received_q + 1'b1 == MaxStored);
-      end
-    end
-  end
-
-  // Read-back flags of the stored words so far, registered like the count
-  // check. The end word then only qualifies them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_ok_q       <= 1'b0;
-      readback_armed_q <= 1'b0;
-    end else if (begin_frag) begin
-      count_ok_q       <= 1'b0;
-      readback_armed_q <= 1'b0;
-    end else if (keep_word) begin
-      count_ok_q <= counts_match(history_q[1], history_q[0], kept_next);
-      readback_armed_q <= (kept_next >= MinStored) && in_data_q[0] &&
-          (history_q[1][WCNT_W-1:0] != '0);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,21 +383,6 @@ module lrb_link_rx
       history_q[0] <= in_data_q;
       history_q[1] <= history_q[0];
       history_q[2] <= history_q[1];
-      case (kept_q)
-        WCNT_W'(HDR_POS_L1ID):       l1id_q <= in_data_q;
-        WCNT_W'(HDR_POS_TTYPE):      ttype_q <= in_data_q[TTYPE_W-1:0];
-        WCNT_W'(FRAG_HDR_WORDS):     early_status_q[0] <= in_data_q;
-        WCNT_W'(FRAG_HDR_WORDS + 1): early_status_q[1] <= in_data_q;
-        default:                     ;
-      endcase
-    end
-  end
-
-  // Beats are captured without the space check. A word dropped for want of
-  // room always starts an entry, and the next kept word of that entry
-  // overwrites it, so the dropped word is never written.
-  always_ff @(posedge clk_i) begin
-    if (storable) begin
       if (in_first) begin
         first_beat_q[lane] <= in_data_q;
       end else if (new_entry) begin
@@ -499,6 +391,13 @@ module lrb_link_rx
       end else begin
         stage_beat_q[lane] <= in_data_q;
       end
+      case (kept_q)
+        WCNT_W'(HDR_POS_L1ID):       l1id_q <= in_data_q;
+        WCNT_W'(HDR_POS_TTYPE):      ttype_q <= in_data_q[TTYPE_W-1:0];
+        WCNT_W'(FRAG_HDR_WORDS):     early_status_q[0] <= in_data_q;
+        WCNT_W'(FRAG_HDR_WORDS + 1): early_status_q[1] <= in_data_q;
+        default:                     ;
+      endcase
     end
   end
 
@@ -524,13 +423,13 @@ module lrb_link_rx
   entry_t tail_entry;
   rx_tail_t tail_out;
 
-  assign first_write_end = frag_kept && at_min_q;
+  assign first_write_end = frag_kept && (kept_q == MinStored);
   // A word that completes an entry always has room, because its entry was
   // reserved by an earlier word. The writes are therefore decided without the
   // space check, which keeps that check off the RAM write and the pointers.
-  assign first_write = (storable && at_bcid_q) || first_write_end;
-  assign stage_write_full = storable && stage_last_q;
-  assign stage_write_end = frag_kept && end_partial_q;
+  assign first_write = (storable && kept_q == WCNT_W'(HDR_POS_BCID)) || first_write_end;
+  assign stage_write_full = storable && !in_first && (lane == LaneW'(WORDS_PER_BEAT - 1));
+  assign stage_write_end = frag_kept && (kept_q > MinStored) && (lane != '0);
   assign parser_write = first_write || stage_write_full || stage_write_end;
 
   always_comb begin
@@ -646,8 +545,8 @@ module lrb_link_rx
   // FIFO RAM and output stage
   // ==========================================================================
 
-  logic   [       1:0] out_held;
-  logic                accepted_q;
+  logic                pop;
+  logic   [       1:0] out_after_pop;
   logic                bypass;
   logic                pop_read;
   logic                ram_re;
@@ -655,18 +554,20 @@ module lrb_link_rx
   logic                out_load;
   entry_t              out_load_data;
   logic   [EntryW-1:0] ram_rdata_raw;
+  logic                written_q;
   entry_t              written_data_q;
 
-  // An entry accepted by the page writer leaves the output ring at once, and
-  // the FIFO count and RAM read take it one cycle later from accepted_q.
+  assign pop = entry_valid_o && entry_ready_i;
+  assign out_after_pop = out_count_q - 2'(pop);
+
   // Every entry is written to the RAM, also when it passes straight to the
   // output stage, because the status read-back may need it later. The
   // straight path starts from a copy of the write one cycle later, so the
   // space check and the write select stay off the output stage load. It is
-  // not taken into a full stage, and the entry is then read from the RAM.
-  assign bypass = written_q && (ram_count_q == '0) && !pop_read_q && (out_held < 2'(OutDepth));
-  assign pop_read = (ram_count_q != '0) && !readback_read &&
-      ((out_held + 2'(pop_read_q)) < 2'(OutDepth));
+  // not taken into a full stage that pops in the same cycle, which keeps the
+  // pop off the load enable. The entry is then read from the RAM instead.
+  assign bypass = written_q && (ram_count_q == '0) && !pop_read_q && (out_count_q < 2'd2);
+  assign pop_read = (ram_count_q != '0) && !readback_read && ((out_after_pop + 2'(pop_read_q)) < 2'd2);
   assign ram_re = pop_read || readback_read;
   assign ram_raddr = readback_read ? readback_addr : rd_ptr_q;
 
@@ -676,7 +577,7 @@ module lrb_link_rx
   ) u_fifo_ram (
       .clk_i  (clk_i),
       .we_i   (ram_we),
-      .waddr_i(wr_ptr),
+      .waddr_i(wr_ptr_q),
       .wdata_i(ram_wdata),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
@@ -685,14 +586,9 @@ module lrb_link_rx
 
   assign ram_rdata = entry_t'(ram_rdata_raw);
 
-  // The write pointer is formed from registers and the registered write, so
-  // the late write enable reaches no pointer flop.
-  assign wr_ptr = written_q ? wr_next_q : wr_last_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_last_q        <= '0;
-      wr_next_q        <= PtrW'(1);
+      wr_ptr_q         <= '0;
       rd_ptr_q         <= '0;
       count_q          <= '0;
       count_up_q       <= CountW'(1);
@@ -702,24 +598,23 @@ module lrb_link_rx
       ram_count_up_q   <= CountW'(1);
       ram_count_down_q <= '1;
       pop_read_q       <= 1'b0;
-      flag_read_q      <= 1'b0;
+      out_count_q      <= '0;
       written_q        <= 1'b0;
     end else begin
-      if (written_q) begin
-        wr_last_q <= wr_next_q;
-        wr_next_q <= wr_next_q + 1'b1;
+      if (ram_we) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop_read || bypass) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      // Each count keeps its neighbours in registers, so the write and pop
-      // only select. Synthesis otherwise shares one adder behind them.
-      if (written_q && !accepted_q) begin
+      // Each count keeps its neighbours in registers, so the late write and
+      // pop only select. Synthesis otherwise shares one adder behind them.
+      if (ram_we && !pop) begin
         count_q      <= count_up_q;
         count_up_q   <= count_up_q + 1'b1;
         count_down_q <= count_q;
         room_q       <= {room_top, room_q[RoomSteps-1:1]};
-      end else if (accepted_q && !written_q) begin
+      end else if (pop && !ram_we) begin
         count_q      <= count_down_q;
         count_up_q   <= count_q;
         count_down_q <= count_down_q - 1'b1;
@@ -735,7 +630,7 @@ module lrb_link_rx
         ram_count_down_q <= ram_count_down_q - 1'b1;
       end
       pop_read_q  <= pop_read;
-      flag_read_q <= pop_read;
+      out_count_q <= out_after_pop + 2'(out_load);
       written_q   <= ram_we;
     end
   end
@@ -745,41 +640,24 @@ module lrb_link_rx
   always_ff @(posedge clk_i) begin
     written_data_q <= ram_wdata;
     if (first_write) begin
-      base_q <= wr_ptr;
+      base_q <= wr_ptr_q;
     end
   end
 
   assign out_load = pop_read_q || bypass;
   assign out_load_data = pop_read_q ? ram_rdata : written_data_q;
 
-  // The head flags take their load from flag_read_q, a copy of pop_read_q.
-  // The original selects the whole entry, and its buffer tree is too slow
-  // for the flags.
-  logic flag_load;
-  logic flag_first;
-  logic flag_tail;
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      out_q[0] <= out_q[1];
+    end
+    if (out_load) begin
+      out_q[out_after_pop[0]] <= out_load_data;
+    end
+  end
 
-  assign flag_load = flag_read_q || (written_q && (ram_count_q == '0) && (out_held < 2'(OutDepth)));
-  assign flag_first = flag_read_q ? ram_rdata.first : written_data_q.first;
-  assign flag_tail = flag_read_q ? ram_rdata.tail : written_data_q.tail;
-
-  lrb_link_rx_out #(
-      .entry_t(entry_t),
-      .Depth  (OutDepth)
-  ) u_out (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_i       (out_load),
-      .load_data_i  (out_load_data),
-      .flag_load_i  (flag_load),
-      .flag_first_i (flag_first),
-      .flag_tail_i  (flag_tail),
-      .held_o       (out_held),
-      .accepted_o   (accepted_q),
-      .entry_valid_o(entry_valid_o),
-      .entry_ready_i(entry_ready_i),
-      .entry_o      (entry_o)
-  );
+  assign entry_valid_o = (out_count_q != '0);
+  assign entry_o = out_q[0];
 
   // ==========================================================================
   // XOFF and events
@@ -845,9 +723,9 @@ module lrb_link_rx
 
   a_count_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (CountW + 2)'(ram_count_q) + (CountW + 2)'(pop_read_q) + (CountW + 2)'(out_held) +
-      (CountW + 2)'(accepted_q) == (CountW + 2)'(count_q))
-  else $error("lrb_link_rx: RAM, read and output counts disagree with the FIFO count");
+      (CountW + 2)'(ram_count_q) + (CountW + 2)'(written_q) + (CountW + 2)'(pop_read_q) +
+      (CountW + 2)'(out_count_q) == (CountW + 2)'(count_q))
+  else $error("lrb_link_rx: RAM, write, read and output counts disagree with the FIFO count");
 
   a_room_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -860,32 +738,9 @@ module lrb_link_rx
       (first_write && !first_write_end) || stage_write_full |-> space_ok)
   else $error("lrb_link_rx: entry written from a word without room");
 
-  a_count_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_frag_q |-> count_ok_q == counts_match(
-      trailer_status, trailer_data, kept_q
-  ))
-  else $error("lrb_link_rx: registered trailer count check out of step");
-
-  a_readback_armed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_frag_q |-> readback_armed_q == (!frag_short && trailer_first && status_one))
-  else $error("lrb_link_rx: registered read-back flags out of step");
-
-  a_readback_same :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      readback == (frag_kept && extract && trailer_first && status_one))
-  else $error("lrb_link_rx: read-back decision disagrees with the fragment end");
-
-  a_position_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      {short_q, at_min_q, at_bcid_q, stage_last_q, end_partial_q} == position_of(
-      kept_q
-  ) && at_max_q == (received_q == MaxStored))
-  else $error("lrb_link_rx: registered position flags disagree with the word counts");
-
-  a_reserved_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved <= 3'(RoomSteps - 4))
-  else $error("lrb_link_rx: %0d entries reserved past the room flags", reserved);
+  a_load_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_load |-> out_count_q < 2'd2)
+  else $error("lrb_link_rx: output stage loaded while full");
 
   a_count_neighbours :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -895,6 +750,10 @@ module lrb_link_rx
       int'(count_q)
   ))
   else $error("lrb_link_rx: count neighbours or room flags out of step");
+
+  a_out_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_q <= 2'd2)
+  else $error("lrb_link_rx: output stage overflow");
 
   a_valid_has_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid_o |-> (count_q != '0))
@@ -918,14 +777,14 @@ module lrb_link_rx
 
   a_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_write_full || stage_write_end |-> wr_ptr == base_q + PtrW'(kept_q[WCNT_W-1:LaneW]))
+      stage_write_full || stage_write_end |-> wr_ptr_q == base_q + PtrW'(kept_q[WCNT_W-1:LaneW]))
   else $error("lrb_link_rx: stage entry not contiguous with its first entry");
 
   logic [PtrW-1:0] written_span;
   logic [PtrW-1:0] status0_offset;
   logic [PtrW-1:0] status1_offset;
 
-  assign written_span   = wr_ptr - base_q;
+  assign written_span   = wr_ptr_q - base_q;
   assign status0_offset = status0_addr - base_q;
   assign status1_offset = status1_addr - base_q;
 

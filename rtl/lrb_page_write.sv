@@ -254,11 +254,8 @@ module lrb_page_write
       end
     end
 
-    // The fragment context is loaded while its first entry waits at the head,
-    // not on the grant. The commit of the previous fragment was formed when
-    // its tail was taken, and the late grant stays off these enables.
     always_ff @(posedge clk_i) begin
-      if (head_data[k] && head_first[k]) begin
+      if (head_data[k] && head_first[k] && entry_ready_o[k]) begin
         l1id_q[k]  <= entry_i[k].l1id;
         bcid_q[k]  <= entry_i[k].bcid;
         pages_q[k] <= '0;
@@ -282,18 +279,11 @@ module lrb_page_write
   // Tail entries and commits
   // ==========================================================================
 
-  // A link's commit is not loaded while one of its commits is held here, so
-  // a block raised on its acceptance is seen in time. A second register takes
-  // a commit that meets a held one, and loading stops only while it is full.
-  // The commit ready then drives only these registers, and never the tail
-  // arbiter or the pops of the link FIFOs.
+  // A link's commit is not loaded in the cycle its previous one is taken,
+  // so a block raised on that acceptance is seen in time.
   logic                         out_valid_q;
   logic     [     LinkIdxW-1:0] out_link_q;
   commit_t                      out_q;
-  logic                         skid_valid_q;
-  logic     [     LinkIdxW-1:0] skid_link_q;
-  commit_t                      skid_q;
-  logic                         out_free;
   logic                         can_load;
   logic     [        Links-1:0] tail_req;
   logic     [        Links-1:0] tail_gnt;
@@ -310,13 +300,11 @@ module lrb_page_write
   rx_tail_t                     tail;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign can_load = !skid_valid_q;
-  assign out_free = !out_valid_q || commit_ready_i;
+  assign can_load = !out_valid_q || commit_ready_i;
 
   for (genvar k = 0; k < Links; k++) begin : g_tail
     assign tail_req[k] = head_valid[k] && head_tail[k] && !commit_block_i[k] &&
-        !(out_valid_q && out_link_q == LinkIdxW'(k)) &&
-        !(skid_valid_q && skid_link_q == LinkIdxW'(k));
+        !(out_valid_q && out_link_q == LinkIdxW'(k));
   end
 
   lrb_rr_arb #(
@@ -366,31 +354,16 @@ module lrb_page_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      if (out_free) begin
-        out_valid_q <= skid_valid_q || load;
-      end
-      if (skid_valid_q) begin
-        skid_valid_q <= !out_free;
-      end else begin
-        skid_valid_q <= load && !out_free;
-      end
+      out_valid_q <= 1'b0;
+    end else if (can_load) begin
+      out_valid_q <= tail_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_free && skid_valid_q) begin
-      out_q      <= skid_q;
-      out_link_q <= skid_link_q;
-    end else if (out_free && load) begin
+    if (load) begin
       out_q      <= commit_next;
       out_link_q <= tail_idx;
-    end
-    if (load) begin
-      skid_q      <= commit_next;
-      skid_link_q <= tail_idx;
     end
   end
 
@@ -410,11 +383,6 @@ module lrb_page_write
       commit_o
   ))
   else $error("lrb_page_write: commit withdrawn or changed before ready");
-
-  a_skid_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skid_valid_q |-> out_valid_q && skid_link_q != out_link_q && !load)
-  else $error("lrb_page_write: second commit register out of step");
 
   a_commit_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !commit_block_i[tail_idx])
