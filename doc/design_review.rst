@@ -182,7 +182,8 @@ gives the result of the make target named in it, on the design as it stands.
      - high
      - A released slot is taken as free when its tag lies outside the
        window of the out-of-sequence rules and the fragment's L1ID inside
-       it, and a vote frees every released slot but that of the voted L1ID.
+       it, and a vote frees every released slot whose tag lies a slot count
+       or more from the voted L1ID.
        This holds after a pause with no fragment at all, where the newest
        placed L1ID is as old as the tags, and after a pause of 255 ECRs,
        where the old tags lie in the next-ECR part of the new window. A tag
@@ -190,7 +191,8 @@ gives the result of the make target named in it, on the design as it stands.
        without an event in its slot, which costs that one event.
      - ``assemble_ecr128``, ``assemble_stale``, ``assemble_idle_gap``,
        ``assemble_idle_gap_all``, ``assemble_idle_gap_all16``,
-       ``assemble_idle_gap_runs``, ``top_ecr_stale_tags``, ``top_idle_gap``;
+       ``assemble_idle_gap_runs``, ``assemble_vote_keep``,
+       ``assemble_vote_cycle``, ``top_ecr_stale_tags``, ``top_idle_gap``;
        ``make model``
        (``slot_pipe``, ``slot_pipe_no_ageing``)
      - passed (``make test``); the 2\ :sup:`32` case is a known issue
@@ -255,7 +257,8 @@ gives the result of the make target named in it, on the design as it stands.
        fragment is L + 1 itself, which leaves it no event and drops it into
        ``WINDOW``. An L1ID equal to L is a duplicate. Behind an L that a
        damaged L1ID set, the slot rules still apply directly, so one forward-damaged fragment does not push
-       the good ones after it off their events.
+       the good ones after it off their events. Rows 21 and 22 later
+       narrowed when the held fragment goes to L + 1.
      - ``assemble_seq_backward``, ``assemble_seq_back_extra``,
        ``assemble_seq_back_aged``, ``assemble_seq_back_timeout``,
        ``assemble_seq_other``,
@@ -293,11 +296,17 @@ gives the result of the make target named in it, on the design as it stands.
        real event B + 10 arrives, links 0, 1 and 3 are late and link 2 is a
        duplicate. A candidate outside the window that lapses does the same.
      - high
-     - At the hold time-out or the candidate lapse, place the fragment at
-       L + 1 only into an open slot that already holds L + 1, and otherwise
-       drop it into ``WINDOW``.
-     - not built yet
-     - open, a known issue
+     - A fragment held behind L is placed at L + 1 only when an open slot
+       holding L + 1 reaches three quarters of its timeout before the hold
+       time-out, and is otherwise dropped into ``WINDOW`` with L unchanged.
+       A lapsed candidate, or one left by another candidate's vote, is never
+       placed at L + 1 and is dropped into ``WINDOW`` instead. A slot of
+       L + 1 that opens more than a quarter of ``TIMEOUT`` after the hold
+       began does not take the fragment, which is listed as a known issue.
+     - ``assemble_seq_back_timeout``, ``assemble_seq_back_lowrate``,
+       ``assemble_seq_outside_lowrate``, ``top_seq_behind_last``,
+       ``top_vote_skew``
+     - passed (``assemble_*`` unit tests and the named top-level tests)
    * - 22
      - Link 1 sends B to B + 4 and then repeats B + 3 and B + 4. Each is
        placed at L + 1, so L runs two events ahead and every later fragment
@@ -307,17 +316,19 @@ gives the result of the make target named in it, on the design as it stands.
      - Place a fragment held behind L at L + 1 only when the link's next
        fragment is newer than L + 1, and otherwise drop it into ``WINDOW``
        and leave L unchanged.
-     - not built yet
-     - open, a known issue
+     - ``assemble_seq_replay_two``, ``assemble_seq_pause256``,
+       ``top_seq_backward``
+     - passed (``assemble_*`` unit tests and the named top-level tests)
    * - 23
      - Link 1 has L = B + 4 and receives a stale fragment B - 0x400 and then
        the real B + 5. The stale one is judged without a vote and placed at
        B + 5 with EVMM, and the real B + 5 is dropped as a duplicate.
      - medium
      - Apply the next-fragment test of row 22 to a candidate judged without
-       a vote.
-     - not built yet
-     - open, a known issue
+       a vote. On a link that is not fresh, a candidate whose next fragment
+       is not newer than L + 1 is dropped into ``WINDOW``.
+     - ``assemble_seq_outside_stale``
+     - passed (``assemble_*`` unit tests)
    * - 24
      - After a flush the first fragment of link k is B + k. Links 0 to 3
        fill the four vote candidates, and links 4 to 15 find no room and
@@ -325,8 +336,8 @@ gives the result of the make target named in it, on the design as it stands.
        up to ``TIMEOUT``.
      - medium
      - Keep one candidate per link, and state the outcome in section 5.3.
-     - not built yet
-     - open, a known issue
+     - ``assemble_vote_five``
+     - fails, a known issue
    * - 25
      - Section 9.6 says a record that leaves while ``REQ_CTRL.ENABLE`` is 0
        sends no request, but section 9.8 samples ENABLE when the record's

@@ -428,13 +428,17 @@ being placed, and the link's FIFO and XOFF absorb the wait. The fragment is
 placed as soon as its slot is released or the oldest open L1ID moves on.
 
 A released slot is taken as free when X lies inside the window of section
-5.3 and the slot's tag lies outside it. When G is taken by the vote, every
-released slot becomes free except the slot of the voted L1ID, and that one
-is free for the voted fragment unless its tag equals X. A released tag is
-therefore compared with X only when both lie in one window, and an old tag
-never counts as newer than a new L1ID, however long the slot or the whole
-block has been idle. A tag can still equal an L1ID exactly 2^32 later, when
-no event has used its slot for 256 ECRs, and that one event is then late.
+5.3 and the slot's tag lies outside it. When G is taken by the vote at the
+L1ID V, every slot released at that moment is judged against V until it
+opens again. Such a slot is also free when its tag is the slot count or more
+away from V in either direction. Otherwise it keeps its tag, so a copy of an
+event already emitted near V is late and the event still leaves as one
+record. The slot of V itself is therefore free for the voted fragment unless
+its tag equals V. A later vote judges every released slot again against its
+own L1ID. An old tag never counts as newer than a new L1ID, however long the
+slot or the whole block has been idle. A tag can still equal an L1ID exactly
+2^32 later, when no event has used its slot for 256 ECRs, and that one event
+is then late.
 
 Three further rules keep one stale fragment from stalling the block. A
 fragment older than the oldest open L1ID and at least one slot count behind
@@ -508,12 +512,15 @@ slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
 skip is never held past the event's own timeout.
 
 A fragment held behind L is resolved by the link's next fragment as well.
-If that carries L + 1, the held fragment belongs to no event of its link and
-is dropped and counted in ``WINDOW``. Any other next L1ID places the held
-fragment at L + 1 with EVMM before the next fragment is judged. It is also
-placed at L + 1 with EVMM when an open slot holding L + 1 reaches three
-quarters of its timeout, or once ``TIMEOUT`` cycles have passed since it was
-held, so a link that stops after it does not keep its pages.
+If that is newer than L + 1, the held fragment is placed at L + 1 with EVMM
+before the next fragment is judged. Any other next L1ID shows that the link
+replayed or restarted behind L, and the held fragment is then dropped and
+counted in ``WINDOW`` with L left unchanged. The held fragment is also placed
+at L + 1 with EVMM when an open slot holding L + 1 reaches three quarters of
+its timeout. If neither has happened once ``TIMEOUT`` cycles have passed
+since it was held, it is dropped and counted in ``WINDOW``. It never opens
+the slot of L + 1, because the real event would then be late on every other
+link.
 
 A fragment becomes a candidate if its link is enabled and X is outside the
 window, in either direction, or G is unset. The block keeps four candidate
@@ -521,9 +528,13 @@ L1IDs and the links holding each. When those links are more than half of the
 enabled links, G takes the L1ID, each of those links sets L to it, their
 fragments are placed there without EVMM, and every other candidate is judged
 again without a vote. The vote also clears the value G had before its last
-ECR step. A link whose next fragment carries its candidate plus one, or
-arrives while G is unset, waits for the vote. Any other next fragment has the
-candidate judged again without a vote first. A candidate lapses once
+ECR step, and the released slots are from then on judged against the voted
+L1ID as section 5.1 states. A link whose next fragment carries its
+candidate plus one, or arrives while G is unset, waits for the vote. Any other next fragment has the
+candidate judged again without a vote first, except on a link that is not
+fresh when the next fragment is not newer than L + 1. The candidate is then
+stale, and it is dropped and counted in ``WINDOW`` so that it cannot take
+L + 1 from the fragment behind it. A candidate lapses once
 ``TIMEOUT`` cycles (section 5.4) have passed since the decision that entered
 it, and is then judged again without a vote. The reset ``TIMEOUT`` of 150 us is above
 the 100 us skew of the reference documents, so a vote is never cut short
@@ -537,6 +548,10 @@ otherwise dropped and counted in ``WINDOW``, because the L of a fresh link is
 stale. Inside the window such a fragment is placed at its own L1ID with EVMM
 if it is ahead of L + 1, and at L + 1 with EVMM at once if it is behind an L
 that is not marked. While G is unset it is placed at its own L1ID and sets G.
+A candidate that lapsed, or that was left when another candidate took G, is
+never placed at L + 1. Where these rules would place it there, it is dropped
+and counted in ``WINDOW``, because nothing shows that its link lost L + 1 and
+it would otherwise open that slot alone.
 After reset and after a flush the first fragments wait for the vote, so one
 damaged first fragment cannot lock the other links out.
 
@@ -723,6 +738,16 @@ record. When no node is eligible, records wait. A reassignment (section
 reassignment is pending. The new node of a reassignment is held to the same
 rule as a record: it is eligible in the cycle in which it is charged.
 
+A record's node is fixed and charged at its pick, and its handle and
+dispatch time (section 8.2) are taken when its decision entry is allocated
+after the pick. Nodes are picked for at most three records ahead of the
+record stream, so a record is picked after the first beat of the third
+record before it was accepted. While the record stream is held, a pick can
+precede the record's first beat by any number of cycles. A node that is
+declared dead, disabled or given a lower credit limit after the pick still
+receives the record. The record is then outstanding on that node like any
+other, and the sweep reassigns or forces it when it is overdue (section 8.3).
+
 A weight change recomputes the node's load from its outstanding count with
 one shared multiplier, so the load never drifts. An idle node takes the new
 weight at once. A busy node's load is recomputed within about fourteen
@@ -850,20 +875,23 @@ The pass times that follow from these rules are listed below.
 A pair whose two entries are both overdue when it is read adds three cycles
 to these figures.
 
-In reassign mode an overdue entry is deferred. The sweep reads already
-behind it are cancelled, the sweep stops and records wait until its retry,
-which reads the entry again. In the retry's check cycle the new node is
-chosen, the eligible node of lowest load other than the entry's own, ties to
-the lowest number, and that node is charged its credit in the same cycle. A
-node disabled, dead or at its credit limit in that cycle is never chosen. The
-old node's credit is returned, with a miss, one cycle later, so for one cycle
-the event holds a credit on both nodes. The entry's generation is
-incremented, its dispatch time restarts, the reassignment counts against
-``MAX_REASSIGN`` and a reassignment notice for the new node enters a
-two-entry buffer in the cycle after the charge. The sweep then continues
-with the next handle. A deferred entry is moved or forced at its retry even
-if ``OVERDUE`` was raised meanwhile, and a retry finds nothing to do if a
-decision freed the entry first.
+In reassign mode an overdue entry is deferred. The sweep reads already behind
+it are cancelled, the sweep stops and records wait until its retry, which
+reads the entry again. In the retry's check cycle the new node is chosen, the
+eligible node of lowest load other than the entry's own, ties to the lowest
+number, and that node is charged its credit in the same cycle. A node
+disabled, dead or at its credit limit in that cycle is never chosen. The
+candidates come from the selection pipeline of section 7, so a node that
+became eligible within the selection latency before the check cycle is not yet
+seen, and the entry can then be forced although that node is eligible. The old
+node's credit is returned, with a miss, one cycle later, so for one cycle the
+event holds a credit on both nodes. The entry's generation is incremented, its
+dispatch time restarts, the reassignment counts against ``MAX_REASSIGN`` and a
+reassignment notice for the new node enters a two-entry buffer in the cycle
+after the charge. The sweep then continues with the next handle. A deferred
+entry is moved or forced at its retry even if ``OVERDUE`` was raised
+meanwhile, and a retry finds nothing to do if a decision freed the entry
+first.
 
 If no other node is eligible at the retry, or after ``MAX_REASSIGN``
 reassignments (2 at reset), or in force-accept mode, a forced accept is
@@ -875,6 +903,15 @@ until software revives it through ``NODE_REVIVE``. A ``DEAD_MISSES`` of zero
 declares a node dead at its first miss. The miss count saturates at 255. A
 forwarded decision from a node clears its miss count without reviving it, and
 a revival clears it too.
+
+The new node and the test for another eligible node use the dispatcher's
+state in the retry's check cycle. That state counts records already picked
+but not yet presented and notices not yet presented. A notice waits in its
+buffer while the record stream is held, and the retries wait with it because
+they need room for a notice. A forced accept leaves on the decision stream,
+which a held record stream does not stop. It is therefore not ordered
+against the notices and records around it, and it can declare a node dead
+before a record picked for that node is presented (section 7).
 
 8.4 Bounds
 ----------
@@ -1212,6 +1249,9 @@ below.
      - The test uses the mask of the cycle in which the sweep visits the slot
    * - A revival and a miss of one node in one cycle
      - The revival wins
+   * - A record pick and a later death, disable or credit change of its
+       node, before the record's first beat
+     - The record goes to the node of the pick (section 7)
    * - A reassignment and a record pick
      - Never in one cycle. The record waits
    * - A decision, a retry and the sweep wanting one table cycle

@@ -838,6 +838,22 @@ module lrb_record
       {emit_start, notice_fire, emit_hdr1, emit_hdr2, rd_fire}
   ))
   else $error("lrb_record: two beats pushed in one cycle");
+
+  // Records picked and not yet past their first beat
+  logic [2:0] picked_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_ahead_q <= '0;
+    end else begin
+      picked_ahead_q <= picked_ahead_q + 3'(grant_fire) -
+          3'(rec_tvalid_o && rec_tready_i && out_head.record && out_head.side.first);
+    end
+  end
+
+  a_pick_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked_ahead_q <= 3'd3)
+  else $error("lrb_record: %0d records picked ahead of the record stream", picked_ahead_q);
 `endif
 
 endmodule

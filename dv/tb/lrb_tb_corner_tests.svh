@@ -217,8 +217,8 @@ endtask
 // top_seq_behind_last
 // ============================================================================
 
-// A fragment behind L is placed at L + 1 at once, also when nothing follows
-// it on its link, and that event then times out with only this link
+// A fragment behind L that nothing follows on its link is dropped after the
+// timeout. It opens no event, and the link's next event is placed normally.
 task automatic test_seq_behind_last();
   event_opts_t opts;
   logic [L1ID_W-1:0] base;
@@ -236,17 +236,23 @@ task automatic test_seq_behind_last();
   build_event(base + 3, opts, words);
   push_job(7 % LINKS, JOB_SEND, words[7%LINKS]);
   drain(100000);
+  tb_check(!find_record(base + 10, info), $sformatf(
+           "event 0x%08h opened by the fragment behind L", base + 10));
+
+  send_event(base + 10, opts);
+  drain();
 
   tb_check(find_record(base + 10, info
-           ) && info.tout && info.present == MAX_LINKS'(1) << 7 && info.summary[7][ES_EVMM],
-           $sformatf(
-           "event 0x%08h: tout %0b present 0x%04h, link 7 summary 0x%02h",
+           ) && !info.tout && info.missing == '0 && !info.summary[7][ES_EVMM], $sformatf(
+           "event 0x%08h: tout %0b missing 0x%04h, link 7 summary 0x%02h",
            base + 10,
            info.tout,
-           info.present,
+           info.missing,
            info.summary[7]
            ));
-  expect_link_counter(7, LC_EVMM, 1);
+  tb_check(model.records.size() == 11, $sformatf("%0d records of 11", model.records.size()));
+  expect_link_counter(7, LC_WINDOW, 1);
+  expect_link_counter(7, LC_EVMM, 0);
   check_quiet_registers(1'b0);
 endtask
 
@@ -354,13 +360,12 @@ task automatic test_vote_skew();
   end
   check_quiet_registers(1'b0);
 
-  // A lone candidate lapses TIMEOUT cycles after it entered and goes to
-  // L + 1 with EVMM, whose slot then times out in turn
+  // A lone candidate lapses TIMEOUT cycles after it entered and is dropped.
+  // It opens no slot, and the next event is complete on every link.
   begin
     link_word_q_t words[LINKS];
     rec_info_t info;
     logic [L1ID_W-1:0] next;
-    longint unsigned sent_at;
     longint unsigned timeout_cycles;
     timeout_cycles = 20000;
     next = 32'h0700_0000 + events_n;
@@ -368,24 +373,23 @@ task automatic test_vote_skew();
     build_event(32'h0900_0000, opts, words);
     push_job(0, JOB_SEND, words[0]);
     wait_links();
-    sent_at = cycle;
+    repeat (timeout_cycles - 2000) @(posedge clk);
+    expect_link_counter(0, LC_WINDOW, 0);
     drain(4 * timeout_cycles);
-    tb_check(find_record(next, info) && info.tout && info.present == 1 && info.summary[0][ES_EVMM],
-             $sformatf(
-             "event 0x%08h: tout %0b present 0x%04h, link 0 summary 0x%02h",
+    expect_link_counter(0, LC_WINDOW, 1);
+    tb_check(!find_record(next, info), $sformatf("event 0x%08h opened by the lapsed candidate", next
+             ));
+
+    send_event(next, opts);
+    drain();
+    tb_check(find_record(next, info
+             ) && !info.tout && info.missing == '0 && !info.summary[0][ES_EVMM], $sformatf(
+             "event 0x%08h: tout %0b missing 0x%04h, link 0 summary 0x%02h",
              next,
              info.tout,
-             info.present,
+             info.missing,
              info.summary[0]
              ));
-    tb_check(
-        info.cycle + 200 >= sent_at + 2 * timeout_cycles &&
-                 info.cycle <= sent_at + 2 * timeout_cycles + 2000,
-        $sformatf(
-        "lapsed candidate left %0d cycles after it was sent, expected about %0d",
-        info.cycle - sent_at,
-        2 * timeout_cycles
-        ));
   end
   check_quiet_registers(1'b0);
 endtask

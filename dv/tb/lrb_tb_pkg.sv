@@ -147,6 +147,11 @@ package lrb_tb_pkg;
   localparam longint unsigned RELEASE_MARGIN = 0;
   localparam longint unsigned ORDER_MARGIN = 96;
 
+  // A held record or request stream hides picks and credit charges from the
+  // model, so the choice made at a retry is judged only when neither stream
+  // nor the decisions moved for this long before and after it.
+  localparam longint unsigned VIEW_SETTLE = 2048;
+
   // ==========================================================================
   // Transactions
   // ==========================================================================
@@ -195,6 +200,14 @@ package lrb_tb_pkg;
     bit                forced;
     longint unsigned   cycle;
   } overdue_info_t;
+
+  // Retry outcome waiting for the dispatch view to settle
+  typedef struct {
+    longint unsigned cycle;
+    bit              forced;
+    bit              ok;
+    string           text;
+  } view_check_t;
 
   // Record selected for a monitor copy
   typedef enum int {
@@ -326,6 +339,7 @@ package lrb_tb_pkg;
   typedef enum int {
     HOLD_NONE,
     HOLD_AHEAD,
+    HOLD_BACK,
     HOLD_CANDIDATE
   } hold_e;
 
@@ -380,6 +394,8 @@ package lrb_tb_pkg;
     // Slots and events
     bit slot_used[];
     logic [L1ID_W-1:0] slot_tag[];
+    bit slot_voted[];
+    logic [L1ID_W-1:0] voted_l1id;
     bit newest_valid;
     logic [L1ID_W-1:0] newest;
     tb_event events[bit [L1ID_W-1:0]];
@@ -405,6 +421,31 @@ package lrb_tb_pkg;
     int unsigned node_misses[MAX_NODES];
     overdue_info_t overdue_log[$];
     longint unsigned last_dec_activity = 0;
+
+    // A record is picked after the first beat of the third record before
+    // it was accepted, so a node that died since then may still receive it
+    longint unsigned dead_at[MAX_NODES];
+    bit forced_miss[MAX_NODES];
+    longint unsigned first_beats[$];
+    longint unsigned late_dead_records = 0;
+
+    // Retry outcomes judged against a settled view
+    longint unsigned view_moved = 0;
+    longint unsigned last_notice = 0;
+    longint unsigned last_forced = 0;
+    view_check_t view_pending[$];
+    longint unsigned views_judged = 0;
+    longint unsigned views_dropped = 0;
+
+    // Cycles in which the record or request stream was stalled. The sweep
+    // waits for notice room meanwhile, so they extend the overdue bound.
+    longint unsigned stream_blocked = 0;
+    longint unsigned blocked_at[int unsigned];
+
+    // The block stamps an entry at its pick or retry, which the held
+    // stream can put well before the model sees it
+    longint unsigned stamp_slack[int unsigned];
+    longint unsigned blocked_hist[$];
 
     // Targets of records and notices against NODE_CFG
     longint unsigned node_cfg_written[MAX_NODES];
@@ -441,6 +482,7 @@ package lrb_tb_pkg;
       this.slots = cfg.slots;
       slot_used  = new[cfg.slots];
       slot_tag   = new[cfg.slots];
+      slot_voted = new[cfg.slots];
       log        = new(cfg);
       pin_reset();
     endfunction
@@ -487,9 +529,11 @@ package lrb_tb_pkg;
       ref_prev_valid = 1'b0;
       ref_prev       = '0;
       foreach (slot_used[s]) begin
-        slot_used[s] = 1'b0;
-        slot_tag[s]  = '0;
+        slot_used[s]  = 1'b0;
+        slot_tag[s]   = '0;
+        slot_voted[s] = 1'b0;
       end
+      voted_l1id = '0;
       newest_valid = 1'b0;
       newest       = '0;
       events.delete();
@@ -500,7 +544,14 @@ package lrb_tb_pkg;
       foreach (node_alive[n]) begin
         node_alive[n]  = 1'b1;
         node_misses[n] = 0;
+        dead_at[n]     = 0;
+        forced_miss[n] = 1'b0;
       end
+      first_beats.delete();
+      blocked_at.delete();
+      stamp_slack.delete();
+      views_dropped += view_pending.size();
+      view_pending.delete();
       mon_count = 0;
       mon_written_hi = 0;
       mon_written_lo = 0;
@@ -953,9 +1004,19 @@ package lrb_tb_pkg;
       end
     endfunction
 
+    // Fragment held behind L, placed at L + 1 only when the next one is newer
+    function void resolve_back(int k, logic [L1ID_W-1:0] next_l1id, longint unsigned now);
+      tb_frag h;
+      h = held[k];
+      hold_kind[k] = HOLD_NONE;
+      held[k] = null;
+      if (serial_newer(next_l1id, last_l1id[k] + 1)) place_next(h, now, 1'b1);
+      else drop_window(h, now);
+    endfunction
+
     // The rules in table order. Without a vote, a fragment outside the
     // window goes to L + 1 and one ahead of L + 1 is placed at once.
-    function void judge_rules(tb_frag frag, bit vote, longint unsigned now);
+    function void judge_rules(tb_frag frag, bit vote, longint unsigned now, bit lapsed = 1'b0);
       int k;
       logic [L1ID_W-1:0] x;
       logic [L1ID_W-1:0] last;
@@ -976,7 +1037,8 @@ package lrb_tb_pkg;
           place_in_sequence(frag, now);
         end else begin
           note($sformatf("link %0d 0x%08h outside the window, judged without a vote", k, x));
-          place_next(frag, now, !vote);
+          if (lapsed) drop_window(frag, now);
+          else place_next(frag, now, !vote);
         end
       end else if (serial_newer(x, last + 1)) begin
         if (vote) begin
@@ -993,7 +1055,16 @@ package lrb_tb_pkg;
         note($sformatf("link %0d repeats its last L1ID 0x%08h", k, x));
       end else if (!last_marked[k]) begin
         note($sformatf("link %0d 0x%08h behind 0x%08h, damaged", k, x, last));
-        place_next(frag, now, !vote);
+        if (vote && last_valid[k] && in_window(last + 1)) begin
+          // The hold time is kept in cand_since
+          hold_kind[k]  = HOLD_BACK;
+          held[k]       = frag;
+          cand_since[k] = now;
+        end else if (lapsed) begin
+          drop_window(frag, now);
+        end else begin
+          place_next(frag, now, !vote);
+        end
       end else begin
         place(frag, x, 1'b0, now, !vote);
       end
@@ -1014,13 +1085,22 @@ package lrb_tb_pkg;
       try_acquire(frag.l1id, now);
     endfunction
 
-    // A candidate that no vote took, judged again
-    function void rejudge_candidate(int k, longint unsigned now);
+    // A candidate that no vote took, judged again. A lapsed one never takes
+    // L + 1.
+    function void rejudge_candidate(int k, longint unsigned now, bit lapsed = 1'b1);
       tb_frag h;
       h = held[k];
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
-      judge_rules(h, 1'b0, now);
+      judge_rules(h, 1'b0, now, lapsed);
+    endfunction
+
+    function void drop_candidate(int k, longint unsigned now);
+      tb_frag h;
+      h = held[k];
+      hold_kind[k] = HOLD_NONE;
+      held[k] = null;
+      drop_window(h, now);
     endfunction
 
     // Fragments that waited behind a candidate, in arrival order
@@ -1045,10 +1125,12 @@ package lrb_tb_pkg;
       note($sformatf("reference acquired at 0x%08h by %0d links", l1id, agree));
       set_reference(l1id, 1'b1);
 
-      // The vote frees every released slot but one that holds the voted L1ID
+      // Every released slot is judged against the voted L1ID until it opens
+      // again, and is free when its tag lies outside that L1ID's window
       foreach (slot_used[s]) begin
-        if (slot_used[s] && !events.exists(slot_tag[s]) && slot_tag[s] != l1id) slot_used[s] = 1'b0;
+        if (slot_used[s] && !events.exists(slot_tag[s])) slot_voted[s] = 1'b1;
       end
+      voted_l1id = l1id;
       for (int k = 0; k < links; k++) begin
         if (hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) begin
           tb_frag h;
@@ -1075,9 +1157,16 @@ package lrb_tb_pkg;
           waiting[k].push_back(frag);
           return;
         end
-        rejudge_candidate(k, now);
+        if (!is_fresh(k) && !serial_newer(frag.l1id, last_l1id[k] + 1)) begin
+          // Stale candidate, because the next fragment does not skip L + 1
+          drop_candidate(k, now);
+        end else begin
+          rejudge_candidate(k, now, 1'b0);
+        end
       end else if (hold_kind[k] == HOLD_AHEAD) begin
         resolve_ahead(k, frag.l1id, now);
+      end else if (hold_kind[k] == HOLD_BACK) begin
+        resolve_back(k, frag.l1id, now);
       end
       judge_rules(frag, 1'b1, now);
     endfunction
@@ -1105,6 +1194,7 @@ package lrb_tb_pkg;
     function bit slot_free(int unsigned s, logic [L1ID_W-1:0] x);
       if (!slot_used[s]) return 1'b1;
       if (events.exists(slot_tag[s])) return 1'b0;
+      if (slot_voted[s] && !near(slot_tag[s], voted_l1id)) return 1'b1;
       return in_window(x) && !in_window(slot_tag[s]);
     endfunction
 
@@ -1166,8 +1256,9 @@ package lrb_tb_pkg;
       count_placed(frag, 1);
       log_placed(frag, now);
       events[x]    = ev;
-      slot_used[s] = 1'b1;
-      slot_tag[s]  = x;
+      slot_used[s]  = 1'b1;
+      slot_tag[s]   = x;
+      slot_voted[s] = 1'b0;
       opened++;
       note($sformatf("link %0d opens 0x%08h at %0d", k, x, now));
       completion_test(ev, now);
@@ -1192,6 +1283,11 @@ package lrb_tb_pkg;
     function void tick(longint unsigned now);
       if (in_reset || flush_pending) return;
       if (now % 1024 == 0) overdue_tick(now);
+      if (now % 256 == 0) begin
+        blocked_hist.push_back(stream_blocked);
+        if (blocked_hist.size() > 512) void'(blocked_hist.pop_front());
+      end
+      view_commit(now, 1'b0);
       for (int k = 0; k < links; k++) begin
         if (hold_kind[k] == HOLD_AHEAD) begin
           logic [L1ID_W-1:0] x;
@@ -1207,6 +1303,26 @@ package lrb_tb_pkg;
             set_last(k, x, 1'b0);
             note($sformatf("link %0d hold of 0x%08h released at %0d", k, x, now));
             place(h, x, 1'b0, now, 1'b1);
+          end
+        end else if (hold_kind[k] == HOLD_BACK) begin
+          logic [L1ID_W-1:0] x;
+          x = last_l1id[k] + 1;
+          if (events.exists(
+                  x
+              ) && !events[x].closed &&
+                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
+            tb_frag h;
+            h = held[k];
+            hold_kind[k] = HOLD_NONE;
+            held[k] = null;
+            note($sformatf("link %0d fragment behind L released into 0x%08h at %0d", k, x, now));
+            place_next(h, now, 1'b1);
+          end else if (now >= cand_since[k] + timeout()) begin
+            tb_frag h;
+            h = held[k];
+            hold_kind[k] = HOLD_NONE;
+            held[k] = null;
+            drop_window(h, now);
           end
         end else if (hold_kind[k] == HOLD_CANDIDATE && now >= cand_since[k] + timeout()) begin
           note($sformatf("link %0d candidate 0x%08h lapses at %0d", k, held[k].l1id, now));
@@ -1642,10 +1758,34 @@ package lrb_tb_pkg;
     function void dispatched(logic [L1ID_W-1:0] l1id, rec_hdr0_t hdr, logic [NODE_W-1:0] node,
                              longint unsigned now);
       int unsigned h;
+      longint unsigned pick_floor;
       h = hdr.handle;
+      pick_floor = (first_beats.size() >= 3) ? first_beats[first_beats.size()-3] : 0;
+      first_beats.push_back(now);
+      if (first_beats.size() > 3) void'(first_beats.pop_front());
+      view_activity(now);
       check(node < cfg.nodes, $sformatf("record 0x%08h to node %0d", l1id, node));
-      check(node_alive[node], $sformatf("record 0x%08h to dead node %0d", l1id, node));
-      check_target(node, $sformatf("record 0x%08h", l1id), now);
+
+      // The model declares a death no earlier than the block does
+      if (!node_alive[node] && dead_at[node] >= pick_floor) begin
+        late_dead_records++;
+        note($sformatf(
+             "record 0x%08h to node %0d, dead since %0d and picked after %0d",
+             l1id,
+             node,
+             dead_at[node],
+             pick_floor
+             ));
+      end else begin
+        check(node_alive[node], $sformatf(
+              "record 0x%08h to node %0d, dead since %0d, picked after %0d",
+              l1id,
+              node,
+              dead_at[node],
+              pick_floor
+              ));
+      end
+      check_target(node, $sformatf("record 0x%08h", l1id), pick_floor);
       check(h < cfg.handles, $sformatf("record 0x%08h handle %0d beyond the table", l1id, h));
       if (entries.exists(h) && entries[h].valid) begin
         fail($sformatf(
@@ -1666,6 +1806,9 @@ package lrb_tb_pkg;
           reassigns: 0,
           late_reported: 1'b0
       };
+      blocked_at[h] = stream_blocked;
+      stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
+      if (now - pick_floor < stamp_slack[h]) stamp_slack[h] = now - pick_floor;
       outstanding[node]++;
       last_dec_activity = now;
       log.dispatched(node);
@@ -1817,11 +1960,67 @@ package lrb_tb_pkg;
       return best;
     endfunction
 
+    function void stream_stalled(longint unsigned now);
+      stream_blocked++;
+      view_activity(now);
+    endfunction
+
+    // Stalled cycles in the last span cycles, sampled every 256 cycles
+    function longint unsigned blocked_within(longint unsigned span, longint unsigned now);
+      int unsigned back;
+      back = int'(span / 256) + 1;
+      if (back >= blocked_hist.size()) return stream_blocked;
+      return stream_blocked - blocked_hist[blocked_hist.size()-back];
+    endfunction
+
+    // Any move of the streams or decisions that can hide a pick or charge
+    function void view_activity(longint unsigned now);
+      view_moved = now;
+      view_drop(1'b0, now);
+      view_drop(1'b1, now);
+    endfunction
+
+    function void view_drop(bit forced, longint unsigned now);
+      view_check_t kept[$];
+      foreach (view_pending[i]) begin
+        if (view_pending[i].forced == forced && view_pending[i].cycle <= now) views_dropped++;
+        else kept.push_back(view_pending[i]);
+      end
+      view_pending = kept;
+    endfunction
+
+    // A retry outcome stands if the view was still on both sides of it.
+    // Notices and forced accepts are each in order among themselves, but
+    // not against each other.
+    function void view_judge(bit forced, bit ok, string text, longint unsigned now);
+      longint unsigned moved;
+      moved = (view_moved > last_dec_activity) ? view_moved : last_dec_activity;
+      if (forced && last_notice > moved) moved = last_notice;
+      if (!forced && last_forced > moved) moved = last_forced;
+      if (now <= moved + VIEW_SETTLE) begin
+        views_dropped++;
+        return;
+      end
+      view_pending.push_back('{cycle: now, forced: forced, ok: ok, text: text});
+    endfunction
+
+    // With final_pass set nothing is left in flight, so every outcome
+    // still waiting is judged
+    function void view_commit(longint unsigned now, bit final_pass);
+      while (view_pending.size() > 0 &&
+             (final_pass || now > view_pending[0].cycle + VIEW_SETTLE)) begin
+        views_judged++;
+        check(view_pending[0].ok, view_pending[0].text);
+        void'(view_pending.pop_front());
+      end
+    endfunction
+
     function void node_missed(int unsigned n, longint unsigned now);
       if (node_misses[n] < 255) node_misses[n]++;
       log.missed(n);
       if (node_misses[n] >= dead_misses() && node_alive[n]) begin
         node_alive[n] = 1'b0;
+        dead_at[n] = now;
         log.node_dead(n, now);
         note($sformatf("node %0d dead after %0d misses at %0d", n, node_misses[n], now));
       end
@@ -1832,7 +2031,7 @@ package lrb_tb_pkg;
         fail($sformatf("%s for handle %0d, which holds no event", what, h));
         return 1'b0;
       end
-      check(now - entries[h].t_assign + 64 >= overdue_min_age(), $sformatf(
+      check(now - entries[h].t_assign + 64 + stamp_slack[h] >= overdue_min_age(), $sformatf(
             "%s for handle %0d (L1ID 0x%08h) %0d cycles after its dispatch, overdue from %0d",
             what,
             h,
@@ -1881,26 +2080,31 @@ package lrb_tb_pkg;
             ));
       check(new_node != old_node, $sformatf(
             "notice for handle %0d reassigns it to its own node %0d", h, old_node));
-      check(new_node < cfg.nodes && node_alive[new_node], $sformatf(
-            "notice for handle %0d to node %0d, which is dead", h, new_node));
+      check(new_node < cfg.nodes, $sformatf("notice for handle %0d to node %0d", h, new_node));
       check_target(new_node, $sformatf("notice for handle %0d", h), now);
 
-      // Lowest load, checked only when no decision or dispatch was close by
-      best = best_other_node(old_node);
-      if (now > last_dec_activity + 256 && best >= 0) begin
-        check(node_load(new_node) == node_load(best), $sformatf(
-              "notice for handle %0d to node %0d (load %0d), node %0d has load %0d",
-              h,
-              new_node,
-              node_load(
-                  new_node
-              ),
-              best,
-              node_load(
-                  best
-              )
-              ));
+      // Forced accepts are not ordered against the notices, so a death they
+      // took part in is judged like the choice itself
+      if (!node_alive[new_node] && !forced_miss[new_node]) begin
+        fail($sformatf("notice for handle %0d to node %0d, which is dead", h, new_node));
       end
+      best = best_other_node(old_node);
+      view_judge(1'b0, node_alive[new_node] && best >= 0 && node_load(new_node) == node_load(best),
+                 $sformatf(
+                 "notice for handle %0d to node %0d (load %0d, alive %0d), lowest other node %0d (load %0d)",
+                 h,
+                 new_node,
+                 node_load(
+                     new_node
+                 ),
+                 node_alive[new_node],
+                 best,
+                 (best >= 0) ? node_load(
+                     best
+                 ) : 0
+                 ), now);
+      last_notice = now;
+      view_drop(1'b1, now);
       if (outstanding[old_node] > 0) outstanding[old_node]--;
       outstanding[new_node]++;
       log.reassigned(old_node, new_node, entries[h].l1id, now);
@@ -1909,6 +2113,8 @@ package lrb_tb_pkg;
       entries[h].gen  = entries[h].gen + 1'b1;
       entries[h].reassigns++;
       entries[h].t_assign = now;
+      blocked_at[h] = stream_blocked;
+      stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
       entries[h].late_reported = 1'b0;
       info.l1id = entries[h].l1id;
       info.handle = h;
@@ -1944,19 +2150,23 @@ package lrb_tb_pkg;
       want.l1id = entries[h].l1id;
       check(word === want, $sformatf(
             "forced accept 0x%016h for handle %0d, expected 0x%016h", word, h, want));
-      check(force_mode() || entries[h].reassigns >= max_reassign() || best_other_node(node
-            ) < 0 || now <= last_dec_activity + 256, $sformatf(
-            "forced accept for handle %0d in reassign mode after %0d of %0d reassignments with node %0d eligible",
-            h,
-            entries[h].reassigns,
-            max_reassign(),
-            best_other_node(
-                node
-            )
-            ));
+      if (!force_mode() && entries[h].reassigns < max_reassign()) begin
+        view_judge(1'b1, best_other_node(node) < 0, $sformatf(
+                   "forced accept for handle %0d in reassign mode after %0d of %0d reassignments with node %0d eligible",
+                   h,
+                   entries[h].reassigns,
+                   max_reassign(),
+                   best_other_node(
+                       node
+                   )
+                   ), now);
+      end
+      last_forced = now;
+      view_drop(1'b0, now);
       if (outstanding[node] > 0) outstanding[node]--;
       log.forced(node, entries[h].l1id, now);
       node_missed(node, now);
+      forced_miss[node] = 1'b1;
       info.l1id = entries[h].l1id;
       info.handle = h;
       info.old_node = node;
@@ -1973,7 +2183,7 @@ package lrb_tb_pkg;
     function void overdue_tick(longint unsigned now);
       foreach (entries[h]) begin
         if (!entries[h].valid || entries[h].late_reported) continue;
-        if (now - entries[h].t_assign > overdue_max_age()) begin
+        if (now - entries[h].t_assign > overdue_max_age() + (stream_blocked - blocked_at[h])) begin
           entries[h].late_reported = 1'b1;
           fail($sformatf(
                "handle %0d (L1ID 0x%08h, node %0d) still outstanding %0d cycles after its dispatch, overdue at %0d",
@@ -2194,6 +2404,7 @@ package lrb_tb_pkg;
              "L1ID 0x%08h opened a slot (present 0x%04h) and never left", x, events[x].present));
       end
       check(!holds_any(), "fragments still held at the end");
+      view_commit(0, 1'b1);
       mon_resolve(1'b1);
       if (!allow_loss) begin
         check(dec_expect.size() == 0, $sformatf(

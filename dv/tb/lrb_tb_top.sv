@@ -443,8 +443,10 @@ module lrb_tb_top;
   endfunction
 
   function automatic void monitor_records();
-    logic [BEAT_W+KEEP_W+NODE_W:0] payload;
+    logic      [BEAT_W+KEEP_W+NODE_W:0] payload;
+    rec_hdr0_t                          head;
     payload = {rec_tdata, rec_tkeep, rec_tdest, rec_tlast};
+    head    = rec_hdr0_t'(rec_tdata);
     if (rec_prev_valid && !rec_prev_ready) begin
       tb_check(rec_tvalid === 1'b1, "record stream dropped TVALID before TREADY");
       tb_check(payload === rec_prev_payload, "record stream payload changed while stalled");
@@ -456,6 +458,12 @@ module lrb_tb_top;
                  rec_tdata[31:0],
                  cycle - flush_write_cycle
                  ));
+    end
+    // Any record beat but an accepted notice can hide a pick from the model
+    if (rec_tvalid === 1'b1 && rec_tready !== 1'b1) begin
+      model.stream_stalled(cycle);
+    end else if (rec_tvalid === 1'b1 && (rec_in_packet || head.kind != KIND_NOTICE)) begin
+      model.view_activity(cycle);
     end
     if (rec_tvalid === 1'b1 && rec_tready === 1'b1) begin
       beat_t beat;
@@ -498,6 +506,8 @@ module lrb_tb_top;
     end
     if (dec_out_tvalid === 1'b1 && dec_out_tready === 1'b1) begin
       model.decision_out(dec_out_tdata, cycle);
+    end else if (dec_out_tvalid === 1'b1) begin
+      model.view_activity(cycle);
     end
     dec_prev_valid = dec_out_tvalid === 1'b1;
     dec_prev_ready = dec_out_tready === 1'b1;
@@ -582,6 +592,8 @@ module lrb_tb_top;
                    ));
       end
     end
+    if (req_tvalid === 1'b1 && req_tready !== 1'b1) model.stream_stalled(cycle);
+    else if (req_tvalid === 1'b1) model.view_activity(cycle);
     if (req_tvalid === 1'b1 && req_tready === 1'b1) begin
       tb_req_t beat;
       tb_check(req_tlast === 1'b1, $sformatf(
@@ -958,6 +970,9 @@ module lrb_tb_top;
     $display("tb: %0d cycles, %0d records (%0d beats, %0d stalled cycles), %0d decisions in",
              cycle, model.emitted, rec_beats, rec_stalls, model.block_count[BC_DEC_IN]);
     $display("tb: longest APB wait %0d cycles, %0d flushes", apb_wait_max, flushes);
+    $display(
+        "tb: %0d retry outcomes judged, %0d not judged, %0d records to nodes dead since their pick",
+        model.views_judged, model.views_dropped, model.late_dead_records);
     if (model.errors == 0) begin
       $display("LRB-TEST PASS %s checks=%0d", name, model.checks);
     end else begin
@@ -974,6 +989,7 @@ module lrb_tb_top;
   `include "lrb_tb_robust.svh"
   `include "lrb_tb_corner_tests.svh"
   `include "lrb_tb_csr_tests.svh"
+  `include "lrb_tb_hold_tests.svh"
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
@@ -996,10 +1012,12 @@ module lrb_tb_top;
     if (is_req_test(test_name)) run_req_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
+    else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);
 `else
     if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
+    else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
