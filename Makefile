@@ -16,10 +16,11 @@ SHELL := bash
 BUILD_d       := lrb_top rtl/lrb_d.f
 BUILD_r       := lrb_top rtl/lrb_r.f
 BUILD_reduced := lrb_top rtl/lrb_d.f +define+LRB_CFG_REDUCED
+BUILD_reduced_r := lrb_top rtl/lrb_r.f +define+LRB_CFG_REDUCED
 BUILD_formal  := lrb_top rtl/lrb_d.f +define+LRB_CFG_FORMAL
 
-LINT_BUILDS := d r reduced formal
-ELAB_BUILDS := d r
+LINT_BUILDS := d r reduced reduced_r formal
+ELAB_BUILDS := d r reduced reduced_r
 
 # -----------------------------------------------------------------------------
 # Options
@@ -63,6 +64,7 @@ lint:
 	    d) args="$(BUILD_d)" ;; \
 	    r) args="$(BUILD_r)" ;; \
 	    reduced) args="$(BUILD_reduced)" ;; \
+	    reduced_r) args="$(BUILD_reduced_r)" ;; \
 	    formal) args="$(BUILD_formal)" ;; \
 	  esac; \
 	  scripts/lint $$build $$args || failed="$$failed $$build"; \
@@ -91,6 +93,8 @@ elab:
 	  case $$build in \
 	    d) args="$(BUILD_d)" ;; \
 	    r) args="$(BUILD_r)" ;; \
+	    reduced) args="$(BUILD_reduced)" ;; \
+	    reduced_r) args="$(BUILD_reduced_r)" ;; \
 	  esac; \
 	  $(ELAB_CMD) $$build $$args || failed="$$failed $$build"; \
 	done; \

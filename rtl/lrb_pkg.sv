@@ -62,6 +62,18 @@ package lrb_pkg;
       robreq: 1'b0
   };
 
+  localparam cfg_t CFG_REDUCED_R = '{
+      links: 4,
+      slots: 64,
+      pages: 1024,
+      fifo_words: 512,
+      nodes: 256,
+      handles: 1024,
+      roi_map_entries: 4096,
+      rob_space: 2048,
+      robreq: 1'b1
+  };
+
   localparam cfg_t CFG_FORMAL = '{
       links: 2,
       slots: 4,
@@ -78,7 +90,11 @@ package lrb_pkg;
 `ifdef LRB_CFG_FORMAL
   localparam cfg_t CFG_BUILD = CFG_FORMAL;
 `elsif LRB_CFG_REDUCED
+`ifdef LRB_ROIB_R
+  localparam cfg_t CFG_BUILD = CFG_REDUCED_R;
+`else
   localparam cfg_t CFG_BUILD = CFG_REDUCED;
+`endif
 `elsif LRB_ROIB_R
   localparam cfg_t CFG_BUILD = CFG_FULL_R;
 `else

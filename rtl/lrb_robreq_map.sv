@@ -51,6 +51,7 @@ module lrb_robreq_map
 
   localparam int unsigned LaneCount = 2;
   localparam int unsigned OffsetW = $clog2(PIECE_ROBS);
+  localparam int unsigned SelIdxW = (CFG.links > 1) ? $clog2(CFG.links) : 1;
 
   // ==========================================================================
   // Word selection and RoI limit
@@ -210,7 +211,7 @@ module lrb_robreq_map
       m1_valid_q <= fire && on_q && !beat_i.first && (|lane_map || (beat_i.last && beat_done));
       m1_lane_q  <= lane_map;
       m1_word_q  <= lane_word;
-      m1_sel_q   <= link_sel_i[beat_i.link];
+      m1_sel_q   <= link_sel_i[beat_i.link[SelIdxW-1:0]];
       m1_last_q  <= beat_i.last && beat_done;
       m1_vec_q   <= ev_vec_q;
       m2_valid_q <= m1_valid_q;

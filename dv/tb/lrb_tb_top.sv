@@ -13,7 +13,11 @@ module lrb_tb_top;
 `endif
 
 `ifdef LRB_TB_REDUCED
+`ifdef LRB_ROIB_R
+  localparam cfg_t CFG = CFG_REDUCED_R;
+`else
   localparam cfg_t CFG = CFG_REDUCED;
+`endif
 `else
   localparam cfg_t CFG = CFG_BUILD;
 `endif
