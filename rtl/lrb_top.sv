@@ -573,8 +573,8 @@ module lrb_top
       .busy_o        (busy)
   );
 
-  assign link_xoff_o  = link_xoff | {LINKS{~dp_active_q}};
-  assign busy_o       = busy | ~dp_active_q;
+  assign link_xoff_o = link_xoff | {LINKS{~dp_active_q}};
+  assign busy_o      = busy | ~dp_active_q;
 
   // ==========================================================================
   // Data requests

@@ -71,7 +71,7 @@ module lrb_apb_bfm (
       end
     end while (pready_i !== 1'b1);
     rdata = prdata_i;
-    err   = timed_out || (pslverr_i === 1'b1);
+    err = timed_out || (pslverr_i === 1'b1);
     access_cycles = waited;
     psel_o    <= 1'b0;
     penable_o <= 1'b0;

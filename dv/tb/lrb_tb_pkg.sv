@@ -533,7 +533,7 @@ package lrb_tb_pkg;
         slot_tag[s]   = '0;
         slot_voted[s] = 1'b0;
       end
-      voted_l1id = '0;
+      voted_l1id   = '0;
       newest_valid = 1'b0;
       newest       = '0;
       events.delete();
@@ -1152,8 +1152,8 @@ package lrb_tb_pkg;
       k = frag.link;
       if (hold_kind[k] == HOLD_CANDIDATE) begin
         if (waiting[k].size() > 0 || frag.l1id == held[k].l1id + 1 || !ref_valid) begin
-          note($sformatf("link %0d 0x%08h waits for the vote on 0x%08h", k, frag.l1id,
-                         held[k].l1id));
+          note($sformatf("link %0d 0x%08h waits for the vote on 0x%08h", k, frag.l1id, held[k].l1id
+               ));
           waiting[k].push_back(frag);
           return;
         end
@@ -1909,7 +1909,8 @@ package lrb_tb_pkg;
     // test that floods the decision input sets flood_slack, and the bound is
     // then the pass time under a flood, interface.rst 8.3, plus that slack.
     function longint unsigned overdue_max_age();
-      if (flood_slack > 0) return overdue_units() * DEC_UNIT + 2 * longint'(issued) + 256 + flood_slack;
+      if (flood_slack > 0)
+        return overdue_units() * DEC_UNIT + 2 * longint'(issued) + 256 + flood_slack;
       return overdue_units() * DEC_UNIT + 4 * longint'(issued) + 2048;
     endfunction
 
