@@ -180,7 +180,6 @@ module lrb_dispatch
   logic  [ CREDIT_W-1:0]               count_up      [Nodes];
   logic  [ CREDIT_W-1:0]               count_down    [Nodes];
   cost_t [    Nodes-1:0]               node_cost;
-  load_t                               rc_load;
   load_t [    Nodes-1:0]               load_up;
   load_t [    Nodes-1:0]               load_down;
   load_t [    Nodes-1:0]               load_next;
@@ -245,13 +244,21 @@ module lrb_dispatch
   end
 
   // The load equals the count of the cycle before times the cost of
-  // weight_q. A recompute replaces load and weight together.
+  // weight_q. A recompute replaces load and weight together. Its three
+  // results are chosen by the node's own change flops, so no late select
+  // fans out to every node and no adder follows the result.
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
       load_up[n]   = load_q[n] + load_t'(node_cost[n]);
       load_down[n] = load_q[n] - load_t'(node_cost[n]);
       if (rc_hit_q[n]) begin
-        load_next[n] = rc_load;
+        if (charged_q[n] && !released_q[n]) begin
+          load_next[n] = rc_up_q;
+        end else if (released_q[n] && !charged_q[n]) begin
+          load_next[n] = rc_down_q;
+        end else begin
+          load_next[n] = rc_total_q;
+        end
       end else if (charged_q[n]) begin
         load_next[n] = released_q[n] ? load_q[n] : load_up[n];
       end else begin
@@ -623,18 +630,6 @@ module lrb_dispatch
     end
   end
 
-  // The change of the done cycle only selects between sums formed ahead,
-  // because the result fans out to the load of every node.
-  always_comb begin
-    if (rc_charged_q && !rc_released_q) begin
-      rc_load = rc_up_q;
-    end else if (rc_released_q && !rc_charged_q) begin
-      rc_load = rc_down_q;
-    end else begin
-      rc_load = rc_total_q;
-    end
-  end
-
   /* verilator lint_off UNUSEDSIGNAL */
   // Weight changes are found by comparison, not by the write strobe
   logic unused_inputs;
@@ -708,6 +703,11 @@ module lrb_dispatch
       rc_hit_q
   ) && ((|rc_hit_q) == rc_done_q) && (!rc_done_q || rc_hit_q[rc_node_q]))
   else $error("lrb_dispatch: recompute result aimed at the wrong node");
+
+  a_recompute_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rc_done_q |-> (charged_q[rc_node_q] == rc_charged_q) && (released_q[rc_node_q] == rc_released_q))
+  else $error("lrb_dispatch: node %0d change flops disagree with the recompute", rc_node_q);
 
   a_move_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_valid_i |-> reassign_req_i)
