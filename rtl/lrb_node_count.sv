@@ -216,6 +216,10 @@ module lrb_node_count
   logic                  from_last_q;
   logic                  from_zero_q;
   logic   [COUNTERS-1:0] read_deferred_q;
+  logic                  read_update_q;
+  logic                  read_write_q;
+  logic                  read_last_q;
+  logic                  read_zero_q;
 
   // In the next cycle the op now in the source stage is in the add stage,
   // the op now in the add stage is in the write register, and this cycle's
@@ -266,6 +270,10 @@ module lrb_node_count
       from_write_q  <= 1'b0;
       from_last_q   <= 1'b0;
       from_zero_q   <= 1'b0;
+      read_update_q <= 1'b0;
+      read_write_q  <= 1'b0;
+      read_last_q   <= 1'b0;
+      read_zero_q   <= 1'b0;
     end else if (hold_i) begin
       op_x_q <= '0;
       op_y_q <= '0;
@@ -276,6 +284,10 @@ module lrb_node_count
       from_write_q  <= from_write;
       from_last_q   <= from_last;
       from_zero_q   <= from_zero;
+      read_update_q <= from_update && read_take;
+      read_write_q  <= from_write && read_take;
+      read_last_q   <= from_last && read_take;
+      read_zero_q   <= from_zero && read_take;
     end
   end
 
@@ -283,14 +295,37 @@ module lrb_node_count
   // Increments deferred up to then are in them, and those carried along
   // since are in the forwarded value.
   // A read picks its counter here, so only the add of the deferred bit
-  // follows in the next stage.
+  // follows in the next stage. The counter is picked from each candidate
+  // first, and the read has its own copy of the forwarding flags, because
+  // the flags of the update path each drive every bit of the word.
   logic [CountW-1:0] read_value_q;
   logic [CountW-1:0] read_source;
+  logic [CountW-1:0] read_updated;
+  logic [CountW-1:0] read_written;
+  logic [CountW-1:0] read_last;
+  logic [CountW-1:0] read_ram;
 
   always_comb begin
-    read_source = '0;
+    read_updated = '0;
+    read_written = '0;
+    read_last    = '0;
+    read_ram     = '0;
     for (int c = 0; c < int'(COUNTERS); c++) begin
-      read_source |= source[c] & {CountW{32'(sel_q) == c}};
+      read_updated |= updated[c] & {CountW{32'(sel_q) == c}};
+      read_written |= write_q.value[c] & {CountW{32'(sel_q) == c}};
+      read_last |= last_value_q[c] & {CountW{32'(sel_q) == c}};
+      read_ram |= ram_rdata[c] & {CountW{32'(sel_q) == c}};
+    end
+    if (read_update_q) begin
+      read_source = read_updated;
+    end else if (read_write_q) begin
+      read_source = read_written;
+    end else if (read_last_q) begin
+      read_source = read_last;
+    end else if (read_zero_q) begin
+      read_source = '0;
+    end else begin
+      read_source = read_ram;
     end
   end
 
