@@ -55,6 +55,7 @@ module lrb_robreq_walk
 
   typedef struct packed {
     logic [PIECE_ROBS-1:0] starts;
+    logic [OffsetW:0]      count;
     logic [PIECE_ROBS-1:0] virt;
     logic [Window-1:0]     robs;
     logic [Window-1:0]     bounds;
@@ -275,6 +276,7 @@ module lrb_robreq_walk
   always_comb begin
     push_entry            = '0;
     push_entry.starts     = starts;
+    push_entry.count      = (OffsetW + 1)'($countones(starts));
     push_entry.virt       = w3_virt_q;
     push_entry.robs       = w3_robs_q;
     push_entry.bounds     = w3_bounds_q;
@@ -357,7 +359,9 @@ module lrb_robreq_walk
 
   // Lowest start by a six-level prefix OR, kept off a carry chain. The
   // starts left are counted in a flop, because the queue pop that depends
-  // on the last one fans out to the whole word register.
+  // on the last one fans out to the whole word register. The count of a
+  // word is formed as it enters the queue, so that no sum of its starts
+  // waits for the pop.
   logic [PIECE_ROBS-1:0] lower_start;
   logic [   OffsetW:0] starts_left_q;
 
@@ -406,7 +410,7 @@ module lrb_robreq_walk
     end else if (move) begin
       cur_valid_q   <= 1'b1;
       cur_first_q   <= next_q.first;
-      starts_left_q <= (OffsetW + 1)'($countones(next_q.starts));
+      starts_left_q <= next_q.count;
       left_q        <= next_q.starts;
       cur_q         <= next_q;
     end else if (piece_fire) begin
@@ -597,6 +601,13 @@ module lrb_robreq_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cur_valid_q |-> (last_piece == (remaining == '0)))
   else $error("lrb_robreq_walk: last-start flag disagrees with the starts left");
+
+  a_word_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid_q |-> (32'(next_q.count) == $countones(
+      next_q.starts
+  )))
+  else $error("lrb_robreq_walk: start count of a queued word is wrong");
 
   a_piece_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b2_valid_q |-> (request_robs != '0))
