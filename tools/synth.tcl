@@ -106,7 +106,12 @@ set_thread_count $::env(SYN_THREADS)
 # Fan-out trees are built here rather than left to layout. Without them the
 # netlist timing below is dominated by bare nets of hundreds of pins (write
 # data and addresses to every tile of a RAM).
-set_layout_estimate -figures {pin_trees 4 hand_over 0}
+#
+# gatesyn builds to its layout estimate, but the netlist timing, which
+# synth_check also judges, is up to about 240 ps slower on fan-out trees of
+# small cells. The aim of 0.88 of the period covers that gap. The clock and
+# margins of the constraints are unchanged.
+set_layout_estimate -figures {pin_trees 4 hand_over 0 aim 0.88}
 read_sdc $::env(SYN_SDC)
 
 synthesize
