@@ -184,6 +184,9 @@ module lrb_dispatch
   load_t [    Nodes-1:0]               load_down;
   load_t [    Nodes-1:0]               load_next;
   logic  [HoldWidth-1:0]               hold_q;
+  load_t                               rc_total_q;
+  load_t                               rc_up_q;
+  load_t                               rc_down_q;
 
   logic                                rc_busy;
   idx_t                                rc_node_q;
@@ -458,9 +461,6 @@ module lrb_dispatch
   logic   [   Groups-1:0] group_valid_q;
   idx_t                   group_first      [Groups];
   idx_t                   group_first_q    [Groups];
-  load_t                  rc_total_q;
-  load_t                  rc_up_q;
-  load_t                  rc_down_q;
   cost_t                  rc_cost_q;
   delta_t                 rc_event_up;
   delta_t                 rc_event_down;
