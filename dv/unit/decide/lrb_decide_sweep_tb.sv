@@ -688,14 +688,21 @@ module lrb_decide_sweep_tb
     @(posedge clk);
   endtask
 
+  // Settings are kept in a testbench copy and the whole array is written by
+  // one nonblocking assignment. Verilator put nonblocking writes to single
+  // entries, indexed by the task argument, all on the last entry when the
+  // calling loop was too long to unroll (256 nodes).
+  node_cfg_t [Nodes-1:0] node_cfg_set;
+
   task automatic set_node(input int n, input bit enable, input int credit);
-    node_cfg[n].enable <= enable;
-    node_cfg[n].credit <= 8'(credit);
-    node_cfg[n].weight <= 4'd1;
+    node_cfg_set[n].enable = enable;
+    node_cfg_set[n].credit = 8'(credit);
+    node_cfg_set[n].weight = 4'd1;
+    node_cfg <= node_cfg_set;
     last_config = cycle;
   endtask
 
-  task automatic set_nodes(input int enables, input int credit);
+  task automatic set_nodes(input bit [Nodes-1:0] enables, input int credit);
     for (int n = 0; n < Nodes; n++) begin
       set_node(n, enables[n], credit);
     end
@@ -1519,6 +1526,7 @@ module lrb_decide_sweep_tb
     };
     for (int n = 0; n < Nodes; n++) begin
       node_cfg[n] = '{enable: 1'b0, weight: RST_WEIGHT, credit: RST_CREDIT};
+      node_cfg_set[n] = node_cfg[n];
     end
     for (int r = 0; r < 7; r++) begin
       count[r] = 0;
