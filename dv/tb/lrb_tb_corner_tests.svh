@@ -677,8 +677,12 @@ task automatic test_reassign_target();
   enable_nodes(4, 2, 0, 15);
   enable_nodes(8, 3, 4);
 
+  // The writer and the traffic are joined, not left running. A process
+  // started by join_none gets its own copy of the task's automatic variables
+  // in Verilator, so the writer there never saw toggling drop.
   toggling = 1'b1;
   writes   = 0;
+  start    = g_link[0].u_bfm.cycles + 100;
   fork
     while (toggling) begin
       int unsigned n;
@@ -690,16 +694,15 @@ task automatic test_reassign_target();
       apb_write(REG_NODE_CFG + 16'(4 * n), node_cfg);
       writes++;
     end
-  join_none
-
-  start = g_link[0].u_bfm.cycles + 100;
-  for (int i = 0; i < events_n; i++) begin
-    wait_queue_below(6);
-    send_event_at(start + i * period, base + i, opts, ALL_LINKS);
-  end
-  wait_links();
-  toggling = 1'b0;
-  wait fork;
+    begin
+      for (int i = 0; i < events_n; i++) begin
+        wait_queue_below(6);
+        send_event_at(start + i * period, base + i, opts, ALL_LINKS);
+      end
+      wait_links();
+      toggling = 1'b0;
+    end
+  join
 
   // Every node back on, so the last events can leave
   enable_nodes(4, 2, 0, 15);

@@ -7,11 +7,6 @@
 // top_hold_dispatch
 // ============================================================================
 
-// Shared with the forked loops, so kept static
-bit hold_active;
-int unsigned hold_loops_done;
-longint unsigned hold_longest_stall;
-
 // The record sink stops for thousands of cycles at a time, so records and
 // notices are picked long before their first beats. Four silent nodes of
 // weight 15 take a new pick for every credit a miss returns until their
@@ -26,6 +21,8 @@ task automatic test_hold_dispatch();
   int unsigned forced;
   int unsigned early_forced;
   longint unsigned late_before;
+  bit hold_active;
+  longint unsigned hold_longest_stall;
   opts = fixed_opts(6, 2, 1);
   l1id = 32'h0B00_0000;
   reset_block();
@@ -44,19 +41,18 @@ task automatic test_hold_dispatch();
   wait_records(12);
   enable_nodes(2, 1, 4);
 
-  // Record sink held, with short bursts
+  // Record sink held, with short bursts. The three loops are joined rather
+  // than left running, because Verilator hands a process started by
+  // join_none its own copy of the task's automatic variables.
   hold_active = 1'b1;
   hold_longest_stall = 0;
-  hold_loops_done = 0;
+  start = cycle;
   fork
-    begin
-      while (hold_active) begin
-        u_rec_sink.ready_pct = 0;
-        repeat ($urandom_range(5000, 1500)) @(posedge clk);
-        u_rec_sink.ready_pct = 100;
-        repeat ($urandom_range(120, 10)) @(posedge clk);
-      end
-      hold_loops_done++;
+    while (hold_active) begin
+      u_rec_sink.ready_pct = 0;
+      repeat ($urandom_range(5000, 1500)) @(posedge clk);
+      u_rec_sink.ready_pct = 100;
+      repeat ($urandom_range(120, 10)) @(posedge clk);
     end
     begin
       longint unsigned stall_run;
@@ -67,22 +63,19 @@ task automatic test_hold_dispatch();
         else stall_run = 0;
         if (stall_run > hold_longest_stall) hold_longest_stall = stall_run;
       end
-      hold_loops_done++;
     end
-  join_none
 
-  // Events keep coming until 32 overdue events have been moved or forced
-  start = cycle;
-  do begin
-    wait_queue_below(2);
-    send_typed_event(l1id++, 8'h32, opts);
-    repeat ($urandom_range(900, 300)) @(posedge clk);
-    handled = count_overdue(1'b0) + count_overdue(1'b1);
-  end while (cycle - start < 7 * DEC_UNIT && handled < 32);
-  // The loops are counted out, because wait fork would also wait for any
-  // process that a called task forked
-  hold_active = 1'b0;
-  wait (hold_loops_done == 2);
+    // Events keep coming until 32 overdue events have been moved or forced
+    begin
+      do begin
+        wait_queue_below(2);
+        send_typed_event(l1id++, 8'h32, opts);
+        repeat ($urandom_range(900, 300)) @(posedge clk);
+        handled = count_overdue(1'b0) + count_overdue(1'b1);
+      end while (cycle - start < 7 * DEC_UNIT && handled < 32);
+      hold_active = 1'b0;
+    end
+  join
   u_rec_sink.ready_pct = 100;
 
   // More credit, so the backlog drains
