@@ -1,6 +1,6 @@
 // ============================================================================
 // lrb_cov_top.sv
-// Cover points of the test plan's corner cases
+// Cover points of the test plan and the design review
 // ============================================================================
 
 module lrb_cov_top
@@ -10,6 +10,7 @@ module lrb_cov_top
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
+    input logic                                   dp_rst_ni,
     input logic       [CFG.links-1:0][WORD_W-1:0] link_data_i,
     input logic       [CFG.links-1:0]             link_ctrl_i,
     input logic       [CFG.links-1:0]             link_valid_i,
@@ -21,7 +22,15 @@ module lrb_cov_top
     input asm_rpt_t                               asm_rpt,
     input rec_rpt_t                               rec_rpt,
     input dec_rpt_t                               dec_rpt,
-    input node_dead_t                             node_dead
+    input node_dead_t                             node_dead,
+    input node_cfg_t  [    CFG.nodes-1:0]         node_cfg,
+    input node_stat_t [    CFG.nodes-1:0]         node_stat,
+    input logic                                   move_valid,
+    input logic       [       NODE_W-1:0]         move_node,
+    input logic                                   sweep_ahead,
+    input logic       [    CFG.links-1:0]         back_due,
+    input logic                                   req_tvalid,
+    input logic                                   req_tready
 );
 
   localparam int unsigned LINKS = CFG.links;
@@ -106,6 +115,68 @@ module lrb_cov_top
     end
   end
 
+
+  // ==========================================================================
+  // First fragments after a flush
+  // ==========================================================================
+
+  // A flush is a datapath reset while the reset pin is high. The first
+  // fragment that each link has reported since then is kept with its L1ID.
+  logic                         flushed_q;
+  logic [LINKS-1:0]             first_seen_q;
+  logic [LINKS-1:0]             first_placed_q;
+  logic [LINKS-1:0][L1ID_W-1:0] first_l1id_q;
+  logic                         first_distinct;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= 1'b0;
+    end else if (!dp_rst_ni) begin
+      flushed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      first_seen_q   <= '0;
+      first_placed_q <= '0;
+      first_l1id_q   <= '0;
+    end else if (asm_rpt.valid && !first_seen_q[asm_rpt.link]) begin
+      first_seen_q[asm_rpt.link]   <= 1'b1;
+      first_placed_q[asm_rpt.link] <= asm_rpt.evt.frag;
+      first_l1id_q[asm_rpt.link]   <= asm_rpt.l1id;
+    end
+  end
+
+  always_comb begin
+    first_distinct = 1'b1;
+    for (int a = 0; a < LINKS; a++) begin
+      for (int b = a + 1; b < LINKS; b++) begin
+        if (first_l1id_q[a] == first_l1id_q[b]) first_distinct = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fragments held behind their link's last L1ID
+  // ==========================================================================
+
+  logic [LINKS-1:0] back_due_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_due_seen_q <= '0;
+    end else begin
+      for (int k = 0; k < LINKS; k++) begin
+        if (back_due[k]) begin
+          back_due_seen_q[k] <= 1'b1;
+        end else if (asm_rpt.valid && 32'(asm_rpt.link) == k) begin
+          back_due_seen_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -131,6 +202,31 @@ module lrb_cov_top
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     rec_rpt.valid && record_seen_q && record_l1id_q == '1 && rec_rpt.l1id == '0);
 
+  // Design review cases
+
+  cover_decision_flood :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_ahead);
+
+  cover_vote_sixteen_first :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed_q && (&first_seen_q) && (&first_placed_q) && first_distinct);
+
+  cover_reassign_last_credit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    move_valid && node_cfg[move_node].enable &&
+    node_stat[move_node].outstanding + 1'b1 == node_cfg[move_node].credit);
+
+  cover_fragment_behind_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    asm_rpt.valid && asm_rpt.evt.window_drop && back_due_seen_q[asm_rpt.link]);
+
+  // A server table write waits for the walk while the request stream is held
+  if (CFG.robreq) begin : g_req
+    cover_server_write_stalled :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_robreq.u_robreq.walk_hold && !g_robreq.u_robreq.walk_idle && req_tvalid && !req_tready);
+  end
+
 endmodule
 
 bind lrb_top lrb_cov_top #(
@@ -138,6 +234,7 @@ bind lrb_top lrb_cov_top #(
 ) u_cov (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .dp_rst_ni   (dp_rst_n),
     .link_data_i (link_data_i),
     .link_ctrl_i (link_ctrl_i),
     .link_valid_i(link_valid_i),
@@ -149,5 +246,14 @@ bind lrb_top lrb_cov_top #(
     .asm_rpt     (asm_rpt),
     .rec_rpt     (rec_rpt),
     .dec_rpt     (dec_rpt),
-    .node_dead   (node_dead)
+    .node_dead   (node_dead),
+    .node_cfg    (node_cfg),
+    .node_stat   (node_stat),
+    .move_valid  (move_valid),
+    .move_node   (move_node),
+    .sweep_ahead (u_decide.u_sweep.sweep_issue_o && u_decide.u_sweep.lag_full &&
+                  u_decide.u_sweep.dec_valid_i),
+    .back_due    (u_assemble.u_seq.back_due),
+    .req_tvalid  (req_tvalid_o),
+    .req_tready  (req_tready_i)
 );
