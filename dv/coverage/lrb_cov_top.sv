@@ -23,12 +23,14 @@ module lrb_cov_top
     input rec_rpt_t                               rec_rpt,
     input dec_rpt_t                               dec_rpt,
     input node_dead_t                             node_dead,
-    input node_cfg_t  [    CFG.nodes-1:0]         node_cfg,
-    input node_stat_t [    CFG.nodes-1:0]         node_stat,
+    input node_cfg_t  [CFG.nodes-1:0]             node_cfg,
+    input node_stat_t [CFG.nodes-1:0]             node_stat,
     input logic                                   move_valid,
-    input logic       [       NODE_W-1:0]         move_node,
-    input logic                                   sweep_ahead,
-    input logic       [    CFG.links-1:0]         back_due,
+    input logic       [   NODE_W-1:0]             move_node,
+    input logic                                   sweep_issue,
+    input logic                                   sweep_lag_full,
+    input logic                                   dec_in_valid,
+    input logic       [CFG.links-1:0]             back_due,
     input logic                                   req_tvalid,
     input logic                                   req_tready
 );
@@ -205,7 +207,8 @@ module lrb_cov_top
   // Design review cases
 
   cover_decision_flood :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_ahead);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_issue && sweep_lag_full && dec_in_valid);
 
   cover_vote_sixteen_first :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -232,28 +235,29 @@ endmodule
 bind lrb_top lrb_cov_top #(
     .CFG(CFG)
 ) u_cov (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .dp_rst_ni   (dp_rst_n),
-    .link_data_i (link_data_i),
-    .link_ctrl_i (link_ctrl_i),
-    .link_valid_i(link_valid_i),
-    .link_en     (link_en),
-    .rx_cfg      (rx_cfg),
-    .free_pages  (free_pages),
-    .slots_used  (slots_used),
-    .reserve     (reserve),
-    .asm_rpt     (asm_rpt),
-    .rec_rpt     (rec_rpt),
-    .dec_rpt     (dec_rpt),
-    .node_dead   (node_dead),
-    .node_cfg    (node_cfg),
-    .node_stat   (node_stat),
-    .move_valid  (move_valid),
-    .move_node   (move_node),
-    .sweep_ahead (u_decide.u_sweep.sweep_issue_o && u_decide.u_sweep.lag_full &&
-                  u_decide.u_sweep.dec_valid_i),
-    .back_due    (u_assemble.u_seq.back_due),
-    .req_tvalid  (req_tvalid_o),
-    .req_tready  (req_tready_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .dp_rst_ni     (dp_rst_n),
+    .link_data_i   (link_data_i),
+    .link_ctrl_i   (link_ctrl_i),
+    .link_valid_i  (link_valid_i),
+    .link_en       (link_en),
+    .rx_cfg        (rx_cfg),
+    .free_pages    (free_pages),
+    .slots_used    (slots_used),
+    .reserve       (reserve),
+    .asm_rpt       (asm_rpt),
+    .rec_rpt       (rec_rpt),
+    .dec_rpt       (dec_rpt),
+    .node_dead     (node_dead),
+    .node_cfg      (node_cfg),
+    .node_stat     (node_stat),
+    .move_valid    (move_valid),
+    .move_node     (move_node),
+    .sweep_issue   (u_decide.u_sweep.sweep_issue_o),
+    .sweep_lag_full(u_decide.u_sweep.lag_full),
+    .dec_in_valid  (u_decide.u_sweep.dec_valid_i),
+    .back_due      (u_assemble.u_seq.back_due),
+    .req_tvalid    (req_tvalid_o),
+    .req_tready    (req_tready_i)
 );
