@@ -290,13 +290,61 @@ The target passes only when all of the following hold:
 * Line points and branch points are each at least 90 % covered.
 * Every exclusion matches at least one point, and its text is still on its
   line.
-* Every cover point of the test plan is hit by its own test.
+* Every cover point of section 2.5 is hit by its own test. A cover point
+  whose test is listed in ``KNOWN_ISSUES.txt`` and failed or is missing is
+  reported as a known issue instead.
 
-The target writes ``report.txt`` (per-file figures, exclusions and cover
-points), ``uncovered.txt`` (every point not reached) and ``annotated/`` (the
-RTL annotated with counts) in ``build/coverage``.
+The target writes ``report.txt`` (per-file figures, exclusions, cover points
+and times), ``uncovered.txt`` (every point not reached) and ``annotated/``
+(the RTL annotated with counts) in ``build/coverage``.
 
-2.2 Exclusions
+2.2 Builds
+----------
+
+Verilator builds each testbench once per file list and top module, and the
+tests of that pair share the binary. The builds are started before any test,
+the largest sources first. The top-level testbenches (``lrb_tb_top`` and the
+three performance benches) are built with tasks and functions out of line
+(``-fno-inline-funcs``). Inlined, every test task of ``lrb_tb_top`` lands in
+one coroutine of about 175,000 lines of C++, and that one function took the
+compiler 31 to over 50 minutes. Out of line, the largest function is the
+coverage set-up of about 18,000 lines, and the files compile in parallel.
+The unit testbenches stay inlined, because out of line Verilator refuses the
+mix of blocking and non-blocking assignments to one variable that some of
+them use. The assembler's unit testbench inlines into one coroutine of about
+232,000 lines, so its three builds are compiled without optimization
+(``-O0``). They then take 2 minutes of processor time instead of more than
+15, and their tests still run in about a second. Every other build compiles
+at Verilator's default optimization (``-Os``). With ``-O1`` neither the
+build nor the run time of ``lrb_tb_top`` changed by more than 10 %.
+
+The build times of the three ``lrb_tb_top`` builds with coverage are listed
+below, each measured alone at four compile jobs while other work loaded the
+machine (load average 15 to 27 on 8 cores). Processor time is the better
+guide, because wall time grew with the load.
+
+.. list-table:: Verilator builds of ``lrb_tb_top`` with coverage
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - File list
+     - Processor time
+     - Wall time
+     - Inlined, earlier builds
+   * - ``dv/tb/tb_reduced.f``
+     - 131 s
+     - 2.4 min
+     - 31 min; not finished after 45 min in a rerun
+   * - ``dv/tb/tb_d.f``
+     - 207 s
+     - 4.3 min
+     - 37 min
+   * - ``dv/tb/tb_r.f`` (three jobs)
+     - 336 s
+     - 14.2 min
+     - over 50 min
+
+2.3 Exclusions
 --------------
 
 Points that no legal stimulus reaches are listed in
@@ -306,15 +354,17 @@ the reason. The three exclusions are the default arms of full ``case``
 statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 ``lrb_record``). One of them is in assertion-only code.
 
-2.3 Results
+2.4 Results
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-on a snapshot of the working tree, from 201 of its 215 tests. The twelve
-RoIB-R top-level tests of ``dv/tb/tests.txt`` are not included, because
-their build had not finished. Two tests failed in Verilator although they
-pass in the default simulator (``decide_sweep_flood_reduced`` and
-``top_reassign_target``), so the target reported a failure on that tree.
+from 223 of the 226 tests of ``dv/**/tests.txt``, the top-level tests of
+RoIB-D and RoIB-R at full size included. ``assemble_vote_five`` is a listed
+failing test. Two tests failed in Verilator although they pass in the
+default simulator (``decide_sweep_flood_reduced`` and
+``top_reassign_target``). ``KNOWN_ISSUES.txt`` lists them as a weakness and
+not as failing tests, so the target reported a failure, and their data is
+not in the figures.
 
 .. list-table:: Line and branch coverage of the RTL
    :header-rows: 1
@@ -325,13 +375,13 @@ pass in the default simulator (``decide_sweep_flood_reduced`` and
      - Total
      - Coverage
    * - Line
-     - 695
-     - 697
+     - 717
+     - 719
      - 99.7 % (target 90 %)
    * - Branch
-     - 1,064
-     - 1,072
-     - 99.2 % (target 90 %)
+     - 1,083
+     - 1,090
+     - 99.4 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
 
@@ -344,9 +394,9 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - Branch points
      - Total
    * - ``lrb_assemble_seq.sv``
-     - 61 of 62
-     - 79 of 80
-     - 98.6 %
+     - 64 of 65
+     - 82 of 84
+     - 98.0 %
    * - ``lrb_flush.sv``
      - 7 of 7
      - 9 of 10
@@ -357,32 +407,33 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - 99.3 %
    * - ``lrb_robreq_map.sv``
      - 21 of 21
-     - 34 of 36
-     - 96.5 %
+     - 35 of 36
+     - 98.2 %
    * - ``lrb_robreq_regs.sv``
      - 48 of 48
-     - 68 of 72
-     - 96.7 %
+     - 69 of 72
+     - 97.5 %
 
-The points not reached are the byte-strobe and clear-pass arms of the
-request-builder registers, a saturated RoI count and one wrap case of the
-request map, two rare arms of the L1ID sequence tracker, one arm of the flush
-sequence and one arm of the link receiver's trailer handling.
+The points not reached are the byte-strobe arms of the request-builder
+registers, one wrap case of the request map, three rare arms of the L1ID
+sequence tracker, one arm of the flush sequence and one arm of the link
+receiver's trailer handling.
 
-2.4 Cover points of the test plan
----------------------------------
+2.5 Cover points
+----------------
 
-The corner cases of the test plan are watched by the cover properties of
-``dv/coverage/lrb_cov_top.sv``, which is bound into ``lrb_top`` in every
-top-level build of the testbench. Each case, its cover point, the test that
-must hit it and the hits seen in that test are listed below
-(``dv/coverage/cover_points.txt``, ``make coverage``).
+The cases of the test plan and of the design review are watched by the cover
+properties of ``dv/coverage/lrb_cov_top.sv``, which is bound into ``lrb_top``
+in every top-level build of the testbench and observes signals of the
+design. Each case, its cover point, the test that must hit it and the hits
+seen in that test are listed below (``dv/coverage/cover_points.txt``,
+``make coverage``). The first six rows are the corner cases of the test plan.
 
 .. list-table:: Cover points
    :header-rows: 1
    :widths: 34 30 22 14
 
-   * - Corner case
+   * - Case
      - Cover point
      - Test
      - Hits
@@ -410,14 +461,45 @@ must hit it and the hits seen in that test are listed below
      - ``cover_l1id_wrap``
      - ``top_l1id_wrap``
      - 1
+   * - Decision flood: the sweep takes a cycle from a presented decision (row 16)
+     - ``cover_decision_flood``
+     - ``top_decision_flood``
+     - 163,399
+   * - Sixteen first L1IDs after a flush: every link's first L1ID differs and every first fragment is placed (row 24)
+     - ``cover_vote_sixteen_first``
+     - ``top_vote_sixteen``
+     - not run
+   * - A reassignment takes its new node's last credit (row 17)
+     - ``cover_reassign_last_credit``
+     - ``top_hold_dispatch``
+     - 8
+   * - A fragment held behind L is dropped at its hold time-out (row 21)
+     - ``cover_fragment_behind_last``
+     - ``top_seq_behind_last``
+     - 1
+   * - A server table write waits for the walk while the request stream is held
+     - ``cover_server_write_stalled``
+     - ``top_req_table_writes``
+     - 2,644
 
-2.5 Run time
+The point ``cover_vote_sixteen_first`` belongs to design review row 24. Its
+test ``top_vote_sixteen`` is not in this tree yet, so the point is reported
+as a known issue and not judged.
+
+2.6 Run time
 ------------
 
-``make coverage`` is not part of ``make ci``. The Verilator builds of the
-three top-level testbenches took 31 minutes (reduced configuration),
-37 minutes (RoIB-D) and over 50 minutes (RoIB-R) with coverage, against 20
-minutes allowed for the whole target. Nearly all of that time goes to
-compiling one large C++ file of the testbench. Once the builds existed, 140
-tests ran in under three minutes at six jobs. These times were taken with the
-machine shared with other runs (load average 12 to 20 on 8 cores).
+The last ``make coverage`` at 8 jobs took 14.8 minutes and 35 minutes of
+processor time, with 33 of its 36 builds reused from the run before. The
+machine was shared (load average 30 to 44 on 8 cores). The run before it,
+from an empty build folder, had built those 33 after 34 minutes, the longest
+being the RoIB-R testbench at 18.3 minutes. It was stopped at that point because the
+assembler's unit testbench, then still compiled at ``-Os``, had not finished
+building. A whole run from an empty folder after that change has not been
+measured, and the two runs together suggest about 45 minutes on the loaded
+machine. Every test ran in at most 8 minutes, the longest being
+``top_reassign_target``, which runs into its watchdog.
+
+``make coverage`` is therefore not part of ``make ci`` yet, because on the
+shared machine it takes longer than the half hour that ``make ci`` aims at
+for all its targets together.
