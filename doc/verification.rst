@@ -490,17 +490,13 @@ as a known issue and not judged.
 2.6 Run time
 ------------
 
-The last ``make coverage`` at 8 jobs took 14.8 minutes and 35 minutes of
-processor time, with 33 of its 36 builds reused from the run before. The
-machine was shared (load average 30 to 44 on 8 cores). The run before it,
-from an empty build folder, had built those 33 after 34 minutes, the longest
-being the RoIB-R testbench at 18.3 minutes. It was stopped at that point because the
-assembler's unit testbench, then still compiled at ``-Os``, had not finished
-building. A whole run from an empty folder after that change has not been
-measured, and the two runs together suggest about 45 minutes on the loaded
-machine. Every test ran in at most 8 minutes, the longest being
-``top_reassign_target``, which runs into its watchdog.
+``make coverage`` at 8 jobs, from an empty build folder, took 21.5 minutes
+and 99 minutes of processor time while other work shared the machine (load
+average 13 to 35 on 8 cores). The 36 Verilator builds took 118 minutes in
+all, the longest being the RoIB-R testbench at 11.8 minutes, and the 226
+test runs 35 minutes in all, the longest being ``top_reassign_target`` at
+4.3 minutes, which runs into its watchdog.
 
-``make coverage`` is therefore not part of ``make ci`` yet, because on the
-shared machine it takes longer than the half hour that ``make ci`` aims at
-for all its targets together.
+``make coverage`` is not part of ``make ci`` yet. On the shared machine it
+takes about two thirds of the half hour that ``make ci`` aims at for all its
+targets together.
