@@ -314,8 +314,8 @@ mix of blocking and non-blocking assignments to one variable that some of
 them use. The assembler's unit testbench inlines into one coroutine of about
 232,000 lines, so its three builds are compiled without optimization
 (``-O0``). They then take 2 minutes of processor time instead of more than
-15, and their 60 tests ran for 8.5 minutes in all in the loaded run of
-section 2.6, the longest for 3.1 minutes. Every other build compiles
+15, and their 60 tests ran for 3.5 minutes in all in the run of section
+2.6, the longest for 76 seconds. Every other build compiles
 at Verilator's default optimization (``-Os``). With ``-O1`` neither the
 build nor the run time of ``lrb_tb_top`` changed by more than 10 %.
 
