@@ -198,6 +198,27 @@ module lrb_assemble
   assign any_open = (open_count_q != '0);
 
   // ==========================================================================
+  // Link enables
+  // ==========================================================================
+
+  // The register's enables reach every slot's cover test and the decision
+  // stage, which is too far for one cycle from the register file. They are
+  // taken a cycle late, in one copy for the slot table and one for the
+  // decision stage.
+  mask_t link_en_q;
+  mask_t link_en_table_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_en_q       <= '0;
+      link_en_table_q <= '0;
+    end else begin
+      link_en_q       <= link_en_i;
+      link_en_table_q <= link_en_i;
+    end
+  end
+
+  // ==========================================================================
   // Issue
   // ==========================================================================
 
@@ -354,7 +375,7 @@ module lrb_assemble
   ) u_table (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .link_en_i    (link_en_i),
+      .link_en_i    (link_en_table_q),
       .rd_slot_i    (s2_q.slot),
       .rd_state_o   (rd_state),
       .rd_present_o (rd_present),
@@ -412,7 +433,7 @@ module lrb_assemble
       .op_t(op_t),
       .wb_t(wb_t)
   ) u_rules (
-      .link_en_i        (link_en_i),
+      .link_en_i        (link_en_q),
       .valid_i          (d_valid_q),
       .op_i             (d_q),
       .rel_i            (d_rel_q),
@@ -500,7 +521,7 @@ module lrb_assemble
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .link_en_i(link_en_i),
+      .link_en_i(link_en_q),
       .timeout_i(timeout_i),
       .pre_valid_i(s1_valid_q && (s1_q.kind == OP_COMMIT)),
       .pre_link_i(s1_q.link),

@@ -1071,7 +1071,13 @@ module lrb_assemble_tb
   int                   desc_check_slot;
   close_t               desc_check_close;
 
+  // The design takes the enables a cycle late
+  logic   [  Links-1:0] link_en_view;
+  logic   [  Links-1:0] link_en_last = '0;
+
   always @(posedge clk) begin
+    link_en_view = link_en_last;
+    link_en_last = rst_n ? link_en : '0;
     if (!rst_n) begin
       // Requests offered during a reset must not be taken
       check(!commit_ready && !release_ready && !tclose_ready, "request taken during reset");
@@ -1189,7 +1195,7 @@ module lrb_assemble_tb
       timeout_prev = timeout;
       for (int s = 0; s < Slots; s++) begin
         bit covered;
-        covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en & ~m_present[s]) == '0);
+        covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en_view & ~m_present[s]) == '0);
         if (covered) begin
           m_cover_last[s] = cycle;
           if (m_cover_since[s] < 0) m_cover_since[s] = cycle;
@@ -1209,7 +1215,7 @@ module lrb_assemble_tb
         end
         m_cover_prev[s] = covered;
       end
-      link_en_prev = link_en;
+      link_en_prev = link_en_view;
 
       // Retry offered by the design
       if (u_assemble.take_retry) begin
@@ -1284,10 +1290,10 @@ module lrb_assemble_tb
       end
       // Enables as the decision of the next cycle sees them
       m_en_hist[1] = m_en_hist[0];
-      m_en_hist[0] = link_en;
+      m_en_hist[0] = link_en_view;
       // Enable rises seen at this edge count from the next decision on
-      m_rise_prev    = link_en & ~m_link_en_seen;
-      m_link_en_seen = link_en;
+      m_rise_prev    = link_en_view & ~m_link_en_seen;
+      m_link_en_seen = link_en_view;
 
       // Handshakes of this cycle
       issues = int'(u_assemble.take_retry) + int'(u_assemble.take_held);
