@@ -187,6 +187,7 @@ module lrb_assemble
   logic                             tag_voted;
   logic                             clear_q;
   slot_t                            clear_keep_q;
+  logic                             clear_keep_valid_q;
   logic                             held_valid;
   link_t                            held_link;
   entry_t                           held_entry;
@@ -373,24 +374,25 @@ module lrb_assemble
   lrb_assemble_table #(
       .CFG(CFG)
   ) u_table (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .link_en_i    (link_en_table_q),
-      .rd_slot_i    (s2_q.slot),
-      .rd_state_o   (rd_state),
-      .rd_present_o (rd_present),
-      .rd_expected_o(rd_expected),
-      .rd_voted_o   (rd_voted),
-      .wr_valid_i   (wr_valid),
-      .wr_slot_i    (d_q.slot),
-      .wr_state_i   (wr_state),
-      .wr_present_i (wr_present),
-      .wr_expected_i(wr_expected),
-      .wr_open_i    (wr_open),
-      .clear_i      (clear_q),
-      .clear_keep_i (clear_keep_q),
-      .slot_open_o  (slot_open_o),
-      .slot_cover_o (slot_cover_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .link_en_i         (link_en_table_q),
+      .rd_slot_i         (s2_q.slot),
+      .rd_state_o        (rd_state),
+      .rd_present_o      (rd_present),
+      .rd_expected_o     (rd_expected),
+      .rd_voted_o        (rd_voted),
+      .wr_valid_i        (wr_valid),
+      .wr_slot_i         (d_q.slot),
+      .wr_state_i        (wr_state),
+      .wr_present_i      (wr_present),
+      .wr_expected_i     (wr_expected),
+      .wr_open_i         (wr_open),
+      .clear_i           (clear_q),
+      .clear_keep_i      (clear_keep_q),
+      .clear_keep_valid_i(clear_keep_valid_q),
+      .slot_open_o       (slot_open_o),
+      .slot_cover_o      (slot_cover_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,21 +476,25 @@ module lrb_assemble
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_q           <= '0;
-      hist_q         <= '0;
-      open_count_q   <= '0;
-      used_count_q   <= '0;
-      newest_q       <= '0;
-      newest_valid_q <= 1'b0;
-      clear_q        <= 1'b0;
-      clear_keep_q   <= '0;
+      wb_q               <= '0;
+      hist_q             <= '0;
+      open_count_q       <= '0;
+      used_count_q       <= '0;
+      newest_q           <= '0;
+      newest_valid_q     <= 1'b0;
+      clear_q            <= 1'b0;
+      clear_keep_q       <= '0;
+      clear_keep_valid_q <= 1'b0;
     end else begin
-      clear_q          <= acquire;
-      clear_keep_q     <= d_q.slot;
-      wb_q             <= wb_d;
-      hist_q.tag_write <= wb_q.tag_write;
-      hist_q.slot      <= wb_q.slot;
-      hist_q.l1id      <= wb_q.l1id;
+      clear_q            <= acquire;
+      clear_keep_q       <= d_q.slot;
+      // A vote won by a waiting link's count places nothing, so no slot is
+      // kept
+      clear_keep_valid_q <= (act == ACT_SLOT);
+      wb_q               <= wb_d;
+      hist_q.tag_write   <= wb_q.tag_write;
+      hist_q.slot        <= wb_q.slot;
+      hist_q.l1id        <= wb_q.l1id;
       if (open_now != (is_close || (placed && !opened && complete))) begin
         open_count_q <= open_now ? open_count_q + 1'b1 : open_count_q - 1'b1;
       end
@@ -522,9 +528,11 @@ module lrb_assemble
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .link_en_i(link_en_q),
+      .link_en_next_i(link_en_i),
       .timeout_i(timeout_i),
       .pre_valid_i(s1_valid_q && (s1_q.kind == OP_COMMIT)),
       .pre_link_i(s1_q.link),
+      .pre_l1id_i(s1_q.l1id),
       .cmp_link_i(s2_q.link),
       .cmp_l1id_i(s2_q.l1id),
       .cmp_tag_i(s2_tag),

@@ -45,9 +45,6 @@ package lrb_assemble_pkg;
   // Close request kind of a slot at three quarters of its timeout
   localparam logic [1:0] CLOSE_AGED = 2'd2;
 
-  // Candidates of the vote for the reference L1ID
-  localparam int unsigned VOTE_ENTRIES = 4;
-
   // Relations of a commit's L1ID to its link's sequence, found one stage
   // ahead of the decision
   typedef struct packed {
@@ -57,6 +54,8 @@ package lrb_assemble_pkg;
     logic ahead;
     logic skip2;
     logic held_next;
+    logic held_same;
+    logic held_ecr;
     logic in_window;
     logic in_window_prev;
     logic step_window;
@@ -129,14 +128,39 @@ package lrb_assemble_pkg;
     return l1id_sub(a, '1);
   endfunction
 
-  // A wrapping cycle stamp that has reached the given age
-  function automatic logic stamp_due(stamp_t now, stamp_t stamp, stamp_t limit);
-    wide_t age;
-    wide_t margin;
+  // Stamp difference with a borrow bit, by the same parallel prefix
+  typedef logic [lrb_pkg::STAMP_W:0] stamp_diff_t;
 
-    age    = wide_t'(stamp_t'(l1id_sub(wide_t'(now), wide_t'(stamp))));
-    margin = l1id_sub(age, wide_t'(limit));
-    return !margin[lrb_pkg::L1ID_W-1];
+  function automatic stamp_diff_t stamp_sub(stamp_diff_t a, stamp_diff_t b);
+    stamp_diff_t gen;
+    stamp_diff_t prop;
+    stamp_diff_t carry;
+
+    gen  = a & ~b;
+    prop = a | ~b;
+    for (int span = 1; span < int'(lrb_pkg::STAMP_W) + 1; span = 2 * span) begin
+      gen  = gen | (prop & (gen << span));
+      prop = prop & ((prop << span) | ~({(lrb_pkg::STAMP_W + 1) {1'b1}} << span));
+    end
+    carry = {gen[lrb_pkg::STAMP_W-1:0] | prop[lrb_pkg::STAMP_W-1:0], 1'b1};
+    return a ^ ~b ^ carry;
+  endfunction
+
+  // Age counter plus one, held at its largest value
+  function automatic stamp_t age_next(stamp_t age);
+    stamp_t carry;
+
+    carry[0] = 1'b1;
+    for (int i = 1; i < int'(lrb_pkg::STAMP_W); i++) carry[i] = carry[i-1] & age[i-1];
+    return (age == '1) ? age : (age ^ carry);
+  endfunction
+
+  // An age that has reached the given limit
+  function automatic logic age_due(stamp_t age, stamp_t limit);
+    stamp_diff_t margin;
+
+    margin = stamp_sub({1'b0, age}, {1'b0, limit});
+    return !margin[lrb_pkg::STAMP_W];
   endfunction
 
 endpackage

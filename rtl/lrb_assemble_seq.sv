@@ -14,11 +14,13 @@ module lrb_assemble_seq
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [CFG.links-1:0] link_en_i,
+    input logic [CFG.links-1:0] link_en_next_i,
     input logic [  STAMP_W-1:0] timeout_i,
 
     // Tag read stage, one cycle ahead of the compare
     input logic                pre_valid_i,
     input logic [LinkBits-1:0] pre_link_i,
+    input logic [  L1ID_W-1:0] pre_l1id_i,
 
     // Compare stage
     input logic [LinkBits-1:0] cmp_link_i,
@@ -62,80 +64,70 @@ module lrb_assemble_seq
   localparam int unsigned Links = CFG.links;
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned SlotBits = $clog2(Slots);
-  localparam int unsigned Entries = VOTE_ENTRIES;
-  localparam int unsigned EntryBits = $clog2(Entries);
-  localparam int unsigned CountBits = $clog2(Links + 1);
 
   typedef logic [L1ID_W-1:0] l1id_t;
   typedef logic [LinkBits-1:0] link_t;
   typedef logic [Links-1:0] mask_t;
-  typedef logic [EntryBits-1:0] index_t;
   typedef logic [L1ID_W-SlotBits-1:0] block_t;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  l1id_t                      last_q                [  Links];
-  mask_t                      first_q;
-  mask_t                      mark_q;
-  logic                       last_write_q;
-  link_t                      last_write_link_q;
-  l1id_t                      last_write_value_q;
-  logic                       last_write_mark_q;
-  logic                       last_write_first_q;
-  logic                       release_write_q;
-  link_t                      release_write_link_q;
-  l1id_t                      release_write_value_q;
-  logic                       release_write_first_q;
-  mask_t                      link_en_q;
-  hold_kind_e                 hold_kind_q           [  Links];
-  entry_t                     hold_q                [  Links];
-  index_t                     hold_vote_q           [  Links];
-  logic       [  STAMP_W-1:0] hold_stamp_q          [  Links];
-  mask_t                      release_q;
-  mask_t                      release_drop_q;
-  l1id_t                      ref_q;
-  logic                       ref_valid_q;
-  logic                       ref_set_q;
-  logic                       ref_cross_q;
-  l1id_t                      ref_old_q;
-  block_t                     ref_up_q;
-  block_t                     ref_down_q;
-  block_t                     old_up_q;
-  block_t                     old_down_q;
-  block_t                     prev_up_q;
-  block_t                     prev_down_q;
-  logic                       ref_old_valid_q;
-  l1id_t                      voted_q;
-  block_t                     voted_up_q;
-  block_t                     voted_down_q;
-  logic                       acquired_q;
-  logic       [  Entries-1:0] vote_valid_q;
-  l1id_t                      vote_l1id_q           [Entries];
-  logic       [  Entries-1:0] vote_match_q;
-  mask_t                      vote_links_q          [Entries];
-  logic       [CountBits-1:0] vote_count_q          [Entries];
-  logic       [  STAMP_W-1:0] vote_stamp_q          [Entries];
-  logic       [CountBits-1:0] enabled_q;
-  logic       [  STAMP_W-1:0] now_q;
-  seq_rel_t                   rel_q;
+  l1id_t                    last_q                [Links];
+  mask_t                    first_q;
+  mask_t                    mark_q;
+  logic                     last_write_q;
+  link_t                    last_write_link_q;
+  l1id_t                    last_write_value_q;
+  logic                     last_write_mark_q;
+  logic                     last_write_first_q;
+  logic                     release_write_q;
+  link_t                    release_write_link_q;
+  l1id_t                    release_write_value_q;
+  logic                     release_write_first_q;
+  mask_t                    link_en_q;
+  hold_kind_e               hold_kind_q           [Links];
+  entry_t                   hold_q                [Links];
+  logic       [STAMP_W-1:0] hold_age_q            [Links];
+  mask_t                    release_q;
+  mask_t                    release_drop_q;
+  l1id_t                    ref_q;
+  logic                     ref_valid_q;
+  logic                     ref_set_q;
+  logic                     ref_cross_q;
+  l1id_t                    ref_old_q;
+  block_t                   ref_up_q;
+  block_t                   ref_down_q;
+  block_t                   old_up_q;
+  block_t                   old_down_q;
+  block_t                   prev_up_q;
+  block_t                   prev_down_q;
+  logic                     ref_old_valid_q;
+  l1id_t                    voted_q;
+  block_t                   voted_up_q;
+  block_t                   voted_down_q;
+  logic                     acquired_q;
+  seq_rel_t                 rel_q;
 
   // ==========================================================================
   // Compare stage
   // ==========================================================================
 
-  l1id_t                      sel_last_q;
-  l1id_t                      sel_step_q;
-  l1id_t                      sel_ecr_q;
-  l1id_t                      sel_held_next_q;
+  l1id_t                    sel_last_q;
+  l1id_t                    sel_step_q;
+  l1id_t                    sel_ecr_q;
+  l1id_t                    sel_held_next_q;
+  l1id_t                    sel_held_q;
+  l1id_t                    sel_held_ecr_q;
+  logic                     sel_voting_q;
 
   // The link's L and held L1ID are selected and stepped a cycle early. Only
   // the link's own decisions change them, and a link has one fragment in the
   // pipeline at a time, so nothing changes them in between. A held fragment
   // released in the cycle before is here already, with its L still on the
   // way to last_q.
-  l1id_t                      pre_last;
+  l1id_t                    pre_last;
 
   assign pre_last = (release_write_q && (release_write_link_q == pre_link_i)) ?
       release_write_value_q : last_q[pre_link_i];
@@ -145,7 +137,20 @@ module lrb_assemble_seq
     sel_step_q      <= l1id_next(pre_last);
     sel_ecr_q       <= {pre_last[L1ID_W-1-:8] + 8'd1, 24'd0};
     sel_held_next_q <= l1id_next(hold_q[pre_link_i].l1id);
+    sel_held_q      <= hold_q[pre_link_i].l1id;
+    sel_held_ecr_q  <= {hold_q[pre_link_i].l1id[L1ID_W-1-:8] + 8'd1, 24'd0};
+    sel_voting_q    <= (hold_kind_q[pre_link_i] == HOLD_VOTE);
   end
+
+  // The vote is counted for the incoming L1ID, or for the candidate of a
+  // link that holds one, whose next fragment counts it again. The decision
+  // stage takes the reference from the same L1ID when the vote is won.
+  l1id_t pre_key;
+  l1id_t cmp_key;
+  l1id_t dec_key_q;
+
+  assign pre_key = (hold_kind_q[pre_link_i] == HOLD_VOTE) ? hold_q[pre_link_i].l1id : pre_l1id_i;
+  assign cmp_key = sel_voting_q ? sel_held_q : cmp_l1id_i;
 
   seq_rel_t rel_d;
 
@@ -158,13 +163,15 @@ module lrb_assemble_seq
       .step_i      (sel_step_q),
       .ecr_i       (sel_ecr_q),
       .held_next_i (sel_held_next_q),
+      .held_i      (sel_held_q),
+      .held_ecr_i  (sel_held_ecr_q),
       .ref_i       (ref_q),
       .ref_up_i    (ref_up_q),
       .ref_down_i  (ref_down_q),
       .old_i       (ref_old_q),
       .old_up_i    (old_up_q),
       .old_down_i  (old_down_q),
-      .prev_i      (dec_entry_i.l1id),
+      .prev_i      (dec_key_q),
       .prev_up_i   (prev_up_q),
       .prev_down_i (prev_down_q),
       .voted_i     (voted_q),
@@ -176,8 +183,9 @@ module lrb_assemble_seq
   // The compare stage's L1ID is the decision stage's one cycle later
   always_ff @(posedge clk_i) begin
     rel_q       <= rel_d;
-    prev_up_q   <= cmp_l1id_i[L1ID_W-1:SlotBits] + 1'b1;
-    prev_down_q <= cmp_l1id_i[L1ID_W-1:SlotBits] - 1'b1;
+    dec_key_q   <= cmp_key;
+    prev_up_q   <= cmp_key[L1ID_W-1:SlotBits] + 1'b1;
+    prev_down_q <= cmp_key[L1ID_W-1:SlotBits] - 1'b1;
   end
 
   // ==========================================================================
@@ -186,36 +194,35 @@ module lrb_assemble_seq
 
   // The reference moved by the decision before this one is taken from that
   // decision's L1ID, which the compare stage saw as the previous entry.
-  logic                     in_win;
-  logic                     step_win;
-  logic                     last_win;
-  logic                     ref_newer;
-  logic                     fresh;
-  logic                     in_seq;
-  hold_kind_e               kind;
-  entry_t                   held;
-  logic       [Entries-1:0] hit;
-  logic       [Entries-1:0] free;
-  logic                     vote_hit;
-  logic                     vote_room;
-  index_t                   vote_idx;
-  index_t                   free_idx;
-  logic                     majority;
-  logic                     set_last;
-  logic                     set_mark;
-  l1id_t                    new_last;
-  logic                     set_ref;
-  logic                     ref_cand;
-  logic                     take_vote;
-  logic                     acquire;
-  logic                     withdraw;
-  hold_kind_e               new_kind;
-  logic                     write_hold;
-  logic                     hold_back;
-  entry_t                   hold_entry;
-  entry_t                   target;
-  entry_t                   op;
-  link_t                    link;
+  logic       in_win;
+  logic       step_win;
+  logic       last_win;
+  logic       ref_newer;
+  logic       fresh;
+  logic       in_seq;
+  hold_kind_e kind;
+  entry_t     held;
+  logic       enter_win;
+  logic       recount_win;
+  logic       recount;
+  mask_t      winners;
+  mask_t      vote_lapse;
+  mask_t      cand;
+  logic       set_last;
+  logic       set_mark;
+  l1id_t      new_last;
+  logic       set_ref;
+  logic       ref_cand;
+  logic       take_vote;
+  logic       acquire;
+  logic       withdraw;
+  hold_kind_e new_kind;
+  logic       write_hold;
+  logic       hold_back;
+  entry_t     hold_entry;
+  entry_t     target;
+  entry_t     op;
+  link_t      link;
 
   assign op   = dec_entry_i;
   assign link = dec_link_i;
@@ -257,25 +264,6 @@ module lrb_assemble_seq
       (fresh && ref_valid_q && in_win) || (op.novote && !ref_valid_q);
 
   always_comb begin
-    hit  = '0;
-    free = '0;
-    for (int e = 0; e < int'(Entries); e++) begin
-      hit[e]  = vote_valid_q[e] && vote_match_q[e];
-      free[e] = !vote_valid_q[e];
-    end
-    vote_idx = '0;
-    free_idx = '0;
-    for (int e = int'(Entries) - 1; e >= 0; e--) begin
-      if (hit[e]) vote_idx = index_t'(e);
-      if (free[e]) free_idx = index_t'(e);
-    end
-    vote_hit  = (hit != '0);
-    vote_room = vote_hit || (free != '0);
-    if (!vote_hit) vote_idx = free_idx;
-    majority = (2 * (32'(vote_hit ? vote_count_q[vote_idx] : '0) + 1) > 32'(enabled_q));
-  end
-
-  always_comb begin
     act_o        = ACT_SLOT;
     evmm_o       = 1'b0;
     park_o       = 1'b0;
@@ -289,6 +277,7 @@ module lrb_assemble_seq
     new_last     = op.l1id;
     ref_cand     = dec_valid_i && op.refcand;
     take_vote    = 1'b0;
+    recount      = 1'b0;
     acquire      = 1'b0;
     withdraw     = 1'b0;
     new_kind     = kind;
@@ -333,10 +322,16 @@ module lrb_assemble_seq
           new_last = target.l1id;
         end
         HOLD_VOTE: begin
-          if (rel_q.held_next || !ref_valid_q) begin
+          if (rel_q.held_same) begin
+            // A copy of the candidate, which stays
+            act_o = ACT_DUP;
+          end else if (rel_q.held_next || rel_q.held_ecr || !ref_valid_q) begin
             // The link follows its own candidate, or there is no reference
-            // yet to judge it by, so it waits for the vote
-            act_o = ACT_BLOCK;
+            // yet to judge it by, so it waits for the vote. Its candidate is
+            // counted again, as an enable change may have made it a majority.
+            act_o   = ACT_BLOCK;
+            recount = 1'b1;
+            acquire = recount_win;
           end else begin
             // The candidate is judged again without a vote. It is stale
             // unless the next fragment is newer than L + 1, and a stale one
@@ -356,9 +351,9 @@ module lrb_assemble_seq
             // Only an enabled link votes. An L1ID behind the reference votes
             // too, because after 128 ECRs without a fragment a new L1ID
             // compares older than the reference.
-            if (!op.novote && vote_room && (kind == HOLD_NONE) && link_en_i[link]) begin
+            if (!op.novote && (kind == HOLD_NONE) && link_en_i[link]) begin
               take_vote = 1'b1;
-              if (majority) begin
+              if (enter_win) begin
                 acquire  = 1'b1;
                 set_last = 1'b1;
               end else begin
@@ -536,24 +531,17 @@ module lrb_assemble_seq
   // State update
   // ==========================================================================
 
-  mask_t               wake;
-  mask_t               enabled_rise;
-  mask_t               held_ahead;
-  logic  [Entries-1:0] lapse;
-  logic  [Entries-1:0] lapse_q;
-  mask_t               back_due;
-  mask_t               back_due_q;
+  mask_t wake;
+  mask_t enabled_rise;
+  mask_t held_ahead;
+  mask_t back_due;
+  mask_t back_due_q;
 
-  // A candidate lapses after the timeout, so the links of one event have the
-  // whole skew allowed for the event itself to vote. A fragment held behind
-  // L is dropped after the timeout if nothing follows it, unless an open
-  // slot holding L + 1 has aged first.
+  // A fragment held behind L is dropped after the timeout if nothing follows
+  // it, unless an open slot holding L + 1 has aged first.
   always_comb begin
-    for (int e = 0; e < int'(Entries); e++) begin
-      lapse[e] = stamp_due(now_q, vote_stamp_q[e], timeout_i);
-    end
     for (int k = 0; k < int'(Links); k++) begin
-      back_due[k] = (hold_kind_q[k] == HOLD_BACK) && stamp_due(now_q, hold_stamp_q[k], timeout_i);
+      back_due[k] = (hold_kind_q[k] == HOLD_BACK) && age_due(hold_age_q[k], timeout_i);
     end
   end
 
@@ -564,7 +552,6 @@ module lrb_assemble_seq
       foreach (last_q[k]) begin
         last_q[k]      <= '0;
         hold_kind_q[k] <= HOLD_NONE;
-        hold_vote_q[k] <= '0;
       end
       first_q         <= '1;
       mark_q          <= '0;
@@ -587,25 +574,10 @@ module lrb_assemble_seq
       voted_up_q      <= block_t'(1);
       voted_down_q    <= '1;
       acquired_q      <= 1'b0;
-      vote_valid_q    <= '0;
-      foreach (vote_links_q[e]) begin
-        vote_links_q[e] <= '0;
-        vote_count_q[e] <= '0;
-        vote_stamp_q[e] <= '0;
-        vote_l1id_q[e]  <= '0;
-      end
-      enabled_q  <= '0;
-      now_q      <= '0;
-      lapse_q    <= '0;
-      back_due_q <= '0;
-      wake       <= '0;
+      back_due_q      <= '0;
+      wake            <= '0;
     end else begin
       link_en_q <= link_en_i;
-      enabled_q <= CountBits'($countones(link_en_i));
-      now_q <= now_q + 1'b1;
-      // A lapse takes effect a cycle after the age is reached, and never on
-      // the age of the entry's previous candidate
-      lapse_q <= lapse & ~((take_vote && !acquire && !vote_hit) ? (Entries'(1) << vote_idx) : '0);
       back_due_q <= back_due & ~(write_hold ? (mask_t'(1) << link) : '0);
       ref_set_q <= set_ref || acquire;
       acquired_q <= acquire;
@@ -631,14 +603,14 @@ module lrb_assemble_seq
 
       // Decision of this cycle
       if (set_ref || acquire) begin
-        ref_q       <= op.l1id;
+        ref_q       <= dec_key_q;
         ref_up_q    <= prev_up_q;
         ref_down_q  <= prev_down_q;
         ref_valid_q <= 1'b1;
       end
       if (acquire) begin
         ref_old_valid_q <= 1'b0;
-        voted_q         <= op.l1id;
+        voted_q         <= dec_key_q;
         voted_up_q      <= prev_up_q;
         voted_down_q    <= prev_down_q;
       end else if (set_ref && ref_valid_q && (op.l1id[L1ID_W-1-:8] != ref_q[L1ID_W-1-:8])) begin
@@ -650,46 +622,24 @@ module lrb_assemble_seq
       if (write_hold || (new_kind != kind)) begin
         hold_kind_q[link] <= new_kind;
       end
-      if (take_vote) begin
-        hold_vote_q[link] <= vote_idx;
-      end
       release_q <= (release_q | aged_match | back_due_q) & held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
       release_drop_q <= (release_drop_q | (back_due_q & ~release_q)) & ~aged_match & held_ahead &
           ~({Links{rel_take_i}} & (mask_t'(1) << rel_link));
 
-      // Votes
-      if (take_vote && !acquire) begin
-        vote_valid_q[vote_idx] <= 1'b1;
-        vote_l1id_q[vote_idx]  <= op.l1id;
-        vote_links_q[vote_idx] <= vote_links_q[vote_idx] | (mask_t'(1) << link);
-        vote_count_q[vote_idx] <= vote_hit ? vote_count_q[vote_idx] + 1'b1 : CountBits'(1);
-        if (!vote_hit) vote_stamp_q[vote_idx] <= now_q;
-      end
-      if (withdraw) begin
-        vote_links_q[hold_vote_q[link]] <= vote_links_q[hold_vote_q[link]] & ~(mask_t'(1) << link);
-        vote_count_q[hold_vote_q[link]] <= vote_count_q[hold_vote_q[link]] - 1'b1;
-        if (vote_count_q[hold_vote_q[link]] == CountBits'(1)) begin
-          vote_valid_q[hold_vote_q[link]] <= 1'b0;
+      // Every candidate near the winning L1ID is taken. The others lapse
+      // with the vote, as do candidates that grew too old, and are judged
+      // again without a vote. A link deciding in this cycle is left to its
+      // own decision unless it waits for the vote. A fragment waiting for the
+      // vote is sent again after an enable change, to count its vote again.
+      for (int k = 0; k < int'(Links); k++) begin
+        if (cand[k] && (acquire || vote_lapse[k]) &&
+            !(dec_valid_i && dec_seq_i && (link == link_t'(k)) && (act_o != ACT_BLOCK))) begin
+          hold_kind_q[k] <= (acquire && winners[k]) ? HOLD_TAKEN : HOLD_LAPSED;
+          wake[k]        <= 1'b1;
         end
-      end
-
-      // The winning candidate is taken by every link that voted for it. The
-      // other candidates lapse with it, as does one that grew too old, and
-      // are judged again without a vote.
-      for (int e = 0; e < int'(Entries); e++) begin
-        if (acquire || (vote_valid_q[e] && lapse_q[e])) begin
-          vote_valid_q[e] <= 1'b0;
-          vote_links_q[e] <= '0;
-          vote_count_q[e] <= '0;
-          for (int k = 0; k < int'(Links); k++) begin
-            if (vote_links_q[e][k] && (hold_kind_q[k] == HOLD_VOTE) &&
-                (hold_vote_q[k] == index_t'(e)) &&
-                !(dec_valid_i && dec_seq_i && (link == link_t'(k)) && (act_o != ACT_BLOCK))) begin
-              hold_kind_q[k] <= acquire && (vote_idx == index_t'(e)) ? HOLD_TAKEN : HOLD_LAPSED;
-              wake[k]        <= 1'b1;
-            end
-          end
+        if (cand[k] && (link_en_i != link_en_q)) begin
+          wake[k] <= 1'b1;
         end
       end
 
@@ -706,18 +656,32 @@ module lrb_assemble_seq
     end
   end
 
-  // The candidates are matched against the compare stage's L1ID, and an
-  // entry written by this decision against the decision's own L1ID. This
-  // takes the 32-bit compares out of the decision stage.
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < int'(Entries); e++) begin
-      if (take_vote && !acquire && (vote_idx == index_t'(e))) begin
-        vote_match_q[e] <= (cmp_l1id_i == op.l1id);
-      end else begin
-        vote_match_q[e] <= (cmp_l1id_i == vote_l1id_q[e]);
-      end
-    end
-  end
+  // ==========================================================================
+  // Vote
+  // ==========================================================================
+
+  lrb_assemble_vote #(
+      .CFG(CFG)
+  ) u_vote (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_en_next_i(link_en_next_i),
+      .timeout_i     (timeout_i),
+      .pre_key_i     (pre_key),
+      .dec_link_i    (link),
+      .dec_key_i     (dec_key_q),
+      .dec_up_i      (prev_up_q),
+      .dec_down_i    (prev_down_q),
+      .enter_win_o   (enter_win),
+      .recount_win_o (recount_win),
+      .recount_i     (recount),
+      .enter_i       (take_vote),
+      .withdraw_i    (withdraw),
+      .acquire_i     (acquire),
+      .winners_o     (winners),
+      .lapse_o       (vote_lapse),
+      .cand_o        (cand)
+  );
 
   // Writes of L on their way. A link enabled in the cycle of its decision
   // stays fresh.
@@ -733,8 +697,18 @@ module lrb_assemble_seq
 
   always_ff @(posedge clk_i) begin
     if (write_hold) begin
-      hold_q[link]       <= hold_entry;
-      hold_stamp_q[link] <= now_q;
+      hold_q[link] <= hold_entry;
+    end
+  end
+
+  // Cycles since each link's fragment was held
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < int'(Links); k++) begin
+      if (write_hold && (link == link_t'(k))) begin
+        hold_age_q[k] <= stamp_t'(1);
+      end else begin
+        hold_age_q[k] <= age_next(hold_age_q[k]);
+      end
     end
   end
 
@@ -768,7 +742,8 @@ module lrb_assemble_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmp_valid_q |-> (sel_last_q == last_q[cmp_link_i]) &&
       ((hold_kind_q[cmp_link_i] == HOLD_NONE) ||
-       (sel_held_next_q == hold_q[cmp_link_i].l1id + 1'b1)))
+       ((sel_held_next_q == hold_q[cmp_link_i].l1id + 1'b1) &&
+        (sel_held_q == hold_q[cmp_link_i].l1id))))
   else $error("lrb_assemble_seq: L of link %0d changed under its own fragment", cmp_link_i);
 
   a_blocks :
@@ -781,20 +756,39 @@ module lrb_assemble_seq
       (voted_down_q == voted_q[L1ID_W-1:SlotBits] - 1'b1) &&
       (!$past(
       rst_ni
-  ) || (prev_up_q == dec_entry_i.l1id[L1ID_W-1:SlotBits] + 1'b1)))
+  ) || (prev_up_q == dec_key_q[L1ID_W-1:SlotBits] + 1'b1)))
   else $error("lrb_assemble_seq: stepped blocks out of step with the reference");
 
-  logic [Entries-1:0] hit_exact;
+  mask_t voting;
 
   always_comb begin
-    for (int e = 0; e < int'(Entries); e++) begin
-      hit_exact[e] = vote_valid_q[e] && (vote_l1id_q[e] == op.l1id);
+    foreach (hold_kind_q[k]) voting[k] = (hold_kind_q[k] == HOLD_VOTE);
+  end
+
+  a_vote_key_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_valid_q |-> (u_vote.key_q == cmp_key))
+  else $error("lrb_assemble_seq: vote of link %0d counted for another L1ID", cmp_link_i);
+
+  a_vote_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_vote |-> (dec_key_q == op.l1id))
+  else $error("lrb_assemble_seq: link %0d enters %08h counted as %08h", link, op.l1id, dec_key_q);
+
+  a_vote_mirror :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand == voting)
+  else $error("lrb_assemble_seq: candidates %b, links holding a vote %b", cand, voting);
+
+  logic vote_held_ok;
+
+  always_comb begin
+    vote_held_ok = 1'b1;
+    foreach (hold_q[k]) begin
+      if (cand[k] && (u_vote.l1id_q[k] != hold_q[k].l1id)) vote_held_ok = 1'b0;
     end
   end
 
-  a_vote_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_i |-> (hit == hit_exact))
-  else $error("lrb_assemble_seq: early candidate match %b, candidates %b", hit, hit_exact);
+  a_vote_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vote_held_ok)
+  else $error("lrb_assemble_seq: a candidate's L1ID differs from its held fragment");
 
   // L as the links see it, with the write still on its way, for the testbench
   /* verilator lint_off UNUSED */
@@ -833,12 +827,6 @@ module lrb_assemble_seq
       release_drop_q[rel_link] && rel_valid_o |-> (hold_kind_q[rel_link] == HOLD_BACK))
   else $error("lrb_assemble_seq: time-out drop of link %0d without a fragment behind L", rel_link);
 
-  a_vote_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !vote_valid_q[0] || (32'(vote_count_q[0]) == $countones(
-      vote_links_q[0]
-  )))
-  else $error("lrb_assemble_seq: vote count %0d for links %b", vote_count_q[0], vote_links_q[0]);
 `endif
 
 endmodule

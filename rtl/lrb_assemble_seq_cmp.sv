@@ -15,11 +15,14 @@ module lrb_assemble_seq_cmp
     input logic [L1ID_W-1:0] l1id_i,
     input logic [L1ID_W-1:0] tag_i,
 
-    // The link's L, L + 1, first L1ID after its next ECR, and held L1ID + 1
+    // The link's L, L + 1, first L1ID after its next ECR, and its held L1ID
+    // with the two that follow it
     input logic [L1ID_W-1:0] last_i,
     input logic [L1ID_W-1:0] step_i,
     input logic [L1ID_W-1:0] ecr_i,
     input logic [L1ID_W-1:0] held_next_i,
+    input logic [L1ID_W-1:0] held_i,
+    input logic [L1ID_W-1:0] held_ecr_i,
 
     // References with their slot-count blocks either side
     input logic [   L1ID_W-1:0] ref_i,
@@ -70,6 +73,8 @@ module lrb_assemble_seq_cmp
     rel_o.ahead = !dist_last[L1ID_W-1] && (dist_last[L1ID_W-2:1] != '0);
     rel_o.skip2 = (dist_last == l1id_t'(2));
     rel_o.held_next = (l1id_i == held_next_i);
+    rel_o.held_same = (l1id_i == held_i);
+    rel_o.held_ecr = (l1id_i == held_ecr_i);
     rel_o.in_window = in_window(l1id_i, ref_i, ref_up_i, ref_down_i);
     rel_o.in_window_prev = in_window(l1id_i, prev_i, prev_up_i, prev_down_i);
     rel_o.step_window = in_window(step_i, ref_i, ref_up_i, ref_down_i);

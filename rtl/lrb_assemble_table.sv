@@ -29,9 +29,10 @@ module lrb_assemble_table
     input logic        [CFG.links-1:0] wr_expected_i,
     input logic                        wr_open_i,
 
-    // Released slots marked at a vote, but for the voted one
+    // Released slots marked at a vote, but for the one placed by it
     input logic                clear_i,
     input logic [SlotBits-1:0] clear_keep_i,
+    input logic                clear_keep_valid_i,
 
     output logic [CFG.slots-1:0] slot_open_o,
     output logic [CFG.slots-1:0] slot_cover_o
@@ -112,7 +113,8 @@ module lrb_assemble_table
       // its tag against the voted L1ID
       if (clear_i) begin
         foreach (state_q[s]) begin
-          if ((state_q[s] == SLOT_RELEASED) && (SlotBits'(s) != clear_keep_i)) begin
+          if ((state_q[s] == SLOT_RELEASED) &&
+              !(clear_keep_valid_i && (SlotBits'(s) == clear_keep_i))) begin
             voted_q[s] <= 1'b1;
           end
         end
@@ -137,7 +139,8 @@ module lrb_assemble_table
       rd_present_o  = wr_present_i;
       rd_expected_o = wr_expected_i;
       rd_voted_o    = 1'b0;
-    end else if (clear_i && (rd_state_o == SLOT_RELEASED) && (rd_slot_i != clear_keep_i)) begin
+    end else if (clear_i && (rd_state_o == SLOT_RELEASED) &&
+                 !(clear_keep_valid_i && (rd_slot_i == clear_keep_i))) begin
       rd_voted_o = 1'b1;
     end
   end
@@ -193,7 +196,7 @@ module lrb_assemble_table
 
   a_clear_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (clear_i && write_q) |-> (write_slot_q == clear_keep_i))
+      (clear_i && write_q) |-> clear_keep_valid_i && (write_slot_q == clear_keep_i))
   else $error("lrb_assemble_table: clear meets the write of slot %0d", write_slot_q);
 
   a_open_present :

@@ -8,6 +8,7 @@ rtl/lrb_assemble_table.sv
 rtl/lrb_assemble_oldest.sv
 rtl/lrb_assemble_park.sv
 rtl/lrb_assemble_seq_cmp.sv
+rtl/lrb_assemble_vote.sv
 rtl/lrb_assemble_seq.sv
 rtl/lrb_assemble_queue.sv
 rtl/lrb_assemble_issue.sv

@@ -46,18 +46,27 @@ module lrb_assemble_arith_tb;
     end
   endtask
 
-  task automatic check_stamp(age_t now, age_t stamp, age_t limit);
-    age_t age;
+  task automatic check_age(age_t age, age_t limit);
     logic want;
     logic got;
-    age  = now - stamp;
     want = (age >= limit);
-    got  = stamp_due(now, stamp, limit);
+    got  = age_due(age, limit);
     checks++;
     if (got !== want) begin
       errors++;
-      $error("lrb_assemble_arith_tb: stamp_due(%05h, %05h, %05h) = %b, want %b", now, stamp, limit,
-             got, want);
+      $error("lrb_assemble_arith_tb: age_due(%05h, %05h) = %b, want %b", age, limit, got, want);
+    end
+  endtask
+
+  task automatic check_age_next(age_t age);
+    age_t want;
+    age_t got;
+    want = (age == '1) ? age : age + 1'b1;
+    got  = age_next(age);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $error("lrb_assemble_arith_tb: age_next(%05h) = %05h, want %05h", age, got, want);
     end
   endtask
 
@@ -68,7 +77,6 @@ module lrb_assemble_arith_tb;
   initial begin
     l1id_t corner[$];
     l1id_t a;
-    age_t  now;
     age_t  stamp;
     age_t  limit;
 
@@ -109,22 +117,25 @@ module lrb_assemble_arith_tb;
       check_next(a);
     end
 
-    // Ages around the limit, across the wrap of the stamp counter
+    // Ages around the limit, and the counter at its ends
     for (int n = 0; n < int'(Stamps); n++) begin
-      now   = age_t'($urandom());
       limit = age_t'($urandom());
       case (n % 4)
         0: stamp = age_t'($urandom());
-        1: stamp = now - limit;
-        2: stamp = now - limit + 1'b1;
-        default: stamp = now - limit - 1'b1;
+        1: stamp = limit;
+        2: stamp = limit + 1'b1;
+        default: stamp = limit - 1'b1;
       endcase
-      check_stamp(now, stamp, limit);
+      check_age(stamp, limit);
+      check_age_next(stamp);
     end
-    check_stamp('0, '0, '0);
-    check_stamp('1, '0, '1);
-    check_stamp('0, '1, '0);
-    check_stamp('0, '1, age_t'(2));
+    check_age('0, '0);
+    check_age('1, '1);
+    check_age('0, '1);
+    check_age('1, '0);
+    check_age_next('0);
+    check_age_next('1);
+    check_age_next(age_t'('1) - 1'b1);
 
     if (errors == 0) begin
       $display("LRB-TEST PASS %s checks=%0d", test_name, checks);

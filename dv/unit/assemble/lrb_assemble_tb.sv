@@ -224,11 +224,6 @@ module lrb_assemble_tb
   } mhold_e;
 
   typedef struct {
-    logic [Links-1:0] links;
-    longint           since;
-  } mvote_t;
-
-  typedef struct {
     logic [31:0] l1id;
     int          link;
     result_e     result;
@@ -289,7 +284,9 @@ module lrb_assemble_tb
   bit                     m_ref_valid;
   logic       [     31:0] m_ref_old;
   bit                     m_ref_old_valid;
-  mvote_t                 m_votes         [logic    [31:0]];
+  longint                 m_cand_since    [Links];
+  logic       [Links-1:0] m_gone;
+  bit                     m_recount_won;
   int                     n_seq           [string];
   logic       [Links-1:0] m_link_en_seen;
   longint                 m_edge;
@@ -383,15 +380,15 @@ module lrb_assemble_tb
     m_ref_valid     = 1'b0;
     m_ref_old       = '0;
     m_ref_old_valid = 1'b0;
-    m_votes.delete();
-    m_link_en_seen = '0;
-    m_rise_prev    = '0;
-    m_en_hist[0]   = '0;
-    m_en_hist[1]   = '0;
-    m_newest       = '0;
-    m_newest_valid = 1'b0;
-    m_oldest_moved = -1000;
-    m_cover_prev   = '0;
+    m_gone          = '0;
+    m_link_en_seen  = '0;
+    m_rise_prev     = '0;
+    m_en_hist[0]    = '0;
+    m_en_hist[1]    = '0;
+    m_newest        = '0;
+    m_newest_valid  = 1'b0;
+    m_oldest_moved  = -1000;
+    m_cover_prev    = '0;
     pending.delete();
     exp_close.delete();
     exp_free.delete();
@@ -492,6 +489,44 @@ module lrb_assemble_tb
     else n_seq[what] = 1;
   endfunction
 
+  // Enabled links holding a candidate less than a slot count from the L1ID.
+  // A candidate that lapses at this edge still counts for the decision.
+  function automatic int m_count_near(logic [31:0] key);
+    int n;
+    n = 0;
+    for (int j = 0; j < Links; j++) begin
+      if ((m_hold_kind[j] == H_VOTE || m_gone[j]) && m_en_hist[0][j] && m_window(
+              m_hold[j].l1id, key
+          )) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // The vote is won at V. Candidates near V are taken, the others are judged
+  // again, and every released slot is judged against V from now on.
+  function automatic void m_win(logic [31:0] v);
+    m_ref           = v;
+    m_ref_valid     = 1'b1;
+    m_ref_old_valid = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (m_state[s] == MS_RELEASED) m_vflag[s] = 1'b1;
+    end
+    m_vote = v;
+    for (int j = 0; j < Links; j++) begin
+      if ((m_hold_kind[j] == H_VOTE || m_gone[j]) && m_window(m_hold[j].l1id, v)) begin
+        if (m_gone[j]) m_count("acquired at lapse");
+        m_hold_kind[j] = H_TAKEN;
+        if (m_parked[j]) m_wake_seen[j] = 1'b1;
+      end else if (m_hold_kind[j] == H_VOTE) begin
+        m_hold_kind[j] = H_LAPSED;
+        if (m_parked[j]) m_wake_seen[j] = 1'b1;
+      end
+    end
+    m_gone = '0;
+  endfunction
+
   // Judges a fragment by the link's sequence. A_PARK puts the returned
   // fragment in the park register, ready at once.
   function automatic mact_e m_sequence(mop_t op, output mop_t park_op, output bit evmm);
@@ -585,12 +620,21 @@ module lrb_assemble_tb
         return A_PARK;
       end
       H_VOTE: begin
-        if (x == held.l1id + 1 || !m_ref_valid) begin
+        if (x == held.l1id) begin
+          m_count("candidate copy");
+          return A_DUP;
+        end
+        if (x == held.l1id + 1 || x == {held.l1id[31:24] + 8'd1, 24'd0} || !m_ref_valid) begin
           m_count("block");
+          // The link's own candidate is counted again
+          if (2 * m_count_near(held.l1id) > $countones(m_en_hist[0])) begin
+            m_count("acquired");
+            m_count("recount win");
+            m_win(held.l1id);
+            m_recount_won = 1'b1;
+          end
           return A_BLOCK;
         end
-        m_votes[held.l1id].links[k] = 1'b0;
-        if (m_votes[held.l1id].links == '0) m_votes.delete(held.l1id);
         m_count("unvote");
         // Judged again without a vote, or dropped as stale when the next
         // fragment is not newer than L + 1
@@ -618,45 +662,20 @@ module lrb_assemble_tb
       return A_SLOT;
     end
     if (!m_ref_valid || !m_in_window_x(x)) begin
-      if (!op.novote && m_hold_kind[k] == H_NONE && (m_votes.exists(
-              x
-          ) || m_votes.size() < 4) && m_en_hist[0][k]) begin
-        int votes;
-        votes = m_votes.exists(x) ? $countones(m_votes[x].links) : 0;
-        if (2 * (votes + 1) > $countones(m_en_hist[1])) begin
+      if (!op.novote && m_hold_kind[k] == H_NONE && m_en_hist[0][k]) begin
+        if (2 * (m_count_near(x) + 1) > $countones(m_en_hist[0])) begin
           m_count("acquired");
-          m_ref           = x;
-          m_ref_valid     = 1'b1;
-          m_ref_old_valid = 1'b0;
-          m_last[k]       = x;
-          m_first[k]      = 1'b0;
-          m_mark[k]       = 1'b0;
-          m_voted         = 1'b1;
-          // Every released slot is judged against the voted L1ID from now on
-          for (int s = 0; s < Slots; s++) begin
-            if (m_state[s] == MS_RELEASED) m_vflag[s] = 1'b1;
-          end
-          m_vote = x;
-          // Every other candidate lapses and is judged again
-          foreach (m_votes[c]) begin
-            for (int j = 0; j < Links; j++) begin
-              if (m_votes[c].links[j] && m_hold_kind[j] == H_VOTE) begin
-                m_hold_kind[j] = (c == x) ? H_TAKEN : H_LAPSED;
-                if (m_parked[j]) m_wake_seen[j] = 1'b1;
-              end
-            end
-          end
-          m_votes.delete();
+          m_last[k]  = x;
+          m_first[k] = 1'b0;
+          m_mark[k]  = 1'b0;
+          m_voted    = 1'b1;
+          m_win(x);
           return A_SLOT;
         end
         m_count("vote");
-        if (!m_votes.exists(x)) begin
-          m_votes[x].links = '0;
-          m_votes[x].since = m_edge - 1;
-        end
-        m_votes[x].links[k] = 1'b1;
-        m_hold[k]           = op;
-        m_hold_kind[k]      = H_VOTE;
+        m_hold[k]       = op;
+        m_hold_kind[k]  = H_VOTE;
+        m_cand_since[k] = m_edge - 1;
         return A_VOTE;
       end
       if (m_in_window(step) && !fresh && !op.lapsed) begin
@@ -728,7 +747,7 @@ module lrb_assemble_tb
   // A candidate lapses once the timeout has passed since it was entered, and
   // a fragment held behind L is due for L + 1 at the same age
   function automatic void m_lapse();
-    logic [31:0] gone[$];
+    m_gone = '0;
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] == H_BACK && (m_edge - 1) - m_hold_at[k] >= longint'(timeout)) begin
         if (!m_aged[k]) begin
@@ -738,19 +757,14 @@ module lrb_assemble_tb
         m_aged[k] = 1'b1;
       end
     end
-    foreach (m_votes[x]) begin
-      if ((m_edge - 1) - m_votes[x].since >= longint'(timeout) + 1) begin
-        gone.push_back(x);
-        for (int j = 0; j < Links; j++) begin
-          if (m_votes[x].links[j] && m_hold_kind[j] == H_VOTE) begin
-            m_hold_kind[j] = H_LAPSED;
-            if (m_parked[j]) m_wake_seen[j] = 1'b1;
-          end
-        end
+    for (int k = 0; k < Links; k++) begin
+      if (m_hold_kind[k] == H_VOTE && (m_edge - 1) - m_cand_since[k] >= longint'(timeout) + 1) begin
+        m_hold_kind[k] = H_LAPSED;
+        m_gone[k]      = 1'b1;
+        if (m_parked[k]) m_wake_seen[k] = 1'b1;
         m_count("lapse");
       end
     end
-    foreach (gone[i]) m_votes.delete(gone[i]);
   endfunction
 
   function automatic void m_park_op(int k, mop_t op, bit ready, bit vote = 1'b0);
@@ -773,6 +787,7 @@ module lrb_assemble_tb
     mop_t  park_op;
     bit    evmm;
     m_voted = 1'b0;
+    m_recount_won = 1'b0;
     act = m_sequence(op, park_op, evmm);
     if (act != A_SLOT) begin
       asm_evt_t want;
@@ -805,7 +820,7 @@ module lrb_assemble_tb
         end
         A_HOLD, A_VOTE: m_busy[op.link] = 1'b0;
         A_PARK: m_park_op(op.link, park_op, 1'b1);
-        A_BLOCK: m_park_op(op.link, op, 1'b0, 1'b1);
+        A_BLOCK: m_park_op(op.link, op, m_recount_won, 1'b1);
         default: ;
       endcase
       return;
@@ -1292,6 +1307,12 @@ module lrb_assemble_tb
       m_en_hist[1] = m_en_hist[0];
       m_en_hist[0] = link_en_view;
       // Enable rises seen at this edge count from the next decision on
+      // A fragment waiting for the vote is sent again after an enable change
+      if (link_en_view != m_link_en_seen) begin
+        for (int k = 0; k < Links; k++) begin
+          if (m_parked[k] && m_hold_kind[k] == H_VOTE) m_wake_seen[k] = 1'b1;
+        end
+      end
       m_rise_prev    = link_en_view & ~m_link_en_seen;
       m_link_en_seen = link_en_view;
 
@@ -1473,14 +1494,10 @@ module lrb_assemble_tb
             k, link_q[k].size(), m_busy[k], commit_block[k], m_hold_kind[k].name(), m_parked[k],
             m_wake_seen[k], m_last[k]);
       end
-      foreach (m_votes[x]) begin
-        $display("lrb_assemble_tb: vote %08h links %b since %0d", x, m_votes[x].links,
-                 m_votes[x].since);
-      end
-      for (int e = 0; e < 4; e++) begin
-        $display("lrb_assemble_tb: candidate %0d valid %b L1ID %08h links %b since %0d", e,
-                 u_assemble.u_seq.vote_valid_q[e], u_assemble.u_seq.vote_l1id_q[e],
-                 u_assemble.u_seq.vote_links_q[e], u_assemble.u_seq.vote_stamp_q[e]);
+      for (int k = 0; k < Links; k++) begin
+        $display("lrb_assemble_tb: link %0d candidate %b L1ID %08h age %0d", k,
+                 u_assemble.u_seq.u_vote.cand_q[k], u_assemble.u_seq.u_vote.l1id_q[k],
+                 u_assemble.u_seq.u_vote.age_q[k]);
       end
       $fatal(1, "lrb_assemble_tb: watchdog expired at cycle %0d", cycle);
     end

@@ -706,10 +706,14 @@ task automatic t_seq_pause256();
         ));
 endtask
 
-// First fragments after reset on sixteen different L1IDs
+// First fragments after reset on sixteen different L1IDs, one event apart.
+// They lie within a slot count of one another, so the ninth of them wins the
+// vote and no link waits for a lapse.
 task automatic t_vote_five();
   logic [31:0] base;
   int          placed;
+  int          complete;
+  int          with_evmm;
   base = 32'h3000_0100;
   timeout = STAMP_W'(8 * Slots + 100);
   use_sweep = 1'b1;
@@ -722,6 +726,373 @@ task automatic t_vote_five();
   foreach (outcomes[i]) placed += int'(outcomes[i].result inside {R_OPEN, R_JOIN});
   check(placed == 40 * Links, $sformatf("%0d of %0d undamaged fragments placed", placed, 40 * Links
         ));
+  record_range(base, 40 + Links, complete, with_evmm);
+  check(with_evmm == 0, $sformatf("%0d fragments placed with EVMM", with_evmm));
+  check(seq_count("window drop") == 0 && seq_count("acquired") == 1 && seq_count("lapse") == 0,
+        $sformatf(
+        "%0d votes won, %0d candidates lapsed, %0d dropped into WINDOW",
+        seq_count(
+            "acquired"
+        ),
+        seq_count(
+            "lapse"
+        ),
+        seq_count(
+            "window drop"
+        )
+        ));
+endtask
+
+// First fragments after a reset one event apart per link, with the first
+// to arrive damaged far away. The others vote for one another within the
+// slot count and win before anything lapses, so only the damaged fragment is
+// dropped and no event opens at its L1ID.
+task automatic t_vote_staggered();
+  logic [31:0] base;
+  logic [31:0] bad;
+  int          complete;
+  int          with_evmm;
+  base = 32'h0100_0000;
+  bad = (base + 3) ^ 32'h0010_0000;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int k = 0; k < Links; k++) begin
+    for (int e = 0; e < 30; e++) begin
+      send(k, (k == 3 % Links && e == 0) ? bad : base + k + e,
+           cycle + ((k == 3 % Links) ? 1 : 5 * k + 6) + 60 * e);
+    end
+  end
+  drain(200000);
+  check(seq_count("acquired") == 1 && seq_count("lapse") == 0 && seq_count("window drop") == 1,
+        $sformatf(
+        "%0d votes won, %0d lapsed, %0d dropped into WINDOW",
+        seq_count(
+            "acquired"
+        ),
+        seq_count(
+            "lapse"
+        ),
+        seq_count(
+            "window drop"
+        )
+        ));
+  placed_as_none(3 % Links, bad);
+  check(closes_of(bad) == 0, "an event opened at the damaged L1ID");
+  // Events from the last link's first L1ID on are on every link
+  record_range(base + Links - 1, 31 - Links, complete, with_evmm);
+  check(complete == 31 - Links && with_evmm == 0, $sformatf(
+        "%0d of %0d events complete, %0d with EVMM", complete, 31 - Links, with_evmm));
+endtask
+
+// Half the links deliver an L1ID outside the window and then its next one,
+// which waits, while the other half is silent. Disabling the silent links
+// makes the held candidates a majority, which the waiting fragments count
+// at once, so no event is lost.
+task automatic t_vote_masked();
+  logic [     31:0] base;
+  logic [     31:0] far;
+  logic [Links-1:0] all;
+  logic [Links-1:0] live;
+  int               half;
+  int               won;
+  all = '1;
+  half = Links / 2;
+  live = all >> (Links - half);
+  base = 32'h0500_0060;
+  far = 32'h0700_0000;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  prime(base);
+  for (int e = 1; e < 5; e++) send_event(base + e, all, cycle + 10 * e);
+  drain(20000);
+  won = seq_count("acquired");
+  for (int e = 0; e < 3; e++) send_event(far + e, live, cycle + 1 + 10 * e);
+  wait_cycles(100);
+  check(seq_count("acquired") == won, "vote won by half the links");
+  set_link_en(live);
+  wait_cycles(200);
+  check(seq_count("recount win") == 1 && seq_count("lapse") == 0, $sformatf(
+        "%0d votes won by a waiting link's count, %0d lapsed",
+        seq_count(
+            "recount win"
+        ),
+        seq_count(
+            "lapse"
+        )
+        ));
+  drain(40000);
+  for (int k = 0; k < half; k++) expect_placed(k, far, far, 1'b0, "held candidate");
+  check(closes_of(far) == 1 && closes_of(far + 2) == 1 && seq_count("window drop") == 0,
+        "events after the mask change not closed");
+  set_link_en(all);
+endtask
+
+// A copy of a held candidate is a duplicate and the candidate stays. It
+// never moves the original to L + 1, so no event opens there.
+task automatic t_vote_candidate_copy();
+  logic [31:0] base;
+  logic [31:0] far;
+  base = 32'h0500_0080;
+  far = 32'h0700_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  prime(base);
+  for (int e = 1; e < 4; e++) send_event(base + e, '1, cycle + 10 * e);
+  drain(20000);
+  send(0, far, cycle + 1);
+  send(0, far, cycle + 10);
+  for (int k = 1; k < Links; k++) send(k, far, cycle + 200 + 10 * k);
+  for (int e = 1; e < 3; e++) send_event(far + e, '1, cycle + 400 + 10 * e);
+  drain(40000);
+  check(seq_count("candidate copy") == 1 && n_result[R_DUP] == 1, $sformatf(
+        "%0d copies of a candidate, %0d duplicates", seq_count("candidate copy"), n_result[R_DUP]));
+  check(closes_of(base + 4) == 0, "the candidate's copy opened L + 1");
+  expect_placed(0, far, far, 1'b0, "candidate with a copy");
+  check(closes_of(far) == 1 && closes_of(far + 2) == 1, "events of the vote not closed");
+endtask
+
+// A disabled link's fragment that would be a candidate while G is unset is
+// dropped into WINDOW and takes no part in the vote
+task automatic t_vote_disabled_first();
+  logic [     31:0] base;
+  logic [     31:0] bad;
+  logic [Links-1:0] all;
+  int               complete;
+  int               with_evmm;
+  all = '1;
+  base = 32'h0600_0200;
+  bad = base ^ 32'h0080_0000;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  set_link_en(all & ~(Links)'(2));
+  wait_cycles(4);
+  send(1, bad, cycle + 1);
+  wait_cycles(40);
+  check(seq_count("window drop") == 1 && seq_count("vote") == 0, "disabled link's fragment voted");
+  for (int e = 0; e < 4; e++) send_event(base + e, all & ~(Links)'(2), cycle + 10 + 10 * e);
+  drain(40000);
+  check(seq_count("acquired") == 1 && closes_of(bad) == 0, "vote not won by the enabled links");
+  set_link_en(all);
+endtask
+
+// The next fragment of a candidate is the first after an ECR. It waits for
+// the vote like candidate plus one, instead of moving the candidate to
+// L + 1, and the slower links then win the vote.
+task automatic t_vote_ecr_next();
+  logic [31:0] base;
+  logic [31:0] far;
+  int          fast;
+  int          won;
+  base = 32'h0500_0040;
+  far = 32'h0700_0123;
+  fast = Links / 2;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  prime(base);
+  for (int e = 1; e < 4; e++) send_event(base + e, '1, cycle + 10 * e);
+  drain(20000);
+  won = seq_count("acquired");
+  for (int k = 0; k < Links; k++) begin
+    send(k, far, cycle + ((k < fast) ? 1 + 4 * k : 300 + 4 * k));
+    send(k, 32'h0800_0000, cycle + ((k < fast) ? 20 + 4 * k : 320 + 4 * k));
+  end
+  drain(40000);
+  check(
+      seq_count("acquired") == won + 1 && seq_count("unvote") == 0, $sformatf(
+      "%0d votes won, %0d candidates judged again", seq_count("acquired") - won, seq_count("unvote")
+      ));
+  check(closes_of(base + 4) == 0, "a candidate was moved to L + 1");
+  check(closes_of(far) == 1 && closes_of(32'h0800_0000) == 1, "events of the vote not closed");
+endtask
+
+// A vote for the real first event is won while damaged candidates are still
+// held, one of them a vote of two links, and before the last links have sent
+// their first fragment. The damaged candidates are judged again without a
+// vote and dropped, and every later event is complete.
+task automatic t_vote_forming();
+  logic [31:0] base;
+  int          damaged;
+  int          voters;
+  int          complete;
+  int          with_evmm;
+  base    = 32'h3200_0300;
+  damaged = (Links >= 8) ? Links / 4 + 1 : 1;
+  voters  = Links / 2 + 1;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int k = 0; k < damaged; k++) begin
+    send(k, (k < 2) ? base + 32'h0040_0000 : base + 32'h0010_0000 * (k + 1), cycle + 1 + 2 * k);
+  end
+  for (int k = damaged; k < Links; k++) begin
+    send(k, base, cycle + ((k < damaged + voters) ? 20 + 4 * k : 400 + k));
+  end
+  for (int e = 1; e < 10; e++) send_event(base + e, '1, cycle + 500 + 20 * e);
+  drain(200000);
+  check(seq_count("acquired") == 1 && seq_count("lapse") == 0, $sformatf(
+        "%0d votes won, %0d lapsed", seq_count("acquired"), seq_count("lapse")));
+  check(seq_count("window drop") == damaged, $sformatf(
+        "%0d damaged candidates dropped, %0d held", seq_count("window drop"), damaged));
+  for (int k = damaged; k < Links; k++) begin
+    expect_placed(k, base, base, 1'b0, "first event");
+  end
+  record_range(base + 1, 9, complete, with_evmm);
+  check(complete == 9 && with_evmm == 0, $sformatf(
+        "%0d of 9 events complete, %0d with EVMM", complete, with_evmm));
+endtask
+
+// A second link enters a candidate for the same L1ID at every cycle around
+// the moment the first one lapses. Each lapses on its own, and every
+// fragment is placed.
+task automatic t_vote_join_lapse();
+  logic   [31:0] base;
+  longint        at;
+  base    = 32'h3300_0100;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int d = -8; d <= 8; d++) begin
+    reset_dut();
+    base = base + 32'h0000_1000;
+    at   = cycle + 10;
+    send(0, base, at);
+    send(1, base, at + longint'(timeout) + d);
+    wait_cycles(int'(timeout) + 60);
+    for (int k = 2; k < Links; k++) send(k, base, cycle + 1);
+    for (int e = 1; e < 4; e++) send_event(base + e, '1, cycle + 20 * e);
+    drain(40000);
+    check(closes_of(base) == 1 && closes_of(base + 3) == 1, $sformatf(
+          "join %0d cycles from the lapse: events not closed", d));
+    expect_placed(0, base, base, 1'b0, "lapsed candidate");
+    expect_placed(1, base, base, 1'b0, "joined candidate");
+  end
+  check(seq_count("lapse") >= 17, $sformatf("%0d lapses", seq_count("lapse")));
+
+  // The joining link completes a majority. In the cycle of the lapse the
+  // vote is still won.
+  if (Links >= 4) begin
+    for (int d = -8; d <= 8; d++) begin
+      reset_dut();
+      base = base + 32'h0000_1000;
+      at   = cycle + 10;
+      send(0, base, at);
+      send(1, base, at + 1);
+      send(2, base, at + longint'(timeout) + d);
+      wait_cycles(int'(timeout) + 60);
+      for (int k = 3; k < Links; k++) send(k, base, cycle + 1);
+      for (int e = 1; e < 4; e++) send_event(base + e, '1, cycle + 20 * e);
+      drain(40000);
+      for (int k = 0; k < 3; k++) expect_placed(k, base, base, 1'b0, "majority at the lapse");
+      check(closes_of(base + 3) == 1, $sformatf("majority %0d cycles from the lapse", d));
+    end
+    check(seq_count("acquired at lapse") == 1, $sformatf(
+          "%0d votes won in the cycle of their lapse", seq_count("acquired at lapse")));
+  end
+endtask
+
+// A reset in the middle of a vote discards its candidates, and the first
+// fragments after it vote afresh
+task automatic t_vote_reset_mid();
+  logic [31:0] base;
+  int          complete;
+  int          with_evmm;
+  base = 32'h3400_0200;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  for (int k = 0; k < Links / 2; k++) send(k, base, cycle + 1 + 3 * k);
+  for (int k = Links / 2; k < Links; k++) send(k, base + 32'h0001_0000 + k, cycle + 2 + 3 * k);
+  wait_cycles(3 * Links + 40);
+  check(seq_count("vote") == Links && seq_count("acquired") == 0, "candidates not held");
+  reset_dut();
+  base = base + 32'h0010_0000;
+  for (int e = 0; e < 8; e++) send_event(base + e, '1, cycle + 1 + 12 * e);
+  drain(40000);
+  check(seq_count("acquired") == 1 && seq_count("lapse") == 0, $sformatf(
+        "%0d votes won after the reset, %0d lapsed", seq_count("acquired"), seq_count("lapse")));
+  record_range(base, 8, complete, with_evmm);
+  check(complete == 8 && with_evmm == 0, $sformatf(
+        "%0d of 8 events complete after the reset, %0d with EVMM", complete, with_evmm));
+endtask
+
+// Enable changes during a vote. A disabled link keeps its candidate without
+// counting and is judged at the won L1ID with the winners, where it joins or,
+// once the enabled links have completed the event, is late. A majority reached only by
+// disabling links is won by the next candidate. A vote whose majority comes
+// only from a change of the enables lapses.
+task automatic t_vote_enable();
+  logic [     31:0] base;
+  logic [Links-1:0] all;
+  int               half;
+  all = '1;
+  half = Links / 2;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+
+  // Half the links vote, the last of them is disabled, and one more link
+  // enables the majority of the others
+  base = 32'h3500_0100;
+  for (int k = 0; k < half; k++) send(k, base, cycle + 1 + 3 * k);
+  wait_cycles(3 * half + 40);
+  set_link_en(all & ~((Links)'(1) << (half - 1)) & ~((Links)'(1) << (Links - 1)));
+  wait_cycles(4);
+  check(seq_count("acquired") == 0, "vote won by a change of the enables alone");
+  send(half, base, cycle + 1);
+  wait_cycles(40);
+  check(seq_count("acquired") == (Links > 2 ? 1 : 0), $sformatf(
+        "%0d votes won after the next candidate", seq_count("acquired")));
+  set_link_en(all);
+  for (int k = half + 1; k < Links; k++) send(k, base, cycle + 1);
+  for (int e = 1; e < 4; e++) send_event(base + e, all, cycle + 20 * e);
+  drain(40000);
+  check(result_of(half - 1, base) inside {R_JOIN, R_LATE} && seq_count("window drop") == 0,
+        $sformatf("disabled voter judged as %0d", result_of(half - 1, base)));
+  check(closes_of(base + 3) == 1, "events after the vote not closed");
+
+  // Half the links vote and the other half is disabled: no entry follows,
+  // so the vote lapses and its fragments are placed
+  reset_dut();
+  base = 32'h3600_0100;
+  for (int k = 0; k < half; k++) send(k, base, cycle + 1 + 3 * k);
+  wait_cycles(3 * half + 40);
+  set_link_en(all >> (Links - half));
+  wait_cycles(int'(timeout) + 100);
+  check(seq_count("acquired") == (Links > 2 ? 1 : 0), "vote won without a new candidate");
+  for (int k = 0; k < half; k++) expect_placed(k, base, base, 1'b0, "lapsed vote");
+  set_link_en(all);
+  drain(40000);
+endtask
+
+// First fragments drawn from a few L1IDs near and far, with enable changes
+// and resets in between, against the model
+task automatic t_vote_random(int rounds);
+  logic [31:0] base;
+  logic [31:0] pick[4];
+  logic [Links-1:0] all;
+  all = '1;
+  timeout = STAMP_W'(4 * Slots + $urandom_range(0, 200));
+  use_sweep = 1'b1;
+  p_offer = $urandom_range(60, 100);
+  for (int r = 0; r < rounds; r++) begin
+    reset_dut();
+    base = $urandom;
+    pick[0] = base;
+    pick[1] = base + 1;
+    pick[2] = base + 32'h0000_8000;
+    pick[3] = $urandom;
+    for (int k = 0; k < Links; k++) begin
+      logic [31:0] first;
+      first = pick[$urandom_range(0, 3)];
+      if ($urandom_range(0, 3) != 0) first = pick[0];
+      send(k, first, cycle + 1 + $urandom_range(0, 60));
+      for (int e = 1; e < 6; e++) send(k, base + e, cycle + 80 + 16 * e + $urandom_range(0, 8));
+    end
+    if ($urandom_range(0, 2) == 0) begin
+      wait_cycles($urandom_range(10, 70));
+      set_link_en(all & ~((Links)'(1) << $urandom_range(0, Links - 1)));
+      wait_cycles($urandom_range(2, 40));
+      set_link_en(all);
+    end
+    drain(200000);
+  end
+  check(seq_count("vote") > 0, "no candidate entered");
 endtask
 
 // Runs at ECR 0x05, 0x85, 0x4D and 0x4C with nothing between them, so each
@@ -1718,6 +2089,17 @@ task automatic run_scenario(string name);
     "assemble_seq_replay_two":      t_seq_replay_two();
     "assemble_seq_pause256":        t_seq_pause256();
     "assemble_vote_five":           t_vote_five();
+    "assemble_vote_forming":        t_vote_forming();
+    "assemble_vote_staggered":      t_vote_staggered();
+    "assemble_vote_masked":         t_vote_masked();
+    "assemble_vote_candidate_copy": t_vote_candidate_copy();
+    "assemble_vote_disabled_first": t_vote_disabled_first();
+    "assemble_vote_ecr_next":       t_vote_ecr_next();
+    "assemble_vote_join_lapse":     t_vote_join_lapse();
+    "assemble_vote_reset_mid":      t_vote_reset_mid();
+    "assemble_vote_enable":         t_vote_enable();
+    "assemble_vote_random_reduced": t_vote_random(40);
+    "assemble_vote_random_full":    t_vote_random(20);
     "assemble_dup_closed":          t_dup_closed();
     "assemble_vote_lapse":          t_vote_lapse();
     "assemble_vote_keep":           t_vote_keep();
