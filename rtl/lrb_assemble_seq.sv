@@ -629,12 +629,11 @@ module lrb_assemble_seq
 
       // Every candidate near the winning L1ID is taken. The others lapse
       // with the vote, as do candidates that grew too old, and are judged
-      // again without a vote. A link deciding in this cycle is left to its
-      // own decision unless it waits for the vote. A fragment waiting for the
-      // vote is sent again after an enable change, to count its vote again.
+      // again without a vote. A link whose decision of this cycle judges its
+      // candidate again is left to it. A fragment waiting for the vote is
+      // sent again after an enable change, to count its vote again.
       for (int k = 0; k < int'(Links); k++) begin
-        if (cand[k] && (acquire || vote_lapse[k]) &&
-            !(dec_valid_i && dec_seq_i && (link == link_t'(k)) && (act_o != ACT_BLOCK))) begin
+        if (cand[k] && (acquire || vote_lapse[k]) && !(withdraw && (link == link_t'(k)))) begin
           hold_kind_q[k] <= (acquire && winners[k]) ? HOLD_TAKEN : HOLD_LAPSED;
           wake[k]        <= 1'b1;
         end

@@ -285,7 +285,6 @@ module lrb_assemble_tb
   logic       [     31:0] m_ref_old;
   bit                     m_ref_old_valid;
   longint                 m_cand_since    [Links];
-  logic       [Links-1:0] m_gone;
   bit                     m_recount_won;
   int                     n_seq           [string];
   logic       [Links-1:0] m_link_en_seen;
@@ -380,7 +379,6 @@ module lrb_assemble_tb
     m_ref_valid     = 1'b0;
     m_ref_old       = '0;
     m_ref_old_valid = 1'b0;
-    m_gone          = '0;
     m_link_en_seen  = '0;
     m_rise_prev     = '0;
     m_en_hist[0]    = '0;
@@ -489,15 +487,12 @@ module lrb_assemble_tb
     else n_seq[what] = 1;
   endfunction
 
-  // Enabled links holding a candidate less than a slot count from the L1ID.
-  // A candidate that lapses at this edge still counts for the decision.
+  // Enabled links holding a candidate less than a slot count from the L1ID
   function automatic int m_count_near(logic [31:0] key);
     int n;
     n = 0;
     for (int j = 0; j < Links; j++) begin
-      if ((m_hold_kind[j] == H_VOTE || m_gone[j]) && m_en_hist[0][j] && m_window(
-              m_hold[j].l1id, key
-          )) begin
+      if (m_hold_kind[j] == H_VOTE && m_en_hist[0][j] && m_window(m_hold[j].l1id, key)) begin
         n++;
       end
     end
@@ -515,8 +510,8 @@ module lrb_assemble_tb
     end
     m_vote = v;
     for (int j = 0; j < Links; j++) begin
-      if ((m_hold_kind[j] == H_VOTE || m_gone[j]) && m_window(m_hold[j].l1id, v)) begin
-        if (m_gone[j]) m_count("acquired at lapse");
+      if (m_hold_kind[j] == H_VOTE && m_window(m_hold[j].l1id, v)) begin
+        if ((m_edge - 1) - m_cand_since[j] >= longint'(timeout) + 1) m_count("acquired at lapse");
         m_hold_kind[j] = H_TAKEN;
         if (m_parked[j]) m_wake_seen[j] = 1'b1;
       end else if (m_hold_kind[j] == H_VOTE) begin
@@ -524,7 +519,6 @@ module lrb_assemble_tb
         if (m_parked[j]) m_wake_seen[j] = 1'b1;
       end
     end
-    m_gone = '0;
   endfunction
 
   // Judges a fragment by the link's sequence. A_PARK puts the returned
@@ -747,7 +741,6 @@ module lrb_assemble_tb
   // A candidate lapses once the timeout has passed since it was entered, and
   // a fragment held behind L is due for L + 1 at the same age
   function automatic void m_lapse();
-    m_gone = '0;
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] == H_BACK && (m_edge - 1) - m_hold_at[k] >= longint'(timeout)) begin
         if (!m_aged[k]) begin
@@ -757,10 +750,14 @@ module lrb_assemble_tb
         m_aged[k] = 1'b1;
       end
     end
+  endfunction
+
+  // A candidate lapses once the timeout has passed since it was entered. The
+  // decision of the same edge still saw it, as the design's does.
+  function automatic void m_vote_lapse();
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] == H_VOTE && (m_edge - 1) - m_cand_since[k] >= longint'(timeout) + 1) begin
         m_hold_kind[k] = H_LAPSED;
-        m_gone[k]      = 1'b1;
         if (m_parked[k]) m_wake_seen[k] = 1'b1;
         m_count("lapse");
       end
@@ -1137,6 +1134,7 @@ module lrb_assemble_tb
           check(evt[k] == '0, $sformatf("events %b on link %0d with no decision", evt[k], k));
         end
       end
+      m_vote_lapse();
       if (pending.size() != 0) begin
         check(pending[0].issue + IssueToResult > cycle, "operation result missed");
       end

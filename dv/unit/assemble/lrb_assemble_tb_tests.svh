@@ -988,6 +988,46 @@ task automatic t_vote_join_lapse();
   end
 endtask
 
+// The link's own next fragment meets the lapse of its candidate at every
+// cycle around it: a copy of the candidate while G is unset, and an
+// unrelated next fragment while G is set. The decision of that cycle is made
+// with the candidate still held, and the lapse follows it.
+task automatic t_vote_lapse_meet();
+  logic   [31:0] base;
+  logic   [31:0] far;
+  longint        at;
+  timeout = STAMP_W'(8 * Slots + 100);
+  use_sweep = 1'b1;
+  base = 32'h3700_0100;
+  for (int d = -6; d <= 6; d++) begin
+    reset_dut();
+    base = base + 32'h0000_1000;
+    at   = cycle + 10;
+    send(0, base, at);
+    send(0, base, at + longint'(timeout) + d);
+    wait_cycles(int'(timeout) + 60);
+    for (int k = 1; k < Links; k++) send(k, base, cycle + 1);
+    drain(40000);
+    check(closes_of(base) == 1, $sformatf("copy %0d cycles from the lapse: event not closed", d));
+  end
+  for (int d = -6; d <= 6; d++) begin
+    reset_dut();
+    base = base + 32'h0000_1000;
+    far  = base + 32'h0010_0000;
+    prime(base);
+    for (int e = 1; e < 4; e++) send_event(base + e, '1, cycle + 10 * e);
+    drain(20000);
+    at = cycle + 10;
+    send(0, far, at);
+    send(0, base + 4, at + longint'(timeout) + d);
+    for (int k = 1; k < Links; k++) send(k, base + 4, at + longint'(timeout) + 40);
+    drain(40000);
+    check(closes_of(base + 4) == 1 && closes_of(far) == 0, $sformatf(
+          "next fragment %0d cycles from the lapse: events wrong", d));
+  end
+  check(seq_count("candidate copy") > 0 && seq_count("unvote") > 0, "no decision met a lapse");
+endtask
+
 // A reset in the middle of a vote discards its candidates, and the first
 // fragments after it vote afresh
 task automatic t_vote_reset_mid();
@@ -2097,6 +2137,7 @@ task automatic run_scenario(string name);
     "assemble_vote_ecr_next":       t_vote_ecr_next();
     "assemble_vote_join_lapse":     t_vote_join_lapse();
     "assemble_vote_reset_mid":      t_vote_reset_mid();
+    "assemble_vote_lapse_meet":     t_vote_lapse_meet();
     "assemble_vote_enable":         t_vote_enable();
     "assemble_vote_random_reduced": t_vote_random(40);
     "assemble_vote_random_full":    t_vote_random(20);
