@@ -145,11 +145,9 @@ module lrb_assemble_seq
   // The vote is counted for the incoming L1ID, or for the candidate of a
   // link that holds one, whose next fragment counts it again. The decision
   // stage takes the reference from the same L1ID when the vote is won.
-  l1id_t pre_key;
   l1id_t cmp_key;
   l1id_t dec_key_q;
 
-  assign pre_key = (hold_kind_q[pre_link_i] == HOLD_VOTE) ? hold_q[pre_link_i].l1id : pre_l1id_i;
   assign cmp_key = sel_voting_q ? sel_held_q : cmp_l1id_i;
 
   seq_rel_t rel_d;
@@ -666,7 +664,10 @@ module lrb_assemble_seq
       .rst_ni        (rst_ni),
       .link_en_next_i(link_en_next_i),
       .timeout_i     (timeout_i),
-      .pre_key_i     (pre_key),
+      .pre_l1id_i    (pre_l1id_i),
+      .cmp_key_i     (cmp_key),
+      .cmp_voting_i  (sel_voting_q),
+      .cmp_link_i    (cmp_link_i),
       .dec_link_i    (link),
       .dec_key_i     (dec_key_q),
       .dec_up_i      (prev_up_q),
@@ -763,10 +764,6 @@ module lrb_assemble_seq
   always_comb begin
     foreach (hold_kind_q[k]) voting[k] = (hold_kind_q[k] == HOLD_VOTE);
   end
-
-  a_vote_key_early :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_valid_q |-> (u_vote.key_q == cmp_key))
-  else $error("lrb_assemble_seq: vote of link %0d counted for another L1ID", cmp_link_i);
 
   a_vote_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_vote |-> (dec_key_q == op.l1id))

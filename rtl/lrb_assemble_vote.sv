@@ -18,10 +18,14 @@ module lrb_assemble_vote
     input logic [CFG.links-1:0] link_en_next_i,
     input logic [  STAMP_W-1:0] timeout_i,
 
-    // Tag read stage: the L1ID whose vote is counted. With the compare
-    // stage, it sees the decision of its cycle, with its slot-count blocks
-    // either side.
-    input logic [   L1ID_W-1:0] pre_key_i,
+    // The incoming L1ID at the tag read stage, and at the compare stage the
+    // L1ID whose vote is counted: the incoming one, or the candidate of a
+    // link that holds one. Each stage sees the decision of its cycle, with
+    // its slot-count blocks either side.
+    input logic [   L1ID_W-1:0] pre_l1id_i,
+    input logic [   L1ID_W-1:0] cmp_key_i,
+    input logic                 cmp_voting_i,
+    input logic [ LinkBits-1:0] cmp_link_i,
     input logic [ LinkBits-1:0] dec_link_i,
     input logic [   L1ID_W-1:0] dec_key_i,
     input logic [BlockBits-1:0] dec_up_i,
@@ -70,23 +74,27 @@ module lrb_assemble_vote
   // Count two stages ahead
   // ==========================================================================
 
-  // The candidates are matched at the tag read stage, and the one entered by
-  // the decision of that cycle is matched against the decision's L1ID.
+  // The candidates are matched against the incoming L1ID at the tag read
+  // stage, and the one entered by the decision of that cycle against the
+  // decision's L1ID. A link's own candidate is matched against the others
+  // when it is entered, and kept in a matrix, so a recount selects a row
+  // instead of an L1ID.
   mask_t pre_match;
   mask_t match_pre_q;
   logic  pre_near_q;
-  l1id_t key_q;
+  mask_t near_q      [Links];
+  mask_t dec_near;
 
   always_comb begin
     for (int k = 0; k < int'(Links); k++) begin
-      pre_match[k] = near(pre_key_i, l1id_q[k], up_q[k], down_q[k]);
+      pre_match[k] = near(pre_l1id_i, l1id_q[k], up_q[k], down_q[k]);
+      dec_near[k]  = near(dec_key_i, l1id_q[k], up_q[k], down_q[k]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     match_pre_q <= pre_match;
-    pre_near_q  <= near(pre_key_i, dec_key_i, dec_up_i, dec_down_i);
-    key_q       <= pre_key_i;
+    pre_near_q  <= near(pre_l1id_i, dec_key_i, dec_up_i, dec_down_i);
   end
 
   // The vote is counted at the compare stage over the candidates that stay
@@ -104,6 +112,7 @@ module lrb_assemble_vote
   always_comb begin
     match = match_pre_q;
     if (prev_enter_q) match[prev_link_q] = pre_near_q;
+    if (cmp_voting_i) match = near_q[cmp_link_i];
     counted = match & cand_q & ~lapse_q & link_en_next_i;
     count   = CountBits'($countones(counted));
     half    = CountBits'($countones(link_en_next_i) >> 1);
@@ -121,7 +130,7 @@ module lrb_assemble_vote
 
   always_ff @(posedge clk_i) begin
     match_q        <= match;
-    near_prev_q    <= near(key_q, dec_key_i, dec_up_i, dec_down_i);
+    near_prev_q    <= near(cmp_key_i, dec_key_i, dec_up_i, dec_down_i);
     prev_counted_q <= counted[dec_link_i];
     prev_enabled_q <= link_en_next_i[dec_link_i];
     count_ge_q     <= (32'(count) >= 32'(half));
@@ -221,6 +230,16 @@ module lrb_assemble_vote
     end
   end
 
+  // Rows and columns of the entered link, which is near itself
+  always_ff @(posedge clk_i) begin
+    if (enter) begin
+      for (int k = 0; k < int'(Links); k++) begin
+        near_q[dec_link_i][k] <= (dec_link_i == link_t'(k)) || dec_near[k];
+        near_q[k][dec_link_i] <= (dec_link_i == link_t'(k)) || dec_near[k];
+      end
+    end
+  end
+
   // Each candidate's age counts the cycles since the decision that entered
   // it. A counter per link keeps the lapse test to one compare, where a
   // stamp against a free-running count would need two subtractions.
@@ -294,6 +313,23 @@ module lrb_assemble_vote
   a_recount_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) recount_i |-> cand_q[dec_link_i])
   else $error("lrb_assemble_vote: recount on link %0d with no candidate", dec_link_i);
+
+  logic matrix_ok;
+
+  always_comb begin
+    matrix_ok = 1'b1;
+    for (int j = 0; j < int'(Links); j++) begin
+      for (int k = 0; k < int'(Links); k++) begin
+        if (cand_q[j] && cand_q[k] && (near_q[j][k] != near_direct(l1id_q[j], l1id_q[k]))) begin
+          matrix_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_matrix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_ok)
+  else $error("lrb_assemble_vote: stored window matches differ from the candidates");
 
   a_acquire_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_i |=> (cand_q == '0))
