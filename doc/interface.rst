@@ -523,24 +523,48 @@ the slot of L + 1, because the real event would then be late on every other
 link.
 
 A fragment becomes a candidate if its link is enabled and X is outside the
-window, in either direction, or G is unset. The block keeps four candidate
-L1IDs and the links holding each. When those links are more than half of the
-enabled links, G takes the L1ID, each of those links sets L to it, their
-fragments are placed there without EVMM, and every other candidate is judged
-again without a vote. The vote also clears the value G had before its last
-ECR step, and the released slots are from then on judged against the voted
+window, in either direction, or G is unset, and the link holds no other
+fragment. A link holds at most one candidate, and every link that holds none
+has room for one, so up to one candidate L1ID per link (sixteen at full size)
+can be voted on at once. The candidates of one L1ID form its vote, which
+counts the enabled links that hold a candidate of that L1ID. The vote is
+counted when a candidate is entered, with the entering link included, and is
+won when the count is more than half of the enabled links. It is decided at
+the decision of the fragment that completes it, in fragment order like every
+other rule of this section, so the vote adds no latency. Because a link
+holds one candidate and only enabled links count, two L1IDs never have a
+majority at once, and exactly one L1ID wins a vote.
+
+When an L1ID wins, G takes it, every link that holds a candidate of that
+L1ID sets L to it, enabled or not, and their fragments are placed there
+without EVMM. Every other candidate is judged again without a vote, however
+many links it had. The vote also clears the value G had before its last ECR
+step, and the released slots are from then on judged against the voted
 L1ID as section 5.1 states. A link whose next fragment carries its
-candidate plus one, or arrives while G is unset, waits for the vote. Any other next fragment has the
-candidate judged again without a vote first, except on a link that is not
-fresh when the next fragment is not newer than L + 1. The candidate is then
-stale, and it is dropped and counted in ``WINDOW`` so that it cannot take
-L + 1 from the fragment behind it. A candidate lapses once
-``TIMEOUT`` cycles (section 5.4) have passed since the decision that entered
-it, and is then judged again without a vote. The reset ``TIMEOUT`` of 150 us is above
-the 100 us skew of the reference documents, so a vote is never cut short
-while the fragments of its event are still arriving. Because a candidate
-can lie behind G, links that return after a pause of 128 or more ECRs, whose
-L1IDs then compare older than G, take the reference again by the vote.
+candidate plus one, or arrives while G is unset, waits for the vote. Any
+other next fragment has the candidate judged again without a vote first,
+except on a link that is not fresh when the next fragment is not newer than
+L + 1. The candidate is then stale, and it is dropped and counted in
+``WINDOW`` so that it cannot take L + 1 from the fragment behind it. When
+the last link that holds an L1ID leaves its vote, the vote is forgotten.
+
+A candidate lapses once ``TIMEOUT`` cycles (section 5.4) have passed since
+the decision that entered the first candidate of its vote, and is then
+judged again without a vote. Candidates that joined the vote later lapse
+with it in the same cycle, and a vote entered again after it was forgotten
+starts a new lapse time. The reset ``TIMEOUT`` of 150 us is above the 100 us
+skew of the reference documents, so a vote is never cut short while the
+fragments of its event are still arriving. Because a candidate can lie
+behind G, links that return after a pause of 128 or more ECRs, whose L1IDs
+then compare older than G, take the reference again by the vote.
+
+A change of the enabled links does not count a vote again. A link disabled
+while it holds a candidate keeps it but no longer counts, and its candidate
+is placed, judged again or lapses with the others of its L1ID. A vote that
+reaches a majority only through a change of the enabled links is won when
+its next candidate is entered, and lapses otherwise. A reset or a flush
+discards every candidate with its fragment, and the first fragments after it
+vote afresh.
 
 A fragment judged without a vote is placed at L + 1 with EVMM if it lies
 outside the window, L + 1 is inside it and the link is not fresh, and is
@@ -561,7 +585,8 @@ damaged first fragment cannot lock the other links out.
 A slot closes as complete when its present bitmap covers its expected mask
 AND the currently enabled mask. The test is made on every placement and again
 by the sweep when the enabled mask changes, so a link masked under traffic
-cannot hold events open. A slot opened at cycle t0 that is not complete is
+cannot hold events open. The enabled mask of this section and of sections 5.1
+and 5.3 is the assembler's copy of ``LINK_EN`` (section 5.5). A slot opened at cycle t0 that is not complete is
 closed with TOUT once ``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000
 cycles, 150 us, at reset; at most 130,048). The sweep visits one slot per
 cycle and starts each round at the oldest open slot, so overdue slots close
@@ -582,6 +607,13 @@ presented. A fragment already
 started when its link is disabled is received whole and placed by the normal
 rules. While a link is disabled its words are discarded without being counted,
 and after it is enabled again it hunts for a start word.
+
+The assembler keeps its own copy of ``LINK_EN``, which follows the register
+one cycle after the link receivers do. The expected mask of a slot, the
+completion test, the enabled links of the vote and the freshness of a link
+enabled again all use this copy. A slot opened in that one cycle after a
+write therefore records the mask before the write, and the sweep completes
+it as section 5.4 states.
 
 6 Record format
 ===============
