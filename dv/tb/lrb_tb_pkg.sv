@@ -360,6 +360,12 @@ package lrb_tb_pkg;
     bit flush_pending = 1'b0;
     bit in_reset = 1'b1;
 
+    // Assembler copy of LINK_EN, one cycle behind the register
+    logic [MAX_LINKS-1:0] asm_en;
+    logic [MAX_LINKS-1:0] asm_en_next;
+    longint unsigned asm_en_written;
+    bit asm_en_pending;
+
     // Link receivers
     bit in_frag[MAX_LINKS];
     bit garbage_pending[MAX_LINKS];
@@ -563,6 +569,8 @@ package lrb_tb_pkg;
       regs.delete();
       regs[REG_CTRL] = '0;
       regs[REG_LINK_EN] = 32'((64'd1 << links) - 1);
+      asm_en = MAX_LINKS'(regs[REG_LINK_EN]);
+      asm_en_pending = 1'b0;
       regs[REG_EPOCH] = '0;
       regs[REG_START_WORD] = RST_START_WORD;
       regs[REG_END_WORD] = RST_END_WORD;
@@ -757,14 +765,18 @@ package lrb_tb_pkg;
       value = (reg_value(addr) & ~bytes) | (wdata & bytes);
       value &= mask;
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
-      if (addr == REG_LINK_EN) link_enable_change(reg_value(addr), value, now);
+      if (addr == REG_LINK_EN) follow_link_en(now);
       if (addr == REG_MON_PRESCALE) mon_count = 0;
       if (addr == REG_CTRL && value[CTRL_FLUSH]) begin
         flush_pending = 1'b1;
         note($sformatf("flush written at %0d", now));
       end
       regs[addr] = value;
-      if (addr == REG_LINK_EN) completion_sweep(now);
+      if (addr == REG_LINK_EN) begin
+        asm_en_next    = MAX_LINKS'(value);
+        asm_en_written = now;
+        asm_en_pending = 1'b1;
+      end
     endfunction
 
     function logic [MAX_LINKS-1:0] link_en();
@@ -775,15 +787,25 @@ package lrb_tb_pkg;
       return longint'(regs[REG_TIMEOUT]);
     endfunction
 
-    function int unsigned enabled_count();
-      return $countones(link_en());
+    // The link receivers follow LINK_EN, and the slots, the completion test,
+    // the vote and the freshness of a link follow the assembler's copy
+    function logic [MAX_LINKS-1:0] assembler_en();
+      return asm_en;
     endfunction
 
-    function void link_enable_change(logic [31:0] old_value, logic [31:0] new_value,
-                                     longint unsigned now);
+    function int unsigned enabled_count();
+      return $countones(assembler_en());
+    endfunction
+
+    // The copy takes a write from the cycle after it
+    function void follow_link_en(longint unsigned now);
+      if (!asm_en_pending || now <= asm_en_written) return;
       for (int k = 0; k < links; k++) begin
-        if (!old_value[k] && new_value[k]) last_valid[k] = 1'b0;
+        if (!asm_en[k] && asm_en_next[k]) last_valid[k] = 1'b0;
       end
+      asm_en = asm_en_next;
+      asm_en_pending = 1'b0;
+      completion_sweep(now);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -910,6 +932,7 @@ package lrb_tb_pkg;
            now
            ));
       log.fragment_end(k, frag.l1id);
+      follow_link_en(now);
       judge(frag, now);
     endfunction
 
@@ -1030,7 +1053,7 @@ package lrb_tb_pkg;
       end else if (fresh && in_window(x)) begin
         place_in_sequence(frag, now);
       end else if (!ref_valid || !in_window(x)) begin
-        if (vote && link_en() [k]) begin
+        if (vote && assembler_en() [k]) begin
           enter_candidate(frag, now);
         end else if (!ref_valid) begin
           note($sformatf("link %0d 0x%08h sets the reference without a vote", k, x));
@@ -1119,7 +1142,7 @@ package lrb_tb_pkg;
       int unsigned agree;
       agree = 0;
       for (int k = 0; k < links; k++) begin
-        if (link_en() [k] && hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) agree++;
+        if (assembler_en() [k] && hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) agree++;
       end
       if (2 * agree <= enabled_count()) return;
       note($sformatf("reference acquired at 0x%08h by %0d links", l1id, agree));
@@ -1180,7 +1203,7 @@ package lrb_tb_pkg;
     endfunction
 
     function logic [MAX_LINKS-1:0] required(tb_event ev);
-      return ev.expected & link_en();
+      return ev.expected & assembler_en();
     endfunction
 
     function void note_newest(logic [L1ID_W-1:0] l1id);
@@ -1247,7 +1270,7 @@ package lrb_tb_pkg;
       ev            = new();
       ev.l1id       = x;
       ev.t_open     = now;
-      ev.expected   = link_en();
+      ev.expected   = assembler_en();
       ev.present    = '0;
       ev.maybe      = '0;
       ev.frag[k]    = frag;
@@ -1281,6 +1304,8 @@ package lrb_tb_pkg;
     // Held fragments released at three quarters of the slot's timeout, and
     // slots closed on their timeout
     function void tick(longint unsigned now);
+      int unsigned lapsed[$];
+      follow_link_en(now);
       if (in_reset || flush_pending) return;
       if (now % 1024 == 0) overdue_tick(now);
       if (now % 256 == 0) begin
@@ -1325,11 +1350,18 @@ package lrb_tb_pkg;
             drop_window(h, now);
           end
         end else if (hold_kind[k] == HOLD_CANDIDATE && now >= cand_since[k] + timeout()) begin
-          note($sformatf("link %0d candidate 0x%08h lapses at %0d", k, held[k].l1id, now));
-          rejudge_candidate(k, now);
-          release_waiting(now);
+          lapsed.push_back(k);
         end
       end
+
+      // Every candidate of a vote lapses in the same cycle, before any link
+      // moves on
+      foreach (lapsed[i]) begin
+        note($sformatf(
+             "link %0d candidate 0x%08h lapses at %0d", lapsed[i], held[lapsed[i]].l1id, now));
+        rejudge_candidate(lapsed[i], now);
+      end
+      if (lapsed.size() > 0) release_waiting(now);
       foreach (events[x]) begin
         tb_event ev;
         ev = events[x];
@@ -1348,6 +1380,7 @@ package lrb_tb_pkg;
 
     function void check_record(beat_q_t beats, longint unsigned now);
       rec_hdr0_t hdr;
+      follow_link_en(now);
       hdr = rec_hdr0_t'(beats[0].data);
       if (hdr.kind == KIND_NOTICE) begin
         notice(beats, now);
