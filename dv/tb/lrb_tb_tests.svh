@@ -818,6 +818,7 @@ task automatic run_test(string name);
     "top_monitor":           test_monitor();
     "top_node_death":        test_node_death();
     "top_force_accept":      test_force_accept();
+    "top_vote_sixteen":      test_vote_sixteen();
     default:                 $fatal(1, "tb: no test named %s", name);
   endcase
 endtask

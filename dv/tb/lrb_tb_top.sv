@@ -994,6 +994,7 @@ module lrb_tb_top;
   `include "lrb_tb_corner_tests.svh"
   `include "lrb_tb_csr_tests.svh"
   `include "lrb_tb_hold_tests.svh"
+  `include "lrb_tb_vote_tests.svh"
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif

@@ -1,0 +1,255 @@
+// ============================================================================
+// lrb_tb_vote_tests.svh
+// Reference vote after a flush and after the reset pin
+// ============================================================================
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+// Links that sent each L1ID of the current step, and the link counters of
+// dropped fragments before it
+logic [LINKS-1:0] vote_sent[logic [L1ID_W-1:0]];
+longint unsigned vote_dropped_before[LINKS];
+int unsigned vote_fragments;
+
+function automatic longint unsigned vote_dropped(int k);
+  return model.link_count[k][LC_WINDOW] + model.link_count[k][LC_LATE] +
+      model.link_count[k][LC_DUP];
+endfunction
+
+function automatic void vote_step_start();
+  vote_sent.delete();
+  vote_fragments = 0;
+  for (int k = 0; k < LINKS; k++) vote_dropped_before[k] = vote_dropped(k);
+endfunction
+
+// Link k comes back at event base + first[k] and sends every later event up
+// to base + events - 1 back to back. Its first fragment starts at link cycle
+// start + at[k].
+function automatic void vote_staggered(logic [L1ID_W-1:0] base, int unsigned events,
+                                       int unsigned first[LINKS], longint unsigned at[LINKS],
+                                       longint unsigned start, event_opts_t opts);
+  for (int k = 0; k < LINKS; k++) push_plain(k, JOB_AT, int'(start + at[k]));
+  for (int unsigned i = 0; i < events; i++) begin
+    link_word_q_t words[LINKS];
+    build_event(base + i, opts, words);
+    vote_sent[base+i] = '0;
+    for (int k = 0; k < LINKS; k++) begin
+      if (i < first[k]) continue;
+      push_job(k, JOB_SEND, words[k]);
+      vote_sent[base+i][k] = 1'b1;
+      vote_fragments++;
+    end
+  end
+endfunction
+
+// Every fragment of the step left in the record of its own L1ID without
+// EVMM, and an event misses exactly the links that never sent it
+task automatic vote_step_check(string what);
+  int unsigned placed;
+  placed = 0;
+  foreach (vote_sent[x]) begin
+    rec_info_t info;
+    logic [LINKS-1:0] missing;
+    if (!find_record(x, info)) begin
+      model.fail($sformatf("%s: no record of 0x%08h", what, x));
+      continue;
+    end
+    missing = ~vote_sent[x];
+    tb_check(
+        LINKS'(info.present) == vote_sent[x] && info.tout == (missing != '0) &&
+                 LINKS'(info.missing) == missing,
+        $sformatf(
+        "%s: record 0x%08h present 0x%04h missing 0x%04h tout %0b, links sent 0x%04h",
+        what,
+        x,
+        info.present,
+        info.missing,
+        info.tout,
+        vote_sent[x]
+        ));
+    for (int k = 0; k < LINKS; k++) begin
+      if (info.present[k]) placed++;
+      tb_check(!info.summary[k][ES_EVMM], $sformatf(
+               "%s: record 0x%08h link %0d has EVMM", what, x, k));
+    end
+  end
+  tb_check(placed == vote_fragments, $sformatf(
+           "%s: %0d of %0d undamaged fragments reached a record", what, placed, vote_fragments));
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(vote_dropped(k) == vote_dropped_before[k], $sformatf(
+             "%s: link %0d dropped %0d fragments (WINDOW, LATE, DUP)",
+             what,
+             k,
+             vote_dropped(
+                 k
+             ) - vote_dropped_before[k]
+             ));
+  end
+  $display("tb: %s: %0d events, %0d of %0d fragments placed", what, vote_sent.size(), placed,
+           vote_fragments);
+endtask
+
+task automatic vote_flush();
+  apb_write(REG_CTRL, 32'h1);
+  wait_datapath_out();
+  repeat (16) @(posedge clk);
+endtask
+
+// Random order of 0 to LINKS - 1
+function automatic void vote_shuffle(output int unsigned order[LINKS]);
+  for (int k = 0; k < LINKS; k++) order[k] = k;
+  for (int k = LINKS - 1; k > 0; k--) begin
+    int unsigned j;
+    int unsigned swap;
+    j = $urandom_range(k);
+    swap = order[k];
+    order[k] = order[j];
+    order[j] = swap;
+  end
+endfunction
+
+// ============================================================================
+// top_vote_sixteen
+// ============================================================================
+
+// Every link comes back on its own first L1ID, so no L1ID gathers a
+// majority and each candidate lapses in turn. The first lapse sets the
+// reference, and every later one lies inside its window.
+task automatic vote_sixteen(string what, logic [L1ID_W-1:0] base, longint unsigned spacing,
+                            bit shuffle, event_opts_t opts);
+  int unsigned first[LINKS];
+  int unsigned order[LINKS];
+  longint unsigned at[LINKS];
+  vote_step_start();
+  if (shuffle) begin
+    vote_shuffle(first);
+    vote_shuffle(order);
+  end else begin
+    for (int k = 0; k < LINKS; k++) begin
+      first[k] = k;
+      order[k] = k;
+    end
+  end
+  for (int k = 0; k < LINKS; k++) at[order[k]] = k * spacing;
+  for (int k = 0; k < LINKS; k++) begin
+    $display("tb: %s: link %0d starts at 0x%08h, %0d cycles after the first", what, k,
+             base + first[k], at[k]);
+  end
+  vote_staggered(base, LINKS + 24, first, at, g_link[0].u_bfm.cycles + 100, opts);
+  drain(600000);
+  vote_step_check(what);
+endtask
+
+// Nine links on one L1ID win the vote with their last entry, while seven
+// other candidates wait on four other L1IDs, one of them held by four
+// links. Every candidate left is inside the voted window.
+task automatic vote_majority(string what, logic [L1ID_W-1:0] base, event_opts_t opts);
+  int unsigned first[LINKS];
+  longint unsigned at[LINKS];
+  int unsigned order[LINKS];
+  int unsigned majority;
+  majority = LINKS / 2 + 1;
+  vote_step_start();
+  for (int k = 0; k < LINKS; k++) begin
+    if (k < majority) first[k] = 0;
+    else if (k < majority + 4) first[k] = 3;
+    else first[k] = 5 + k - majority - 4;
+  end
+
+  // The majority's links interleaved with the others, its last link last
+  begin
+    int unsigned n;
+    n = 0;
+    for (int k = 0; k < LINKS - 1; k++) begin
+      if (k + majority < LINKS) order[n++] = k + majority;
+      if (k < majority - 1) order[n++] = k;
+    end
+    order[LINKS-1] = majority - 1;
+  end
+  for (int k = 0; k < LINKS; k++) at[order[k]] = k * 200;
+  vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts);
+  drain();
+  vote_step_check(what);
+endtask
+
+// Four votes of four links each, none a majority. Each vote lapses as a
+// whole, TIMEOUT cycles after its first entry, the later joiners with it.
+task automatic vote_lapse(string what, logic [L1ID_W-1:0] base, event_opts_t opts);
+  int unsigned first[LINKS];
+  longint unsigned at[LINKS];
+  vote_step_start();
+  for (int k = 0; k < LINKS; k++) begin
+    first[k] = 2 * (k % 4);
+    at[k] = (k / 4) * 900 + (k % 4) * 150;
+  end
+  vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts);
+  drain();
+  vote_step_check(what);
+endtask
+
+task automatic test_vote_sixteen();
+  event_opts_t opts;
+  logic [31:0] value;
+  opts = default_opts();
+  opts.max_data = 8;
+  opts.max_status = 2;
+  reset_block();
+  enable_nodes(16, 8);
+  u_farm.latency_mean = 200;
+  u_farm.latency_dist = LAT_UNIFORM;
+
+  // Traffic, then a flush. The links come back with up to 94 us of skew at
+  // the reset TIMEOUT of 150 us.
+  for (int i = 0; i < 24; i++) begin
+    wait_queue_below(6);
+    send_event(32'h0100_0000 + i, opts);
+  end
+  drain();
+  vote_flush();
+  vote_sixteen("sixteen after a flush", 32'h0200_0000, 3000, 1'b0, opts);
+  check_quiet_registers(1'b0);
+
+  // TIMEOUT set low through its register
+  apb_write(REG_TIMEOUT, 32'd8000);
+  vote_flush();
+  vote_majority("majority after a flush", 32'h0200_1000, opts);
+  vote_flush();
+  vote_lapse("four votes lapse after a flush", 32'h0200_2000, opts);
+  check_quiet_registers(1'b0);
+
+  // Traffic stopped by the reset pin, then the links come back in a random
+  // order on a random first L1ID each
+  for (int i = 0; i < 40; i++) send_event(32'h0300_0000 + i, opts);
+  wait_records(6);
+  clear_jobs();
+  rst_n <= 1'b0;
+  repeat (100) @(posedge clk);
+  clear_jobs();
+  rst_n <= 1'b1;
+  @(dp_released);
+  @(posedge clk);
+  enable_nodes(16, 8);
+  apb_write(REG_TIMEOUT, 32'd8000);
+  apb_read(REG_TIMEOUT, value);
+  vote_sixteen("sixteen after the reset pin", 32'h0400_0000, 300, 1'b1, opts);
+  vote_flush();
+  vote_majority("majority after the reset pin and a flush", 32'h0400_1000, opts);
+  check_quiet_registers(1'b0);
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+function automatic bit is_vote_test(string name);
+  return name inside {"top_vote_sixteen"};
+endfunction
+
+task automatic run_vote_test(string name);
+  case (name)
+    "top_vote_sixteen": test_vote_sixteen();
+    default:            $fatal(1, "tb: no vote test named %s", name);
+  endcase
+endtask
