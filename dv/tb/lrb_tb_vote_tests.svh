@@ -174,15 +174,25 @@ task automatic vote_majority(string what, logic [L1ID_W-1:0] base, event_opts_t 
   vote_step_check(what);
 endtask
 
-// Four votes of four links each, none a majority. Each vote lapses as a
-// whole, TIMEOUT cycles after its first entry, the later joiners with it.
-task automatic vote_lapse(string what, logic [L1ID_W-1:0] base, event_opts_t opts);
+// Fewer than half the links come back within TIMEOUT, two of them on each
+// L1ID but the last, so no vote is won and every candidate lapses. The
+// first lapse sets the reference, and the other links come back later
+// inside its window.
+task automatic vote_lapse(string what, logic [L1ID_W-1:0] base, longint unsigned timeout_cycles,
+                          event_opts_t opts);
   int unsigned first[LINKS];
   longint unsigned at[LINKS];
+  int unsigned early;
+  early = (LINKS - 1) / 2;
   vote_step_start();
   for (int k = 0; k < LINKS; k++) begin
-    first[k] = 2 * (k % 4);
-    at[k] = (k / 4) * 900 + (k % 4) * 150;
+    if (k < early) begin
+      first[k] = 2 * (k % 4);
+      at[k] = k * 150;
+    end else begin
+      first[k] = 8 + k - early;
+      at[k] = timeout_cycles + early * 150 + 2000 + (k - early) * 150;
+    end
   end
   vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts);
   drain();
@@ -216,7 +226,7 @@ task automatic test_vote_sixteen();
   vote_flush();
   vote_majority("majority after a flush", 32'h0200_1000, opts);
   vote_flush();
-  vote_lapse("four votes lapse after a flush", 32'h0200_2000, opts);
+  vote_lapse("lapse after a flush", 32'h0200_2000, 8000, opts);
   check_quiet_registers(1'b0);
 
   // Traffic stopped by the reset pin, then the links come back in a random
