@@ -522,62 +522,80 @@ since it was held, it is dropped and counted in ``WINDOW``. It never opens
 the slot of L + 1, because the real event would then be late on every other
 link.
 
-A fragment becomes a candidate if its link is enabled and X is outside the
+A fragment becomes a candidate if its link is enabled, X is outside the
 window, in either direction, or G is unset, and the link holds no other
-fragment. A link holds at most one candidate, and every link that holds none
-has room for one, so up to one candidate L1ID per link (sixteen at full size)
-can be voted on at once. The candidates of one L1ID form its vote, which
-counts the enabled links that hold a candidate of that L1ID. The vote is
-counted when a candidate is entered, with the entering link included, and is
-won when the count is more than half of the enabled links. It is decided at
-the decision of the fragment that completes it, in fragment order like every
-other rule of this section, so the vote adds no latency. Because a link
-holds one candidate and only enabled links count, two L1IDs never have a
-majority at once, and exactly one L1ID wins a vote.
+fragment (a held fragment is resolved first, as above). A link holds at most
+one candidate, and a link that holds none always has room for one, so up to
+one candidate per link (sixteen at full size) is held at once. The vote of X
+counts the enabled links that hold a candidate less than the slot count away
+from X in serial arithmetic. It is counted when a candidate of X is entered,
+with the entering link included, and X wins when the count is more than half
+of the enabled links. The vote is decided at the decision of the fragment
+that completes it, in fragment order like every other rule of this section,
+so it adds no latency. Links that resume at neighbouring events, each with a
+different first L1ID, therefore vote for one another, while a damaged L1ID
+far from them gathers no votes. Only the L1ID of the decision is tested in a
+cycle and a win ends every vote, so two L1IDs never win at once.
 
-When an L1ID wins, G takes it, every link that holds a candidate of that
-L1ID sets L to it, enabled or not, and their fragments are placed there
-without EVMM. Every other candidate is judged again without a vote, however
-many links it had. The vote also clears the value G had before its last ECR
-step, and the released slots are from then on judged against the voted
-L1ID as section 5.1 states. A link whose next fragment carries its
-candidate plus one, or arrives while G is unset, waits for the vote. Any
-other next fragment has the candidate judged again without a vote first,
-except on a link that is not fresh when the next fragment is not newer than
-L + 1. The candidate is then stale, and it is dropped and counted in
-``WINDOW`` so that it cannot take L + 1 from the fragment behind it. When
-the last link that holds an L1ID leaves its vote, the vote is forgotten.
+When X wins, G takes X. Every link that holds a candidate less than the slot
+count from X sets L to that candidate, enabled or not, and the fragment is
+placed at its own L1ID without EVMM. Every other candidate is judged again
+without a vote. The vote also clears the value G had before its last ECR
+step, and the released slots are from then on judged against X as section
+5.1 states.
+
+A link whose next fragment carries its candidate plus one or the first L1ID
+after an ECR from its candidate (top byte plus one, low 24 bits zero), or
+arrives while G is unset, waits for the vote. At that decision the link's own
+candidate C is counted again as if it were entered, with the link counted
+once, and C wins if the count is more than half of the enabled links. The
+waiting fragment then follows C, which is placed as above. A next fragment
+equal to the candidate is a duplicate. It is dropped and counted in ``DUP``,
+and the candidate stays. Any other next fragment has the candidate judged
+again without a vote first, except on a link that is not fresh when the next
+fragment is not newer than L + 1. The candidate is then stale, and it is
+dropped and counted in ``WINDOW`` so that it cannot take L + 1 from the
+fragment behind it.
 
 A candidate lapses once ``TIMEOUT`` cycles (section 5.4) have passed since
-the decision that entered the first candidate of its vote, and is then
-judged again without a vote. Candidates that joined the vote later lapse
-with it in the same cycle, and a vote entered again after it was forgotten
-starts a new lapse time. The reset ``TIMEOUT`` of 150 us is above the 100 us
-skew of the reference documents, so a vote is never cut short while the
-fragments of its event are still arriving. Because a candidate can lie
-behind G, links that return after a pause of 128 or more ECRs, whose L1IDs
-then compare older than G, take the reference again by the vote.
+the decision that entered it, and is then judged again without a vote. The
+reset ``TIMEOUT`` of 150 us is above the 100 us skew of the reference
+documents, so the first fragments of one event all arrive before the first
+of them lapses. Because a candidate can lie behind G, links that return
+after a pause of 128 or more ECRs, whose L1IDs then compare older than G,
+take the reference again by the vote.
 
-A change of the enabled links does not count a vote again. A link disabled
-while it holds a candidate keeps it but no longer counts, and its candidate
-is placed, judged again or lapses with the others of its L1ID. A vote that
-reaches a majority only through a change of the enabled links is won when
-its next candidate is entered, and lapses otherwise. A reset or a flush
+A change of the enabled links does not count a vote by itself. After each
+change of the assembler's copy of ``LINK_EN`` (section 5.5), every fragment
+that waits for the vote is decided again, so a vote that the change gives a
+majority is won at the first of these decisions on a link that holds one of
+its candidates. A vote with no fragment waiting behind its candidates is won
+only when a further candidate is entered, and otherwise lapses. A link
+disabled while it holds a candidate keeps it but no longer counts. A fragment
+that would be a candidate on a disabled link is judged without a vote, and
+while G is unset it is dropped and counted in ``WINDOW``. A reset or a flush
 discards every candidate with its fragment, and the first fragments after it
 vote afresh.
 
-A fragment judged without a vote is placed at L + 1 with EVMM if it lies
-outside the window, L + 1 is inside it and the link is not fresh, and is
-otherwise dropped and counted in ``WINDOW``, because the L of a fresh link is
-stale. Inside the window such a fragment is placed at its own L1ID with EVMM
-if it is ahead of L + 1, and at L + 1 with EVMM at once if it is behind an L
-that is not marked. While G is unset it is placed at its own L1ID and sets G.
+A fragment judged without a vote is first tested by the first two rows of the
+table, so on a fresh link inside the window it is placed at X in sequence
+without EVMM, and the stale L of a fresh link takes no part. Outside the
+window it is placed at L + 1 with EVMM if L + 1 is inside the window and the
+link is not fresh, and is otherwise dropped and counted in ``WINDOW``. Inside
+the window on a link that is not fresh, such a fragment is
+placed at its own L1ID with EVMM if it is ahead of L + 1, and at L + 1 with
+EVMM at once if it is behind an L that is not marked. While G is unset it is
+placed at its own L1ID and sets G.
 A candidate that lapsed, or that was left when another candidate took G, is
 never placed at L + 1. Where these rules would place it there, it is dropped
 and counted in ``WINDOW``, because nothing shows that its link lost L + 1 and
 it would otherwise open that slot alone.
+
 After reset and after a flush the first fragments wait for the vote, so one
-damaged first fragment cannot lock the other links out.
+damaged first fragment cannot lock the other links out as long as more than
+half of the enabled links deliver their first fragments within ``TIMEOUT``.
+If fewer do, no vote is won, the first fragments wait until the first
+candidate lapses, and that candidate sets G whatever its L1ID.
 
 5.4 Completion and timeout
 --------------------------
@@ -586,8 +604,9 @@ A slot closes as complete when its present bitmap covers its expected mask
 AND the currently enabled mask. The test is made on every placement and again
 by the sweep when the enabled mask changes, so a link masked under traffic
 cannot hold events open. The enabled mask of this section and of sections 5.1
-and 5.3 is the assembler's copy of ``LINK_EN`` (section 5.5). A slot opened at cycle t0 that is not complete is
-closed with TOUT once ``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000
+and 5.3 is the assembler's copy of ``LINK_EN`` (section 5.5). A slot opened
+at cycle t0 that is not complete is closed with TOUT once
+``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000
 cycles, 150 us, at reset; at most 130,048). The sweep visits one slot per
 cycle and starts each round at the oldest open slot, so overdue slots close
 in L1ID order. A slot opened at t0 is closed, and enters the close queue, no
