@@ -177,6 +177,7 @@ package lrb_tb_pkg;
     logic [MAX_LINKS-1:0] missing;
     logic [7:0]           summary[MAX_LINKS];
     longint unsigned      cycle;
+    longint unsigned      completed;
   } rec_info_t;
 
   typedef struct {
@@ -396,6 +397,7 @@ package lrb_tb_pkg;
     tb_frag held[MAX_LINKS];
     longint unsigned cand_since[MAX_LINKS];
     tb_frag waiting[MAX_LINKS][$];
+    bit head_waits[MAX_LINKS];
 
     // Slots and events
     bit slot_used[];
@@ -529,6 +531,7 @@ package lrb_tb_pkg;
         held[k]        = null;
         cand_since[k]  = 0;
         waiting[k].delete();
+        head_waits[k] = 1'b0;
       end
       ref_valid      = 1'b0;
       ref_l1id       = '0;
@@ -806,6 +809,14 @@ package lrb_tb_pkg;
       asm_en = asm_en_next;
       asm_en_pending = 1'b0;
       completion_sweep(now);
+
+      // Every fragment waiting for the vote is decided again
+      for (int k = 0; k < links; k++) begin
+        if (hold_kind[k] == HOLD_CANDIDATE && head_waits[k] && waiting[k].size() > 0) begin
+          head_waits[k] = 1'b0;
+          release_link(k, now);
+        end
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1055,6 +1066,9 @@ package lrb_tb_pkg;
       end else if (!ref_valid || !in_window(x)) begin
         if (vote && assembler_en() [k]) begin
           enter_candidate(frag, now);
+        end else if (vote && !ref_valid) begin
+          note($sformatf("link %0d 0x%08h disabled while the reference is unset", k, x));
+          drop_window(frag, now);
         end else if (!ref_valid) begin
           note($sformatf("link %0d 0x%08h sets the reference without a vote", k, x));
           place_in_sequence(frag, now);
@@ -1100,11 +1114,6 @@ package lrb_tb_pkg;
       hold_kind[k]  = HOLD_CANDIDATE;
       held[k]       = frag;
       cand_since[k] = now;
-      for (int j = 0; j < links; j++) begin
-        if (j != k && hold_kind[j] == HOLD_CANDIDATE && held[j].l1id == frag.l1id) begin
-          cand_since[k] = cand_since[j];
-        end
-      end
       try_acquire(frag.l1id, now);
     endfunction
 
@@ -1126,23 +1135,30 @@ package lrb_tb_pkg;
       drop_window(h, now);
     endfunction
 
-    // Fragments that waited behind a candidate, in arrival order
-    function void release_waiting(longint unsigned now);
-      for (int k = 0; k < links; k++) begin
-        while (hold_kind[k] != HOLD_CANDIDATE && waiting[k].size() > 0) begin
-          tb_frag f;
-          f = waiting[k].pop_front();
-          judge(f, now);
-        end
+    // Fragments that waited behind a candidate, in arrival order, up to one
+    // that waits again
+    function void release_link(int k, longint unsigned now);
+      while (waiting[k].size() > 0 && !(hold_kind[k] == HOLD_CANDIDATE && head_waits[k])) begin
+        tb_frag f;
+        f = waiting[k].pop_front();
+        head_waits[k] = 1'b0;
+        decide(f, now);
       end
     endfunction
 
-    // Agreeing candidates from more than half the enabled links
+    function void release_waiting(longint unsigned now);
+      for (int k = 0; k < links; k++) release_link(k, now);
+    endfunction
+
+    // Candidates less than the slot count from the L1ID, from more than half
+    // the enabled links
     function void try_acquire(logic [L1ID_W-1:0] l1id, longint unsigned now);
       int unsigned agree;
       agree = 0;
       for (int k = 0; k < links; k++) begin
-        if (assembler_en() [k] && hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) agree++;
+        if (assembler_en() [k] && hold_kind[k] == HOLD_CANDIDATE && near(held[k].l1id, l1id)) begin
+          agree++;
+        end
       end
       if (2 * agree <= enabled_count()) return;
       note($sformatf("reference acquired at 0x%08h by %0d links", l1id, agree));
@@ -1155,13 +1171,13 @@ package lrb_tb_pkg;
       end
       voted_l1id = l1id;
       for (int k = 0; k < links; k++) begin
-        if (hold_kind[k] == HOLD_CANDIDATE && held[k].l1id == l1id) begin
+        if (hold_kind[k] == HOLD_CANDIDATE && near(held[k].l1id, l1id)) begin
           tb_frag h;
           h            = held[k];
           hold_kind[k] = HOLD_NONE;
           held[k]      = null;
-          set_last(k, l1id, 1'b0);
-          place(h, l1id, 1'b0, now, 1'b1);
+          set_last(k, h.l1id, 1'b0);
+          place(h, h.l1id, 1'b0, now, 1'b1);
         end
       end
       for (int k = 0; k < links; k++) begin
@@ -1170,14 +1186,35 @@ package lrb_tb_pkg;
       release_waiting(now);
     endfunction
 
+    // A fragment behind a waiting one stays in its link's FIFO
     function void judge(tb_frag frag, longint unsigned now);
+      if (waiting[frag.link].size() > 0) begin
+        waiting[frag.link].push_back(frag);
+        return;
+      end
+      decide(frag, now);
+    endfunction
+
+    // The link's next fragment at the decision
+    function void decide(tb_frag frag, longint unsigned now);
       int k;
+      logic [L1ID_W-1:0] candidate;
       k = frag.link;
       if (hold_kind[k] == HOLD_CANDIDATE) begin
-        if (waiting[k].size() > 0 || frag.l1id == held[k].l1id + 1 || !ref_valid) begin
-          note($sformatf("link %0d 0x%08h waits for the vote on 0x%08h", k, frag.l1id, held[k].l1id
-               ));
-          waiting[k].push_back(frag);
+        candidate = held[k].l1id;
+        if (frag.l1id == candidate) begin
+          link_count[k][LC_DUP]++;
+          log_dropped(frag, ERR_DUPLICATE, now);
+          note($sformatf("link %0d repeats its candidate 0x%08h", k, candidate));
+          return;
+        end
+        if (frag.l1id == candidate + 1 || frag.l1id == after_ecr(candidate) || !ref_valid) begin
+          note($sformatf("link %0d 0x%08h waits for the vote on 0x%08h", k, frag.l1id, candidate));
+          waiting[k].push_front(frag);
+          head_waits[k] = 1'b1;
+
+          // The link's own candidate is counted again
+          try_acquire(candidate, now);
           return;
         end
         if (!is_fresh(k) && !serial_newer(frag.l1id, last_l1id[k] + 1)) begin
@@ -1354,8 +1391,7 @@ package lrb_tb_pkg;
         end
       end
 
-      // Every candidate of a vote lapses in the same cycle, before any link
-      // moves on
+      // Candidates due at this tick lapse before any link moves on
       foreach (lapsed[i]) begin
         note($sformatf(
              "link %0d candidate 0x%08h lapses at %0d", lapsed[i], held[lapsed[i]].l1id, now));
@@ -1655,6 +1691,7 @@ package lrb_tb_pkg;
       info.missing = hdr.missing;
       foreach (summary[k]) info.summary[k] = beats[2].data[8*k+:8];
       info.cycle = now;
+      info.completed = (ev.closed && !ev.tout) ? ev.t_close : 0;
       records.push_back(info);
       if (record_hook != null) record_hook.record_out(ev, present, beats, now);
       events.delete(ev.l1id);
