@@ -7,10 +7,16 @@
 // Common steps
 // ============================================================================
 
-// Links that sent each L1ID of the current step, and the link counters of
-// dropped fragments before it
+// A complete event leaves this soon after its last fragment, far less than
+// the TIMEOUT a lapse would cost
+localparam longint unsigned VOTE_LEAVE_BOUND = 4000;
+
+// Links that sent each L1ID of the current step and the links its record
+// expects, and the fragments each link drops
 logic [LINKS-1:0] vote_sent[logic [L1ID_W-1:0]];
+logic [LINKS-1:0] vote_expected[logic [L1ID_W-1:0]];
 longint unsigned vote_dropped_before[LINKS];
+int unsigned vote_drops[LINKS];
 int unsigned vote_fragments;
 
 function automatic longint unsigned vote_dropped(int k);
@@ -20,35 +26,58 @@ endfunction
 
 function automatic void vote_step_start();
   vote_sent.delete();
+  vote_expected.delete();
   vote_fragments = 0;
-  for (int k = 0; k < LINKS; k++) vote_dropped_before[k] = vote_dropped(k);
+  for (int k = 0; k < LINKS; k++) begin
+    vote_dropped_before[k] = vote_dropped(k);
+    vote_drops[k] = 0;
+  end
 endfunction
 
 // Link k comes back at event base + first[k] and sends every later event up
 // to base + events - 1 back to back. Its first fragment starts at link cycle
-// start + at[k].
+// start + at[k]. The first fragment of link damaged carries a corrupted
+// L1ID, which the vote must drop, and that of link repeated is sent twice.
 function automatic void vote_staggered(logic [L1ID_W-1:0] base, int unsigned events,
                                        int unsigned first[LINKS], longint unsigned at[LINKS],
-                                       longint unsigned start, event_opts_t opts);
+                                       longint unsigned start, event_opts_t opts, int damaged = -1,
+                                       logic [LINKS-1:0] expected = ALL_LINKS, int repeated = -1);
   for (int k = 0; k < LINKS; k++) push_plain(k, JOB_AT, int'(start + at[k]));
   for (int unsigned i = 0; i < events; i++) begin
-    link_word_q_t words[LINKS];
-    build_event(base + i, opts, words);
+    logic [ BCID_W-1:0] bcid;
+    logic [TTYPE_W-1:0] ttype;
+    bcid = BCID_W'($urandom);
+    ttype = TTYPE_W'($urandom);
     vote_sent[base+i] = '0;
+    vote_expected[base+i] = expected;
     for (int k = 0; k < LINKS; k++) begin
+      lrb_frag frag;
       if (i < first[k]) continue;
-      push_job(k, JOB_SEND, words[k]);
-      vote_sent[base+i][k] = 1'b1;
-      vote_fragments++;
+      if (k == damaged && i == first[k]) begin
+        frag = event_frag(k, (base + i) ^ 32'h0010_0000, bcid, ttype, opts);
+        vote_drops[k]++;
+      end else begin
+        frag = event_frag(k, base + i, bcid, ttype, opts);
+        vote_sent[base+i][k] = 1'b1;
+        vote_fragments++;
+      end
+      push_job(k, JOB_SEND, frag.build());
+      if (k == repeated && i == first[k]) begin
+        push_job(k, JOB_SEND, frag.build());
+        vote_drops[k]++;
+      end
     end
   end
 endfunction
 
-// Every fragment of the step left in the record of its own L1ID without
-// EVMM, and an event misses exactly the links that never sent it
+// Every undamaged fragment of the step left in the record of its own L1ID
+// without EVMM, and an event misses exactly the expected links that never
+// sent it
 task automatic vote_step_check(string what);
   int unsigned placed;
-  placed = 0;
+  longint unsigned longest;
+  placed  = 0;
+  longest = 0;
   foreach (vote_sent[x]) begin
     rec_info_t info;
     logic [LINKS-1:0] missing;
@@ -56,7 +85,7 @@ task automatic vote_step_check(string what);
       model.fail($sformatf("%s: no record of 0x%08h", what, x));
       continue;
     end
-    missing = ~vote_sent[x];
+    missing = vote_expected[x] & ~vote_sent[x];
     tb_check(
         LINKS'(info.present) == vote_sent[x] && info.tout == (missing != '0) &&
                  LINKS'(info.missing) == missing,
@@ -69,6 +98,15 @@ task automatic vote_step_check(string what);
         info.tout,
         vote_sent[x]
         ));
+    if (info.completed != 0) begin
+      if (info.cycle - info.completed > longest) longest = info.cycle - info.completed;
+      tb_check(info.cycle < info.completed + VOTE_LEAVE_BOUND, $sformatf(
+               "%s: record 0x%08h left %0d cycles after its last fragment",
+               what,
+               x,
+               info.cycle - info.completed
+               ));
+    end
     for (int k = 0; k < LINKS; k++) begin
       if (info.present[k]) placed++;
       tb_check(!info.summary[k][ES_EVMM], $sformatf(
@@ -78,17 +116,19 @@ task automatic vote_step_check(string what);
   tb_check(placed == vote_fragments, $sformatf(
            "%s: %0d of %0d undamaged fragments reached a record", what, placed, vote_fragments));
   for (int k = 0; k < LINKS; k++) begin
-    tb_check(vote_dropped(k) == vote_dropped_before[k], $sformatf(
-             "%s: link %0d dropped %0d fragments (WINDOW, LATE, DUP)",
+    tb_check(vote_dropped(k) - vote_dropped_before[k] == vote_drops[k], $sformatf(
+             "%s: link %0d dropped %0d fragments (WINDOW, LATE, DUP), %0d damaged",
              what,
              k,
              vote_dropped(
                  k
-             ) - vote_dropped_before[k]
+             ) - vote_dropped_before[k],
+             vote_drops[k]
              ));
   end
-  $display("tb: %s: %0d events, %0d of %0d fragments placed", what, vote_sent.size(), placed,
-           vote_fragments);
+  $display(
+      "tb: %s: %0d events, %0d of %0d fragments placed, complete records out within %0d cycles",
+      what, vote_sent.size(), placed, vote_fragments, longest);
 endtask
 
 task automatic vote_flush();
@@ -199,6 +239,66 @@ task automatic vote_lapse(string what, logic [L1ID_W-1:0] base, longint unsigned
   vote_step_check(what);
 endtask
 
+// The first fragment of one link carries a damaged L1ID and reaches the
+// vote first. The other links resume at neighbouring events and win the
+// vote over the window without a lapse, and only the damaged fragment is
+// dropped.
+task automatic vote_damaged_first(string what, logic [L1ID_W-1:0] base, event_opts_t opts);
+  int unsigned first[LINKS];
+  longint unsigned at[LINKS];
+  int damaged;
+  damaged = 3 % LINKS;
+  vote_step_start();
+  for (int k = 0; k < LINKS; k++) begin
+    first[k] = k;
+    at[k] = (k == damaged) ? 0 : (k + 1) * 300;
+  end
+  vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts, damaged);
+  drain();
+  vote_step_check(what);
+endtask
+
+// With the reference set, half the links jump two ECRs ahead and the other
+// half stop. The first fragment of link 0 comes twice, and the copy is a
+// duplicate of its candidate. The half that jumped holds no majority until software disables
+// the stopped links, and their waiting fragments then win the vote. The
+// stopped links come back fresh inside the new window.
+task automatic vote_mask_change(string what, logic [L1ID_W-1:0] base, event_opts_t opts);
+  int unsigned first[LINKS];
+  longint unsigned at[LINKS];
+  logic [LINKS-1:0] half;
+  half = '0;
+  for (int k = 0; k < LINKS / 2; k++) half[k] = 1'b1;
+  for (int i = 0; i < 12; i++) begin
+    wait_queue_below(6);
+    send_event(base - 32'h0200_0000 + i, opts);
+  end
+  drain();
+
+  vote_step_start();
+  for (int k = 0; k < LINKS; k++) begin
+    first[k] = half[k] ? 0 : 1000;
+    at[k] = 0;
+  end
+  vote_staggered(base, 12, first, at, g_link[0].u_bfm.cycles + 100, opts, -1, half, 0);
+  repeat (3000) @(posedge clk);
+  tb_check(model.events.size() == 0 && model.holds_any(), $sformatf(
+           "%s: the vote did not wait for the links to be disabled", what));
+  set_links(half);
+  drain();
+  vote_step_check(what);
+
+  set_links(ALL_LINKS);
+  vote_step_start();
+  for (int k = 0; k < LINKS; k++) begin
+    first[k] = 0;
+    at[k] = 0;
+  end
+  vote_staggered(base + 12, 12, first, at, g_link[0].u_bfm.cycles + 100, opts);
+  drain();
+  vote_step_check({what, ", links enabled again"});
+endtask
+
 task automatic test_vote_sixteen();
   event_opts_t opts;
   logic [31:0] value;
@@ -227,6 +327,10 @@ task automatic test_vote_sixteen();
   vote_majority("majority after a flush", 32'h0200_1000, opts);
   vote_flush();
   vote_lapse("lapse after a flush", 32'h0200_2000, 8000, opts);
+  vote_flush();
+  vote_damaged_first("damaged first fragment after a flush", 32'h0200_3000, opts);
+  vote_flush();
+  vote_mask_change("links disabled under a waiting vote", 32'h0700_0000, opts);
   check_quiet_registers(1'b0);
 
   // Traffic stopped by the reset pin, then the links come back in a random
