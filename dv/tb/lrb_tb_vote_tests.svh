@@ -11,6 +11,9 @@
 // the TIMEOUT a lapse would cost
 localparam longint unsigned VOTE_LEAVE_BOUND = 4000;
 
+// Cycles a step at the low TIMEOUT may take to empty
+localparam longint unsigned VOTE_DRAIN = 100000;
+
 // Links that sent each L1ID of the current step and the links its record
 // expects, and the fragments each link drops
 logic [LINKS-1:0] vote_sent[logic [L1ID_W-1:0]];
@@ -178,7 +181,7 @@ task automatic vote_sixteen(string what, logic [L1ID_W-1:0] base, longint unsign
              base + first[k], at[k]);
   end
   vote_staggered(base, LINKS + 24, first, at, g_link[0].u_bfm.cycles + 100, opts);
-  drain(600000);
+  drain(400000);
   vote_step_check(what);
 endtask
 
@@ -210,7 +213,7 @@ task automatic vote_majority(string what, logic [L1ID_W-1:0] base, event_opts_t 
   end
   for (int k = 0; k < LINKS; k++) at[order[k]] = k * 200;
   vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts);
-  drain();
+  drain(VOTE_DRAIN);
   vote_step_check(what);
 endtask
 
@@ -235,7 +238,7 @@ task automatic vote_lapse(string what, logic [L1ID_W-1:0] base, longint unsigned
     end
   end
   vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts);
-  drain();
+  drain(VOTE_DRAIN);
   vote_step_check(what);
 endtask
 
@@ -254,7 +257,7 @@ task automatic vote_damaged_first(string what, logic [L1ID_W-1:0] base, event_op
     at[k] = (k == damaged) ? 0 : (k + 1) * 300;
   end
   vote_staggered(base, LINKS + 16, first, at, g_link[0].u_bfm.cycles + 100, opts, damaged);
-  drain();
+  drain(VOTE_DRAIN);
   vote_step_check(what);
 endtask
 
@@ -285,7 +288,7 @@ task automatic vote_mask_change(string what, logic [L1ID_W-1:0] base, event_opts
   tb_check(model.events.size() == 0 && model.holds_any(), $sformatf(
            "%s: the vote did not wait for the links to be disabled", what));
   set_links(half);
-  drain();
+  drain(VOTE_DRAIN);
   vote_step_check(what);
 
   set_links(ALL_LINKS);
@@ -295,7 +298,7 @@ task automatic vote_mask_change(string what, logic [L1ID_W-1:0] base, event_opts
     at[k] = 0;
   end
   vote_staggered(base + 12, 12, first, at, g_link[0].u_bfm.cycles + 100, opts);
-  drain();
+  drain(VOTE_DRAIN);
   vote_step_check({what, ", links enabled again"});
 endtask
 
