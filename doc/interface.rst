@@ -391,6 +391,71 @@ The per-field rows of a corrupted header give the receive check that fires.
      - TOUT on each event, the link in the missing bitmap
      -
 
+4.5 Commit path
+---------------
+
+Each link FIFO hands its entries to the page store through an input stage of
+two entries per link, held in the page store. The stage's ready to the link
+FIFO depends only on the stage's registered occupancy, so the pop of a link
+FIFO never waits on the page store's arbitration in the same cycle. The page
+writer takes data entries from the heads of the stages, up to four beats per
+cycle into the four banks, and one tail entry per cycle. A tail entry becomes
+a fragment commit in a commit queue of two entries, which the assembler takes
+by valid and ready. A tail is taken while the queue's registered count is
+below two, so the assembler's ready moves only the queue. The internal
+signals of this path are listed below.
+
+.. list-table:: Commit path signals
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``entry_valid``, ``entry_ready``
+     - link FIFO k, input stage k
+     - Entry transfer. Ready is the stage's room, from registered state
+   * - ``commit_valid``, ``commit_ready``, ``commit``
+     - commit queue, assembler
+     - Fragment commit at the head of the queue
+   * - ``commit_block[k]``
+     - assembler, page writer
+     - Link k has a commit or a held fragment in the slot pipeline, or a
+       commit waiting for its slot
+   * - ``commit_wait[k]``
+     - page writer, assembler
+     - Link k has a tail entry at the head of its input stage, or a commit
+       in the commit queue
+
+The path keeps one invariant, the commit block:
+
+  A commit of link k is offered only while ``commit_block[k]`` is clear, and
+  ``commit_block[k]`` stays clear until that commit is accepted.
+
+Two rules keep it. The page writer moves a tail entry of link k into the
+commit queue only in a cycle in which the tail is at the head of its stage,
+``commit_block[k]`` is clear and no commit of link k is in the queue. The
+assembler sends a held fragment of link k (section 5.3) into the slot pipeline
+only in a cycle in which ``commit_wait[k]`` is clear. ``commit_block[k]`` is
+raised only when the assembler accepts a commit or a held fragment of link k,
+and ``commit_wait[k]`` is set from the cycle in which the tail is taken until
+its commit is accepted, so neither can raise the block in between.
+
+A link therefore has at most one commit between the page writer and the
+decision on it. Commits of one link are offered in fragment order, and
+commits of different links in the order in which their tails were taken
+(round robin among the links with a tail at the head). When a link's next
+fragment ends while an earlier fragment of that link is held, and its tail
+reaches the head of the stage before the held fragment is sent, the next
+fragment is committed first and the held fragment follows it as section 5.3
+describes for a next fragment. Otherwise the held fragment is sent first and
+the tail waits for the block to clear.
+
+Either reset empties the input stages and the commit queue and clears
+``commit_wait`` and ``commit_block``, and no entry or commit in them is kept.
+The input stage adds one cycle between a link FIFO and the page store. The
+commit queue adds none, because a commit taken into an empty queue is offered
+in the next cycle. The bound of section 6.6 is unchanged.
+
 5 Event assembly
 ================
 
