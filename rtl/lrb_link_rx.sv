@@ -47,8 +47,9 @@ module lrb_link_rx
   localparam logic [WCNT_W-1:0] MinCounted = WCNT_W'(FRAG_HDR_WORDS + FRAG_TRL_WORDS);
   localparam logic [UsedW-1:0] Capacity = UsedW'(Entries);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TAIL_IDLE,
+    TAIL_READ_FIRST,
     TAIL_WAIT_FIRST,
     TAIL_WAIT_SECOND,
     TAIL_WRITE
@@ -139,6 +140,7 @@ module lrb_link_rx
   // Tail entry
   rx_tail_t                                     tail_q;
   tail_state_e                                  tail_state_q;
+  logic        [          PtrW-1:0]             first_addr_q;
   logic        [          PtrW-1:0]             second_addr_q;
   logic        [         LaneW-1:0]             first_lane_q;
   logic        [         LaneW-1:0]             second_lane_q;
@@ -496,14 +498,20 @@ module lrb_link_rx
   logic            readback_read;
   logic [PtrW-1:0] readback_addr;
 
-  assign readback_read = readback || (tail_state_q == TAIL_WAIT_FIRST && second_read_q);
-  assign readback_addr = readback ? status0_addr : second_addr_q;
+  // The first read-back waits one cycle after the end word. The count check
+  // and the fragment end then stay off the FIFO read and its counts.
+  assign readback_read = (tail_state_q == TAIL_READ_FIRST) ||
+      (tail_state_q == TAIL_WAIT_FIRST && second_read_q);
+  assign readback_addr = (tail_state_q == TAIL_READ_FIRST) ? first_addr_q : second_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_state_q <= TAIL_IDLE;
     end else begin
       case (tail_state_q)
+        TAIL_READ_FIRST: begin
+          tail_state_q <= TAIL_WAIT_FIRST;
+        end
         TAIL_WAIT_FIRST: begin
           if (second_read_q) begin
             tail_state_q <= TAIL_WAIT_SECOND;
@@ -523,7 +531,7 @@ module lrb_link_rx
         default: ;
       endcase
       if (frag_kept) begin
-        tail_state_q <= readback ? TAIL_WAIT_FIRST : TAIL_WRITE;
+        tail_state_q <= readback ? TAIL_READ_FIRST : TAIL_WRITE;
       end
     end
   end
@@ -532,6 +540,7 @@ module lrb_link_rx
     if (frag_kept) begin
       tail_q        <= tail_next;
       first_lane_q  <= status0_pos[LaneW-1:0];
+      first_addr_q  <= status0_addr;
       second_lane_q <= status1_pos[LaneW-1:0];
       second_addr_q <= status1_addr;
       second_same_q <= status_two && (status1_addr == status0_addr);

@@ -15,8 +15,10 @@ module link_rx_bench
   localparam int unsigned Watchdog = 400000;
   // Cycles from a word on the link to its event pulse at the bench
   localparam int unsigned EventLatency = 2;
-  // Cycles from the end word to the tail entry, receiver budget
-  localparam int unsigned LatencyBudget = 5;
+  // Cycles from the end word to the tail entry, receiver budget. The first
+  // status read-back of a data-first fragment starts a cycle after the end
+  // word, which sets the worst case.
+  localparam int unsigned LatencyBudget = 6;
 
   // ==========================================================================
   // Clock, reset and DUT
