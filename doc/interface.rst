@@ -420,41 +420,54 @@ signals of this path are listed below.
    * - ``commit_block[k]``
      - assembler, page writer
      - Link k has a commit or a held fragment in the slot pipeline, or a
-       commit waiting for its slot
+       commit waiting for its slot or for the vote (section 5.3)
+   * - ``hold_due[k]``
+     - assembler, page writer
+     - A held fragment of link k was offered for sending in the previous
+       cycle
    * - ``commit_wait[k]``
      - page writer, assembler
-     - Link k has a tail entry at the head of its input stage, or a commit
-       in the commit queue
+     - Link k has a commit in the commit queue, or a tail at the head of its
+       input stage that may be taken in this cycle
 
 The path keeps one invariant, the commit block:
 
   A commit of link k is offered only while ``commit_block[k]`` is clear, and
   ``commit_block[k]`` stays clear until that commit is accepted.
 
-Two rules keep it. The page writer moves a tail entry of link k into the
-commit queue only in a cycle in which the tail is at the head of its stage,
-``commit_block[k]`` is clear and no commit of link k is in the queue. The
-assembler sends a held fragment of link k (section 5.3) into the slot pipeline
-only in a cycle in which ``commit_wait[k]`` is clear. ``commit_block[k]`` is
-raised only when the assembler accepts a commit or a held fragment of link k,
-and ``commit_wait[k]`` is set from the cycle in which the tail is taken until
-its commit is accepted, so neither can raise the block in between.
+Two rules keep it. The page writer takes the tail entry of link k in a cycle
+only if the tail is at the head of its stage, ``commit_block[k]`` is clear in
+that cycle and in the one before, ``hold_due[k]`` is clear and no commit of
+link k is in the queue. The round robin runs among the links whose tail may
+be taken. The assembler sends a held fragment of link k (section 5.3) only in
+a cycle in which ``commit_wait[k]`` is clear. ``commit_wait[k]`` is set in
+every cycle in which the tail of link k may be taken and from the take until
+its commit is accepted, and ``commit_block[k]`` is raised only when the
+assembler accepts a commit or a held fragment of link k. Neither side can
+therefore raise the block while a commit of link k is taken, queued or
+offered, and a link has at most one commit between the page writer and the
+decision on it.
 
-A link therefore has at most one commit between the page writer and the
-decision on it. Commits of one link are offered in fragment order, and
-commits of different links in the order in which their tails were taken
-(round robin among the links with a tail at the head). When a link's next
-fragment ends while an earlier fragment of that link is held, and its tail
-reaches the head of the stage before the held fragment is sent, the next
-fragment is committed first and the held fragment follows it as section 5.3
-describes for a next fragment. Otherwise the held fragment is sent first and
-the tail waits for the block to clear.
+Commits of one link are offered in fragment order, and commits of different
+links in the order in which their tails were taken. A held fragment that is
+due to be sent is normally sent before the next fragment of its link is
+committed, because the page writer leaves that link's tail alone for the
+cycle after the link's block clears and while the held fragment is offered.
+The next fragment goes first when its tail could already be taken in the
+cycle in which the held fragment fell due, and when a held fragment of a
+lower-numbered link was offered instead in the cycle after the block cleared.
+The held fragment is then decided after that fragment. Neither cycle can be
+seen at the ports, so the order of a held fragment and the next fragment of
+its link is free, and either order is decided by the rules of section 5.3.
 
 Either reset empties the input stages and the commit queue and clears
-``commit_wait`` and ``commit_block``, and no entry or commit in them is kept.
-The input stage adds one cycle between a link FIFO and the page store. The
-commit queue adds none, because a commit taken into an empty queue is offered
-in the next cycle. The bound of section 6.6 is unchanged.
+``commit_wait``, ``hold_due`` and ``commit_block``, and no entry or commit in
+them is kept. The input stage adds one cycle between a link FIFO and the page
+store. The commit queue adds none, because a commit taken into an empty queue
+is offered in the next cycle. The first status read-back of a data-first
+fragment starts one cycle after its end word, which adds one cycle to the
+tail of such a fragment. A link whose next tail waits for its block loses one
+cycle after the block clears. The bound of section 6.6 is unchanged.
 
 5 Event assembly
 ================
