@@ -23,6 +23,9 @@ module lrb_assemble
     output logic                    commit_ready_o,
     input  commit_t                 commit_i,
     output logic    [CFG.links-1:0] commit_block_o,
+    output logic    [CFG.links-1:0] hold_due_o,
+    // Links whose tail the page writer may take, low where none is present
+    input  logic    [CFG.links-1:0] commit_wait_i = '0,
 
     // Chains of dropped fragments
     output logic   free_valid_o,
@@ -494,6 +497,31 @@ module lrb_assemble
 
   assign aged_valid = d_valid_q && (d_q.kind == OP_AGED) && (d_state_q == SLOT_OPEN);
 
+  // A held fragment of a link is not sent while the page writer has a commit
+  // of that link queued or may take its tail. The writer leaves a tail for a
+  // cycle once the link's block clears and while the link's held fragment was
+  // offered in the cycle before, so the held fragment gets its turn first.
+  mask_t hold_block;
+  logic  due_valid_q;
+  link_t due_link_q;
+
+  assign hold_block = busy | commit_wait_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_valid_q <= 1'b0;
+      due_link_q  <= '0;
+    end else begin
+      due_valid_q <= held_valid;
+      due_link_q  <= held_link;
+    end
+  end
+
+  always_comb begin
+    hold_due_o = '0;
+    if (due_valid_q) hold_due_o[due_link_q] = 1'b1;
+  end
+
   lrb_assemble_seq #(
       .CFG    (CFG),
       .entry_t(entry_t)
@@ -536,7 +564,7 @@ module lrb_assemble
       .tag_voted_o(tag_voted),
       .aged_valid_i(aged_valid),
       .aged_tag_i(tag_value),
-      .busy_i(busy),
+      .busy_i(hold_block),
       .offer_valid_i(commit_valid_i),
       .offer_link_i(link_t'(commit_i.link)),
       .rel_valid_o(held_valid),
@@ -730,6 +758,13 @@ module lrb_assemble
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_valid_i |-> !commit_block_o[link_t'(commit_i.link)])
   else $error("lrb_assemble: commit offered for blocked link %0d", commit_i.link);
+
+  a_held_not_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_held |-> !commit_wait_i[held_link])
+  else
+    $error(
+        "lrb_assemble: held fragment of link %0d sent while its next tail may be taken", held_link
+    );
 
   a_commit_link :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -26,6 +26,9 @@ module lrb_page_buf
     input  logic                    commit_ready_i,
     output commit_t                 commit_o,
     input  logic    [CFG.links-1:0] commit_block_i,
+    output logic    [CFG.links-1:0] commit_wait_o,
+    // Links whose held fragment the assembler offered, low where none is present
+    input  logic    [CFG.links-1:0] hold_due_i = '0,
 
     // Chains dropped by the assembler
     input  logic   free_valid_i,
@@ -137,6 +140,8 @@ module lrb_page_buf
       .commit_ready_i  (commit_ready_i),
       .commit_o        (commit_o),
       .commit_block_i  (commit_block_i),
+      .commit_wait_o   (commit_wait_o),
+      .hold_due_i      (hold_due_i),
       .alloc_avail_i   (alloc_avail),
       .alloc_page_i    (alloc_page),
       .alloc_take_o    (alloc_take),

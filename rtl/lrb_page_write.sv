@@ -25,6 +25,8 @@ module lrb_page_write
     input  logic                    commit_ready_i,
     output commit_t                 commit_o,
     input  logic    [CFG.links-1:0] commit_block_i,
+    output logic    [CFG.links-1:0] commit_wait_o,
+    input  logic    [CFG.links-1:0] hold_due_i,
 
     // Free pages
     input  logic              alloc_avail_i,
@@ -57,43 +59,102 @@ module lrb_page_write
   // Per-link context
   // ==========================================================================
 
-  logic [Links-1:0][      IndexW-1:0] page_q;
-  logic [Links-1:0][     OffsetW-1:0] offset_q;
-  logic [Links-1:0][      IndexW-1:0] head_q;
-  logic [Links-1:0][FRAG_PAGES_W-1:0] pages_q;
-  logic [Links-1:0][      WCNT_W-1:0] words_q;
-  logic [Links-1:0][      L1ID_W-1:0] l1id_q;
-  logic [Links-1:0][      BCID_W-1:0] bcid_q;
-  logic [Links-1:0]                   cut_q;
-  logic [Links-1:0]                   window_q;
-  logic [Links-1:0]                   stable_q;
+  logic   [Links-1:0][      IndexW-1:0] page_q;
+  logic   [Links-1:0][     OffsetW-1:0] offset_q;
+  logic   [Links-1:0][      IndexW-1:0] head_q;
+  logic   [Links-1:0][FRAG_PAGES_W-1:0] pages_q;
+  logic   [Links-1:0][      WCNT_W-1:0] words_q;
+  logic   [Links-1:0][      L1ID_W-1:0] l1id_q;
+  logic   [Links-1:0][      BCID_W-1:0] bcid_q;
+  logic   [Links-1:0]                   cut_q;
+  logic   [Links-1:0]                   window_q;
+  logic   [Links-1:0]                   stable_q;
+
+  // ==========================================================================
+  // Input stages
+  // ==========================================================================
+
+  // Each link FIFO hands its entries to a two-entry stage here. The stage's
+  // ready comes from its registered count, so the arbitration below pops only
+  // these stages and never reaches the receivers' FIFO counts. Entries stay in
+  // their slots and a pop only moves the read pointer. The pointer has two
+  // copies, one for the head flags that the arbiters read and one for the
+  // payload, so the wide select stays off the arbitration.
+  logic   [Links-1:0]                   stage_valid;
+  logic   [Links-1:0]                   stage_pop;
+  logic   [Links-1:0]                   stage_first;
+  logic   [Links-1:0]                   stage_tail;
+  entry_t [Links-1:0]                   stage_entry;
+  entry_t [Links-1:0][             1:0] slot_q;
+  logic   [Links-1:0][             1:0] count_q;
+  logic   [Links-1:0]                   wr_ptr_q;
+  logic   [Links-1:0]                   rd_ptr_q;
+  logic   [Links-1:0]                   data_ptr_q;
+
+  for (genvar k = 0; k < Links; k++) begin : g_stage
+    logic push;
+    logic pop;
+
+    assign entry_ready_o[k] = active_i && !count_q[k][1];
+    assign push = entry_valid_i[k] && entry_ready_o[k];
+    assign pop = stage_valid[k] && stage_pop[k];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[k]    <= '0;
+        wr_ptr_q[k]   <= 1'b0;
+        rd_ptr_q[k]   <= 1'b0;
+        data_ptr_q[k] <= 1'b0;
+      end else begin
+        count_q[k] <= count_q[k] + 2'(push) - 2'(pop);
+        if (push) begin
+          wr_ptr_q[k] <= !wr_ptr_q[k];
+        end
+        if (pop) begin
+          rd_ptr_q[k]   <= !rd_ptr_q[k];
+          data_ptr_q[k] <= !data_ptr_q[k];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        slot_q[k][wr_ptr_q[k]] <= entry_i[k];
+      end
+    end
+
+    assign stage_valid[k] = (count_q[k] != '0);
+    assign stage_first[k] = slot_q[k][rd_ptr_q[k]].first;
+    assign stage_tail[k]  = slot_q[k][rd_ptr_q[k]].tail;
+    assign stage_entry[k] = slot_q[k][data_ptr_q[k]];
+  end
 
   // ==========================================================================
   // Head entries
   // ==========================================================================
 
-  logic [Links-1:0]                   head_valid;
-  logic [Links-1:0]                   head_tail;
-  logic [Links-1:0]                   head_first;
-  logic [Links-1:0]                   head_data;
-  logic [Links-1:0]                   head_cut;
-  logic [Links-1:0]                   need_page;
-  logic [Links-1:0][     OffsetW-1:0] head_bank;
-  logic [Links-1:0]                   window_known;
-  logic [Links-1:0]                   refuse;
-  logic [Links-1:0]                   discard;
-  logic [Links-1:0]                   grant_any;
-  logic [Links-1:0]                   tail_take;
-  logic                               no_page;
-  logic                               restricted;
+  logic [Links-1:0]              head_valid;
+  logic [Links-1:0]              head_tail;
+  logic [Links-1:0]              head_first;
+  logic [Links-1:0]              head_data;
+  logic [Links-1:0]              head_cut;
+  logic [Links-1:0]              need_page;
+  logic [Links-1:0][OffsetW-1:0] head_bank;
+  logic [Links-1:0]              window_known;
+  logic [Links-1:0]              refuse;
+  logic [Links-1:0]              discard;
+  logic [Links-1:0]              grant_any;
+  logic [Links-1:0]              tail_take;
+  logic                          no_page;
+  logic                          restricted;
 
   assign no_page = none_free_i;
   assign restricted = at_reserve_i;
 
   for (genvar k = 0; k < Links; k++) begin : g_head
-    assign head_valid[k] = entry_valid_i[k] && active_i;
-    assign head_tail[k] = entry_i[k].tail;
-    assign head_first[k] = entry_i[k].first;
+    assign head_valid[k] = stage_valid[k] && active_i;
+    assign head_tail[k] = stage_tail[k];
+    assign head_first[k] = stage_first[k];
     assign head_data[k] = head_valid[k] && !head_tail[k];
     // A first entry starts a fresh context, so the last cut does not apply.
     assign head_cut[k] = cut_q[k] && !head_first[k];
@@ -171,7 +232,7 @@ module lrb_page_write
     for (int b = 0; b < int'(Banks); b++) begin
       for (int k = 0; k < int'(Links); k++) begin
         gnt_page[b]    = gnt_page[b] | (page_q[k] & {IndexW{bank_gnt[b][k]}});
-        gnt_payload[b] = gnt_payload[b] | (entry_i[k].payload & {BEAT_W{bank_gnt[b][k]}});
+        gnt_payload[b] = gnt_payload[b] | (stage_entry[k].payload & {BEAT_W{bank_gnt[b][k]}});
       end
     end
     for (int k = 0; k < int'(Links); k++) begin
@@ -231,7 +292,11 @@ module lrb_page_write
 
   for (genvar k = 0; k < Links; k++) begin : g_ctx
     assign head_in_window[k] = in_reserve(
-        entry_i[k].l1id, oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_events_i
+        stage_entry[k].l1id,
+        oldest_high,
+        oldest_high_next,
+        oldest_l1id_i[LowW-1:0],
+        reserve_events_i
     );
     assign held_in_window[k] = in_reserve(
         l1id_q[k], oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_events_i
@@ -243,7 +308,7 @@ module lrb_page_write
         stable_q[k] <= 1'b0;
         window_q[k] <= 1'b0;
       end else begin
-        stable_q[k] <= head_valid[k] && !entry_ready_o[k];
+        stable_q[k] <= head_valid[k] && !stage_pop[k];
         window_q[k] <= !oldest_valid_i ||
             ((head_valid[k] && head_first[k]) ? head_in_window[k] : held_in_window[k]);
         if (discard[k]) begin
@@ -254,16 +319,19 @@ module lrb_page_write
       end
     end
 
+    // The context of a new fragment is loaded while its first entry waits at
+    // the head, not on its grant, which keeps the grant off these enables.
+    // The previous fragment's commit was formed when its tail left the head.
     always_ff @(posedge clk_i) begin
-      if (head_data[k] && head_first[k] && entry_ready_o[k]) begin
-        l1id_q[k]  <= entry_i[k].l1id;
-        bcid_q[k]  <= entry_i[k].bcid;
+      if (head_data[k] && head_first[k]) begin
+        l1id_q[k]  <= stage_entry[k].l1id;
+        bcid_q[k]  <= stage_entry[k].bcid;
         pages_q[k] <= '0;
         words_q[k] <= '0;
       end
       if (grant_any[k]) begin
         offset_q[k] <= head_bank[k] + 1'b1;
-        words_q[k]  <= (head_first[k] ? '0 : words_q[k]) + WCNT_W'(entry_i[k].nwords);
+        words_q[k]  <= (head_first[k] ? '0 : words_q[k]) + WCNT_W'(stage_entry[k].nwords);
       end
       if (bank_gnt[0][k]) begin
         page_q[k]  <= alloc_page_i;
@@ -279,12 +347,21 @@ module lrb_page_write
   // Tail entries and commits
   // ==========================================================================
 
-  // A link's commit is not loaded in the cycle its previous one is taken,
-  // so a block raised on that acceptance is seen in time.
-  logic                         out_valid_q;
-  logic     [     LinkIdxW-1:0] out_link_q;
-  commit_t                      out_q;
-  logic                         can_load;
+  // Commits wait in a two-entry queue. A tail is taken only while the queue
+  // has room by its registered count, so the assembler's ready moves the queue
+  // and nothing behind it. A link has at most one commit in the queue.
+  //
+  // A tail waits one cycle after its link's block clears, and while the
+  // assembler offered a held fragment of that link in the cycle before. The
+  // held fragment then goes ahead of the link's later fragments. The wait
+  // flags mark every link whose tail may be taken or whose commit is queued,
+  // and the assembler sends no held fragment of those links.
+  logic     [        Links-1:0] block_seen_q;
+  logic                         queue_room;
+  logic     [              1:0] queue_count;
+  logic     [        Links-1:0] pending_q;
+  logic     [        Links-1:0] pending_set;
+  logic     [        Links-1:0] pending_clear;
   logic     [        Links-1:0] tail_req;
   logic     [        Links-1:0] tail_gnt;
   logic     [     LinkIdxW-1:0] tail_idx;
@@ -300,11 +377,9 @@ module lrb_page_write
   rx_tail_t                     tail;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign can_load = !out_valid_q || commit_ready_i;
-
   for (genvar k = 0; k < Links; k++) begin : g_tail
-    assign tail_req[k] = head_valid[k] && head_tail[k] && !commit_block_i[k] &&
-        !(out_valid_q && out_link_q == LinkIdxW'(k));
+    assign tail_req[k] = head_valid[k] && head_tail[k] && !commit_block_i[k] && !block_seen_q[k] &&
+        !hold_due_i[k] && !pending_q[k];
   end
 
   lrb_rr_arb #(
@@ -313,17 +388,17 @@ module lrb_page_write
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (tail_req),
-      .take_i     (can_load),
+      .take_i     (queue_room),
       .gnt_o      (tail_gnt),
       .gnt_idx_o  (tail_idx),
       .gnt_valid_o(tail_valid)
   );
 
-  assign load = can_load && tail_valid;
+  assign load = queue_room && tail_valid;
   assign tail_take = load ? tail_gnt : '0;
 
   // A fragment cut for want of pages has lost its status words.
-  assign tail = rx_tail_t'(entry_i[tail_idx].payload[TailW-1:0]);
+  assign tail = rx_tail_t'(stage_entry[tail_idx].payload[TailW-1:0]);
   assign cut = cut_q[tail_idx];
   assign status_err = cut ? '0 : tail.status0[STATUS0_ERR_W-1:0];
   assign status_lrs = !cut && tail.status1[STATUS1_LRS_BIT];
@@ -352,25 +427,46 @@ module lrb_page_write
     commit_next.err.lrs = status_lrs;
   end
 
+  lrb_fifo #(
+      .DEPTH (2),
+      .data_t(commit_t)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(load),
+      .push_ready_o(queue_room),
+      .push_data_i (commit_next),
+      .pop_valid_o (commit_valid_o),
+      .pop_ready_i (commit_ready_i),
+      .pop_data_o  (commit_o),
+      .count_o     (queue_count)
+  );
+
+  // Links with a fragment end in the writer
+  always_comb begin
+    pending_set   = tail_take;
+    pending_clear = '0;
+    if (commit_valid_o && commit_ready_i) begin
+      pending_clear[commit_o.link[LinkIdxW-1:0]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (can_load) begin
-      out_valid_q <= tail_valid;
+      pending_q    <= '0;
+      block_seen_q <= '0;
+    end else begin
+      pending_q    <= (pending_q & ~pending_clear) | pending_set;
+      block_seen_q <= commit_block_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      out_q      <= commit_next;
-      out_link_q <= tail_idx;
-    end
+  for (genvar k = 0; k < Links; k++) begin : g_wait
+    assign commit_wait_o[k] = pending_q[k] ||
+        (stage_valid[k] && stage_tail[k] && !block_seen_q[k] && !hold_due_i[k]);
   end
 
-  assign commit_valid_o = out_valid_q;
-  assign commit_o = out_q;
-
-  assign entry_ready_o = grant_any | discard | tail_take;
+  assign stage_pop = grant_any | discard | tail_take;
 
   // ==========================================================================
   // Assertions
@@ -387,6 +483,27 @@ module lrb_page_write
   a_commit_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !commit_block_i[tail_idx])
   else $error("lrb_page_write: commit loaded for blocked link %0d", tail_idx);
+
+  // Page writer's share of the commit-block invariant. The assembler checks
+  // the invariant itself (a_commit_block), since the block is its state.
+  a_commit_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_o |-> pending_q[commit_o.link[LinkIdxW-1:0]])
+  else $error("lrb_page_write: commit of link %0d offered without its wait", commit_o.link);
+
+  a_pending_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      pending_q
+  ) == int'(queue_count))
+  else
+    $error(
+        "lrb_page_write: %0d links pending, %0d commits queued", $countones(pending_q), queue_count
+    );
+
+  a_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load |-> commit_wait_o[tail_idx] && !pending_q[tail_idx])
+  else $error("lrb_page_write: tail of link %0d taken without its wait flag", tail_idx);
 
   a_one_grant_per_link :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -414,6 +531,21 @@ module lrb_page_write
   else $error("lrb_page_write: fragment past four pages");
 
   for (genvar k = 0; k < Links; k++) begin : g_link_checks
+    a_stage_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[k] <= 2'd2 && rd_ptr_q[k] == data_ptr_q[k])
+    else
+      $error(
+          "lrb_page_write: link %0d stage count %0d or pointer copies out of step", k, count_q[k]
+      );
+
+    a_stage_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_valid[k] && !stage_pop[k] |=> stage_valid[k] && $stable(
+        stage_entry[k]
+    ))
+    else $error("lrb_page_write: link %0d stage head changed before it was taken", k);
+
     a_entry_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_valid_i[k] && !entry_ready_o[k] |=> entry_valid_i[k] && $stable(
@@ -424,7 +556,7 @@ module lrb_page_write
     a_window_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         head_valid[k] && oldest_valid_i |->
-        head_in_window[k] == ((entry_i[k].l1id - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
+        head_in_window[k] == ((stage_entry[k].l1id - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
     else $error("lrb_page_write: link %0d head window flag disagrees with the distance", k);
 
     a_window_held :
@@ -435,8 +567,8 @@ module lrb_page_write
 
     a_nwords :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        head_data[k] |-> entry_i[k].nwords != '0 && entry_i[k].nwords <= 3'(WORDS_PER_BEAT))
-    else $error("lrb_page_write: link %0d entry of %0d words", k, entry_i[k].nwords);
+        head_data[k] |-> stage_entry[k].nwords != '0 && stage_entry[k].nwords <= 3'(WORDS_PER_BEAT))
+    else $error("lrb_page_write: link %0d entry of %0d words", k, stage_entry[k].nwords);
   end
 `endif
 

@@ -259,6 +259,8 @@ module lrb_top
   logic         [L1ID_W-1:0] oldest_l1id;
   logic                      oldest_valid;
   logic         [ LINKS-1:0] commit_block;
+  logic         [ LINKS-1:0] commit_wait;
+  logic         [ LINKS-1:0] hold_due;
 
   lrb_page_buf #(
       .CFG     (CFG),
@@ -277,6 +279,8 @@ module lrb_top
       .commit_ready_i(commit_ready),
       .commit_o      (commit),
       .commit_block_i(commit_block),
+      .commit_wait_o (commit_wait),
+      .hold_due_i    (hold_due),
       .free_valid_i  (chain_free_valid),
       .free_ready_o  (chain_free_ready),
       .free_i        (chain_free),
@@ -329,6 +333,8 @@ module lrb_top
       .commit_ready_o (commit_ready),
       .commit_i       (commit),
       .commit_block_o (commit_block),
+      .hold_due_o     (hold_due),
+      .commit_wait_i  (commit_wait),
       .free_valid_o   (chain_free_valid),
       .free_ready_i   (chain_free_ready),
       .free_o         (chain_free),

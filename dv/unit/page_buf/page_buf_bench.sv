@@ -32,6 +32,8 @@ module page_buf_bench
   logic                      commit_ready = 1'b0;
   frag_commit_t              commit;
   logic         [ Links-1:0] commit_block = '0;
+  logic         [ Links-1:0] commit_wait;
+  logic         [ Links-1:0] hold_due = '0;
   logic                      free_valid = 1'b0;
   logic                      free_ready;
   chain_t                    free_chain;
@@ -63,6 +65,8 @@ module page_buf_bench
       .commit_ready_i(commit_ready),
       .commit_o      (commit),
       .commit_block_i(commit_block),
+      .commit_wait_o (commit_wait),
+      .hold_due_i    (hold_due),
       .free_valid_i  (free_valid),
       .free_ready_o  (free_ready),
       .free_i        (free_chain),
@@ -82,32 +86,38 @@ module page_buf_bench
   // Bench state
   // ==========================================================================
 
-  page_buf_env env;
-  string       test_name;
-  bit          active = 1'b0;
-  int          cycle = 0;
+  page_buf_env             env;
+  string                   test_name;
+  bit                      active = 1'b0;
+  int                      cycle = 0;
 
   // Knobs
-  int          gap_percent = 20;
-  int          commit_ready_percent = 80;
-  int          park_percent = 30;
-  int          park_max = 6;
-  int          rd_ready_percent = 80;
-  int          read_percent = 70;
-  bit          auto_release = 1'b1;
-  int          hold_block_link = -1;
-  bit          drive_in_reset = 1'b0;
-  bit          reset_edge = 1'b0;
+  int                      gap_percent = 20;
+  int                      commit_ready_percent = 80;
+  int                      park_percent = 30;
+  int                      park_max = 6;
+  int                      rd_ready_percent = 80;
+  int                      read_percent = 70;
+  bit                      auto_release = 1'b1;
+  int                      hold_block_link = -1;
+  int                      held_percent = 0;
+  int                      held_max = 4;
+  bit                      drive_in_reset = 1'b0;
+  bit                      reset_edge = 1'b0;
 
   // Observations
-  int          park_left                 [Links];
-  int          all_banks_cycles = 0;
-  int          beats_written = 0;
-  int          first_beat_cycle = -1;
-  int          last_beat_cycle = -1;
-  int          beats_seen = 0;
-  int          commits_while_held = 0;
-  int          min_free_pages = 1 << 30;
+  int                      park_left                 [Links];
+  int                      all_banks_cycles = 0;
+  int                      beats_written = 0;
+  int                      first_beat_cycle = -1;
+  int                      last_beat_cycle = -1;
+  int                      beats_seen = 0;
+  int                      commits_while_held = 0;
+  int                      held_sent = 0;
+  int                      held_refused = 0;
+  bit                      due_hold                  [Links];
+  logic        [Links-1:0] block_prev = '0;
+  int                      min_free_pages = 1 << 30;
 
   // ==========================================================================
   // Link entry drivers
@@ -186,9 +196,13 @@ module page_buf_bench
     if (!rst_n) begin
       commit_ready <= 1'b0;
       commit_block <= '0;
+      hold_due     <= '0;
+      block_prev   <= '0;
+      foreach (due_hold[k]) due_hold[k] = 1'b0;
       foreach (park_left[k]) park_left[k] = 0;
     end else begin
       logic [Links-1:0] block_next;
+      logic [Links-1:0] due_next;
       if (commit_valid) begin
         env.check(!commit_block[commit.link], $sformatf(
                   "commit offered for blocked link %0d", commit.link));
@@ -198,6 +212,37 @@ module page_buf_bench
           park_left[k]--;
         end
       end
+      // The assembler offers a due held fragment of an idle link whose tail
+      // the writer may not take and which has no commit queued. It sends the
+      // fragment in that cycle when its turn comes, and blocks the link from
+      // the next cycle until it is decided. An offer not sent is seen by the
+      // writer in the next cycle.
+      for (int k = 0; k < Links; k++) begin
+        // Section 4.5: no tail is taken in the cycle after the link's block
+        // or the held fragment's offer.
+        if (u_dut.u_write.tail_take[k]) begin
+          env.check(!hold_due[k] && !block_prev[k], $sformatf(
+                    "tail of link %0d taken after %s", k, hold_due[k] ? "a held offer" : "its block"
+                    ));
+        end
+        due_next[k] = 1'b0;
+        if (!due_hold[k] && park_left[k] == 0 && $urandom_range(99, 0) < held_percent) begin
+          due_hold[k] = 1'b1;
+        end
+        if (due_hold[k] && !commit_block[k]) begin
+          if (commit_wait[k]) begin
+            held_refused++;
+          end else if ($urandom_range(3, 0) == 0) begin
+            park_left[k] = $urandom_range(held_max, 1);
+            due_hold[k]  = 1'b0;
+            held_sent++;
+          end else begin
+            due_next[k] = 1'b1;
+          end
+        end
+      end
+      block_prev <= commit_block;
+      hold_due   <= due_next;
       if (commit_valid && commit_ready) begin
         if (hold_block_link >= 0 && int'(commit.link) != hold_block_link &&
             commit_block[hold_block_link]) begin
@@ -646,7 +691,8 @@ module page_buf_bench
     end
     $display("page_buf %s: isolated fragment, tail entry to commit %0d cycles", LABEL,
              env.max_commit_latency);
-    env.check(env.max_commit_latency <= 1, $sformatf(
+    // One cycle in the input stage, one to the commit
+    env.check(env.max_commit_latency <= 2, $sformatf(
               "isolated commit after %0d cycles", env.max_commit_latency));
     // Every link ends a fragment in the same cycle.
     for (int size = 5; size <= 61; size += 28) begin
@@ -661,7 +707,9 @@ module page_buf_bench
       $display(
           "page_buf %s: %0d links ending together with %0d words, last commit %0d cycles after its tail, %0d after the first entry",
           LABEL, Links, size, worst, env.last_commit_cycle - start);
-      env.check(worst <= Links, $sformatf("last commit %0d cycles after the tails", worst));
+      // One commit per cycle, and a tail taken into its stage waits behind at
+      // most one entry.
+      env.check(worst <= Links + 2, $sformatf("last commit %0d cycles after the tails", worst));
     end
     // Every link sends one fragment at one word per cycle, with the same
     // start cycle, and the writer is measured from the last end word.
@@ -690,12 +738,47 @@ module page_buf_bench
     finish_all();
   endtask
 
+  // Held fragments sent by the assembler meet tails at every point of their
+  // way through the writer, with commits refused for long stretches.
+  task automatic test_commit_wait();
+    env.allow_cut = (Pages < 16 * Links);
+    held_percent = 20;
+    held_max = 6;
+    park_percent = 20;
+    park_max = 4;
+    for (int round = 0; round < 6; round++) begin
+      gap_percent = (round % 2 == 0) ? 0 : 40;
+      for (int i = 0; i < 30; i++) begin
+        for (int k = 0; k < Links; k++) begin
+          if ((k + i) % 3 != 0) begin
+            void'(env.add_fragment(k, $urandom_range(8, 5), env.l1id_next));
+          end
+        end
+        env.l1id_next++;
+      end
+      repeat (30) begin
+        commit_ready_percent = 0;
+        wait_cycles($urandom_range(12, 1));
+        commit_ready_percent = $urandom_range(100, 30);
+        wait_cycles($urandom_range(12, 1));
+      end
+      finish_all();
+    end
+    $display(
+        "page_buf %s: %0d held fragments sent, %0d cycles held back by a waiting tail or commit",
+        LABEL, held_sent, held_refused);
+    env.check(held_sent > 100 && held_refused > 100, $sformatf(
+              "held fragments sent %0d, held back %0d", held_sent, held_refused));
+    held_percent = 0;
+  endtask
+
   task automatic test_random();
     // Small stores run out of pages under random traffic.
     env.allow_cut = (Pages < 16 * Links);
     gap_percent = 30;
     commit_ready_percent = 70;
     rd_ready_percent = 70;
+    held_percent = 2;
     for (int i = 0; i < 60; i++) begin
       for (int k = 0; k < Links; k++) begin
         if ($urandom_range(3, 0) != 0) begin
@@ -744,6 +827,7 @@ module page_buf_bench
         "page_buf_reset": test_reset();
         "page_buf_reserve": test_reserve();
         "page_buf_latency": test_latency();
+        "page_buf_commit_wait", "page_buf_commit_wait_formal": test_commit_wait();
         "page_buf_random", "page_buf_random_formal", "page_buf_random_small": test_random();
         default: begin
           env.check(1'b0, $sformatf("unknown test %s", test_name));
