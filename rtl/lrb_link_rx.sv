@@ -147,23 +147,47 @@ module lrb_link_rx
   logic                                         second_same_q;
   logic                                         second_read_q;
 
+  // Decodes of the kept and received counts, registered beside the counts so
+  // that the FIFO write enable and the counts it steers start from flops.
+  typedef struct packed {
+    logic at_bcid;
+    logic at_min;
+    logic short_frag;
+    logic lane_full;
+    logic end_partial;
+  } kept_flags_t;
+
+  function automatic kept_flags_t kept_flags(input logic [WCNT_W-1:0] kept);
+    kept_flags_t flags;
+    flags.at_bcid = (kept == WCNT_W'(HDR_POS_BCID));
+    flags.at_min = (kept == MinStored);
+    flags.short_frag = (kept < MinStored);
+    flags.lane_full   = (kept >= WCNT_W'(WORDS_PER_BEAT)) &&
+        (kept[LaneW-1:0] == LaneW'(WORDS_PER_BEAT - 1));
+    flags.end_partial = (kept > MinStored) && (kept[LaneW-1:0] != '0);
+    return flags;
+  endfunction
+
+  kept_flags_t             kept_flags_q;
+  logic                    received_max_q;
+
   // ==========================================================================
   // Word placement and FIFO space
   // ==========================================================================
 
-  logic        [         UsedW-1:0]             used;
-  logic                                         finish;
-  logic                                         begin_frag;
-  logic                                         stored_in;
-  logic                                         new_entry;
-  logic                                         space_ok;
-  logic                                         keep_word;
-  logic                                         storable;
-  logic                                         drop_full;
-  logic                                         drop_over;
-  logic                                         garbage_word;
-  logic        [         LaneW-1:0]             lane;
-  logic                                         in_first;
+  logic        [UsedW-1:0] used;
+  logic                    finish;
+  logic                    begin_frag;
+  logic                    stored_in;
+  logic                    new_entry;
+  logic                    space_ok;
+  logic                    keep_word;
+  logic                    storable;
+  logic                    drop_full;
+  logic                    drop_over;
+  logic                    garbage_word;
+  logic        [LaneW-1:0] lane;
+  logic                    in_first;
 
   assign used = UsedW'(count_q) + UsedW'(first_alloc_q) + UsedW'(stage_alloc_q) +
       UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE);
@@ -174,7 +198,7 @@ module lrb_link_rx
   assign garbage_word = !in_frag_q && in_valid_q && in_enable_q && !is_start;
 
   assign stored_in = in_frag_q && is_word;
-  assign drop_over = stored_in && (received_q == MaxStored);
+  assign drop_over = stored_in && received_max_q;
   assign lane = kept_q[LaneW-1:0];
   assign in_first = (kept_q < WCNT_W'(WORDS_PER_BEAT));
   assign new_entry = (lane == '0);
@@ -240,7 +264,7 @@ module lrb_link_rx
   logic                  status_two;
   rx_tail_t              tail_next;
 
-  assign frag_short = (kept_q < MinStored);
+  assign frag_short = kept_flags_q.short_frag;
   assign frag_kept = finish && !frag_short;
 
   // Trailer words are the last three stored words.
@@ -295,7 +319,9 @@ module lrb_link_rx
       in_frag_q       <= 1'b0;
       garbage_mark_q  <= 1'b0;
       received_q      <= '0;
+      received_max_q  <= 1'b0;
       kept_q          <= '0;
+      kept_flags_q    <= kept_flags('0);
       check_q         <= '0;
       first_alloc_q   <= 1'b0;
       stage_alloc_q   <= 1'b0;
@@ -307,7 +333,8 @@ module lrb_link_rx
         if (drop_over) begin
           check_q.oversize <= 1'b1;
         end else begin
-          received_q <= received_q + 1'b1;
+          received_q     <= received_q + 1'b1;
+          received_max_q <= (received_q + 1'b1 == MaxStored);
         end
         if (drop_full) begin
           check_q.fifo_ovf <= 1'b1;
@@ -315,7 +342,8 @@ module lrb_link_rx
       end
 
       if (keep_word) begin
-        kept_q <= kept_next;
+        kept_q       <= kept_next;
+        kept_flags_q <= kept_flags(kept_next);
         if (kept_q == '0) begin
           first_alloc_q   <= 1'b1;
           tail_reserved_q <= 1'b1;
@@ -365,7 +393,9 @@ module lrb_link_rx
         in_frag_q       <= 1'b1;
         garbage_mark_q  <= 1'b0;
         received_q      <= '0;
+        received_max_q  <= 1'b0;
         kept_q          <= '0;
+        kept_flags_q    <= kept_flags('0);
         check_q         <= '0;
         check_q.garbage <= garbage_mark_q;
       end
@@ -425,13 +455,13 @@ module lrb_link_rx
   entry_t tail_entry;
   rx_tail_t tail_out;
 
-  assign first_write_end = frag_kept && (kept_q == MinStored);
+  assign first_write_end = frag_kept && kept_flags_q.at_min;
   // A word that completes an entry always has room, because its entry was
   // reserved by an earlier word. The writes are therefore decided without the
   // space check, which keeps that check off the RAM write and the pointers.
-  assign first_write = (storable && kept_q == WCNT_W'(HDR_POS_BCID)) || first_write_end;
-  assign stage_write_full = storable && !in_first && (lane == LaneW'(WORDS_PER_BEAT - 1));
-  assign stage_write_end = frag_kept && (kept_q > MinStored) && (lane != '0);
+  assign first_write = (storable && kept_flags_q.at_bcid) || first_write_end;
+  assign stage_write_full = storable && kept_flags_q.lane_full;
+  assign stage_write_end = frag_kept && kept_flags_q.end_partial;
   assign parser_write = first_write || stage_write_full || stage_write_end;
 
   always_comb begin
@@ -479,7 +509,8 @@ module lrb_link_rx
   assign tail_ready = (tail_state_q == TAIL_WRITE) ||
       (tail_state_q == TAIL_WAIT_FIRST && !second_read_q) || (tail_state_q == TAIL_WAIT_SECOND);
   assign tail_write = tail_ready && !parser_write && !stage_hold_q;
-  assign ram_we = parser_write || stage_hold_q || tail_write;
+  // The tail waits only for the writes above, so the enable needs no select.
+  assign ram_we = parser_write || stage_hold_q || tail_ready;
 
   always_comb begin
     if (first_write) begin
@@ -808,6 +839,12 @@ module lrb_link_rx
       (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)) |->
       !(garbage_word || (finish && frag_short) || drop_full))
   else $error("lrb_link_rx: report in the cycle of the L1ID word");
+
+  a_count_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_flags_q == kept_flags(
+      kept_q
+  ) && received_max_q == (received_q == MaxStored))
+  else $error("lrb_link_rx: registered count decodes out of step");
 
   a_received_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
