@@ -442,7 +442,7 @@ module lrb_page_write
       .count_o     (queue_count)
   );
 
-  // Links with a fragment end in the writer
+  // Links with a commit in the queue
   always_comb begin
     pending_set   = tail_take;
     pending_clear = '0;
