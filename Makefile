@@ -34,8 +34,8 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test test-long elab model mutants coverage formal synth format format-check tool-versions clean \
-        print-tools
+.PHONY: all ci lint test test-long elab model mutants coverage formal synth pnr format format-check \
+        tool-versions clean print-tools
 
 all: ci
 
@@ -131,6 +131,31 @@ synth:
 	  $(SYNTH_CMD) $$build $$args || failed="$$failed $$build"; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "synth FAILED:$$failed"; exit 1; fi
+
+# Layout of the reduced builds with its sign-off checks, equivalence of each
+# routed netlist and the netlist test, outside continuous integration
+PNR_BUILDS := reduced reduced_r
+
+pnr:
+	@failed=""; start=$$(date +%s); \
+	for build in $(PNR_BUILDS); do \
+	  case $$build in \
+	    reduced) args="$(BUILD_reduced)" ;; \
+	    reduced_r) args="$(BUILD_reduced_r)" ;; \
+	  esac; \
+	  if $(PNR_CMD) $$build $$args; then \
+	    syn/pnr/check_reports build/pnr/$$build/flow/reports/asap7/$$build/base \
+	      build/pnr/$$build/flow/logs/asap7/$$build/base $$build || failed="$$failed $$build"; \
+	    $(EQUIV_CMD) $$build || failed="$$failed $$build-equivalence"; \
+	  else \
+	    failed="$$failed $$build"; \
+	  fi; \
+	done; \
+	$(GATE_SIM_CMD) reduced build/pnr/reduced/synth/netlist.v dv/gate/gate_tb.f lrb_gate_tb || \
+	  failed="$$failed netlist-test"; \
+	echo "pnr: wall time $$(($$(date +%s) - start)) s"; \
+	if [[ -n "$$failed" ]]; then echo "pnr FAILED:$$failed"; exit 1; fi; \
+	echo "pnr passed"
 
 # -----------------------------------------------------------------------------
 # Formatting

@@ -1,0 +1,101 @@
+# =============================================================================
+# signoff_report.tcl
+# Slack per corner and routing state of the final layout
+# =============================================================================
+
+set report_file $::env(REPORTS_DIR)/6_signoff.rpt
+set handle [open $report_file w]
+
+proc section {handle title} {
+  puts $handle "=== $title"
+  flush $handle
+}
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+# A signal net with two or more pins and no wire was left unrouted. Nets
+# whose pins all sit on one instance pin (tie cells abutting) are counted
+# apart, because the router joins them without wire.
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted [list]
+foreach net [$block getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  set type [$net getSigType]
+  if {$type eq "POWER" || $type eq "GROUND"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+
+section $handle "routing"
+puts $handle "signal_nets [format %d $signal_nets]"
+puts $handle "unrouted_nets [llength $unrouted]"
+foreach name [lrange $unrouted 0 49] {
+  puts $handle "unrouted $name"
+}
+
+# -----------------------------------------------------------------------------
+# Cells and area
+# -----------------------------------------------------------------------------
+
+set cells 0
+set macros 0
+set macro_area 0.0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP" \
+              && [$master getType] ne "CORE_SPACER"} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+
+section $handle "cells"
+puts $handle "std_cells $cells"
+puts $handle "macros $macros"
+puts $handle [format "cell_area_um2 %.1f" $cell_area]
+puts $handle [format "macro_area_um2 %.1f" $macro_area]
+puts $handle [format "die_area_um2 %.1f" $die_area]
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    section $handle "$check $corner"
+    close $handle
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 \
+      -format full -digits 1 >> $report_file
+    set handle [open $report_file a]
+    section $handle "$check $corner failing"
+    close $handle
+    report_checks -path_delay $delay -corner $corner -slack_max 0 \
+      -group_path_count 30 -endpoint_path_count 1 -format full -digits 1 >> $report_file
+    set handle [open $report_file a]
+  }
+}
+
+section $handle "end"
+close $handle
+puts "signoff_report: $report_file"
