@@ -1,6 +1,6 @@
 # =============================================================================
 # tools.mk
-# Commands of the simulator and synthesis
+# Commands of the simulator, synthesis, layout and equivalence
 # =============================================================================
 
 # Simulator hook of scripts/run_tests
@@ -12,6 +12,15 @@ MACRO_MODELS := dv/unit/wrappers/macros
 
 # Synthesis with timing: tools/synth NAME TOP FILELIST [WORD ...]
 SYNTH_CMD    := $(ROOT)/tools/synth
+
+# Synthesis and layout of a reduced build: tools/pnr NAME TOP FILELIST [WORD ...]
+PNR_CMD      := $(ROOT)/tools/pnr
+
+# Equivalence of a routed netlist with its RTL: tools/equiv NAME
+EQUIV_CMD    := $(ROOT)/tools/equiv
+
+# Netlist test from unknown state: tools/gate_sim NAME NETLIST FILELIST TOP
+GATE_SIM_CMD := $(ROOT)/tools/gate_sim
 
 # Tools that .ci/run checks for on PATH
 TOOLS_NEEDED := poppy gatesyn
