@@ -9,7 +9,10 @@ to 11 come from the first review and rows 12 to 15 from a second one. Rows
 to 20 faults found in the built assembler, and rows 21 to 28 come from a
 review of the later changes (the request builder, the assembler's window
 and vote rules, the split decision table, the error log and the per-node
-counters). Each
+counters). Rows 29 to 36 come from the review of the vote with one
+candidate per link, and rows 37 to 40 from the review of the registered
+commit path between the page store and the link receivers, both made before
+their RTL. Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
 covers it. Tests marked "not built yet" do not exist yet. The status column
@@ -371,3 +374,159 @@ gives the result of the make target named in it, on the design as it stands.
      - Clamp ``OVERDUE`` a few units below its maximum and state the limit.
      - not built yet
      - open, a known issue
+   * - 29
+     - After a flush link k resumes at B + k, and the first fragment of link
+       3 arrives first, damaged to B + 3 + 2^20. Each link holds its own
+       candidate, no L1ID reaches a majority, every next fragment waits, and
+       the damaged candidate lapses first. It sets G while G is unset, so up
+       to several hundred undamaged fragments of the other links are dropped
+       into ``WINDOW`` and a record opens at the damaged L1ID.
+     - high
+     - The vote of X counts the enabled links whose candidates lie less
+       than the slot count from X. The ninth link on B + k wins, every
+       candidate near the winner is placed at its own L1ID, and the damaged
+       one is judged again and dropped. Section 5.3 states that a damaged
+       first fragment can still set G when no more than half of the enabled
+       links deliver within ``TIMEOUT``.
+     - ``assemble_vote_staggered``, ``assemble_vote_five``,
+       ``assemble_vote_forming``
+     - passed (``assemble_*`` unit tests)
+   * - 30
+     - Links 0 to 7 hold candidate 0x0700_0000 outside the window and wait
+       with 0x0700_0001, links 8 to 15 are silent, and software disables
+       links 8 to 15. A change of the enables counted no vote and no further
+       candidate could be entered, so the candidates lapsed and were dropped
+       and event 0x0700_0000 was lost on every live link.
+     - high
+     - A fragment waiting for the vote counts its link's candidate again at
+       its decision, and every such fragment is decided again after each
+       change of the assembler's copy of ``LINK_EN``. The vote is won a few
+       cycles after the change. A vote with no fragment waiting behind its
+       candidates still waits for a further candidate or lapses, as section
+       5.3 states.
+     - ``assemble_vote_masked``, ``assemble_vote_masked4``,
+       ``assemble_vote_enable``
+     - passed (``assemble_*`` unit tests)
+   * - 31
+     - In the case of row 29 without the damage, no vote forms and every
+       link waits for the first lapse after each flush, 150 us at the reset
+       ``TIMEOUT``, behind XOFF.
+     - low
+     - The vote over the window of row 29 is won by the ninth first fragment,
+       so no link waits for a lapse.
+     - ``assemble_vote_five`` (no lapse, no ``WINDOW`` drop),
+       ``assemble_vote_staggered``
+     - passed (``assemble_*`` unit tests)
+   * - 32
+     - A count taken one stage ahead adds the previous decision's entry
+       without its enable, and a link entering right after another one on
+       the same L1ID takes no stamp from it. A vote could then be won at
+       exactly half of the enabled links, and two candidates of one vote
+       lapsed a cycle apart.
+     - low
+     - The added entry is counted only with the enable that the decision
+       stage will see, and the entered L1ID is compared directly with the
+       following one. Each candidate now lapses ``TIMEOUT`` cycles after its
+       own entry, so no stamp is shared.
+     - assertions ``a_enter_count``, ``a_recount`` and ``a_holders`` in
+       ``lrb_assemble_vote``; ``assemble_vote_random_*``,
+       ``assemble_vote_enable``, ``assemble_vote_join_lapse``
+     - passed (``assemble_*`` unit tests)
+   * - 33
+     - A candidate judged again without a vote on a fresh link inside the
+       window could be read as placed with EVMM, or at L + 1 from the reset
+       value of L.
+     - low
+     - Section 5.3 states that a fragment judged without a vote is first
+       tested by the in-sequence rows, so on a fresh link inside the window
+       it is placed at its own L1ID without EVMM.
+     - ``assemble_vote_five`` and ``assemble_vote_staggered`` (no EVMM),
+       ``assemble_vote_forming``
+     - passed (``assemble_*`` unit tests)
+   * - 34
+     - A link holding candidate 0x0700_0000 receives a copy of it. The
+       candidate was judged again without a vote and placed at L + 1 with
+       EVMM, which opened a record of an event that never happened.
+     - low
+     - A next fragment equal to the link's candidate is a duplicate,
+       dropped and counted in ``DUP``, and the candidate stays.
+     - ``assemble_vote_candidate_copy``
+     - passed (``assemble_*`` unit tests)
+   * - 35
+     - A link disabled right after a flush delivers a damaged fragment that
+       would be a candidate. No rule said what happens, and one reading let
+       it set G without a vote.
+     - low
+     - Section 5.3 states that such a fragment is judged without a vote and,
+       while G is unset, dropped and counted in ``WINDOW``.
+     - ``assemble_vote_disabled_first``
+     - passed (``assemble_*`` unit tests)
+   * - 36
+     - A link holding candidate 0x0700_0123 receives 0x0800_0000, the first
+       after an ECR. Only candidate plus one waited, so the candidate was
+       judged again and placed at L + 1 before the slower links could vote.
+     - low
+     - The first L1ID after an ECR from the candidate also waits for the
+       vote.
+     - ``assemble_vote_ecr_next``
+     - passed (``assemble_*`` unit tests)
+   * - 37
+     - A held fragment of link k falls due (taken, lapsed or aged) while the
+       link drains a backlog of short fragments alone. With the tail at the
+       stage head counted in ``commit_wait[k]``, the block or the wait of
+       link k is set in every cycle, so the held fragment is passed by up to
+       about 18 later fragments of its link, and section 5.3 gives no rule
+       for a second next fragment or for one that meets a won or lapsed
+       candidate not yet placed.
+     - low
+     - ``commit_wait[k]`` now counts a tail only in a cycle in which it may be
+       taken. The page writer leaves a tail for the cycle after its link's
+       block clears and while the assembler offered a held fragment of that
+       link in the cycle before (``hold_due``), so a due held fragment goes
+       first. One fragment can still pass when its tail could be taken in the
+       cycle the held fragment fell due, or when a lower-numbered link's held
+       fragment was offered instead; the rule of section 5.3 for that next
+       fragment is left to the assembler's vote rules and is listed.
+     - ``page_buf_commit_wait``, ``page_buf_commit_wait_formal`` (no tail
+       taken after a held offer or in the cycle after its block), assertions
+       ``a_take_free`` in ``lrb_page_write``, ``a_commit_block`` and
+       ``a_held_not_waiting`` in ``lrb_assemble``; ``top_link_masked``,
+       ``top_reset_mid_traffic``, ``top_idle_gap``
+     - passes (``make test``); the remaining pass is a known issue
+   * - 38
+     - A held release of link k and the next commit of link k meet on the
+       link's sequence state. With L = 100 and 103 held ahead, an aged
+       release of 103 and the tail of 102 reaching the stage head in the same
+       stretch give different records (103 placed at 101 with EVMM, or 103 at
+       its own L1ID and 102 and the real 103 dropped), and the cycle that
+       decides it cannot be seen at the ports.
+     - low
+     - Sections 4.5 and 12 state that the order of a held fragment and the
+       next fragment of its link is free and that either order is decided by
+       the rules of section 5.3. The reference model was not changed.
+     - none, a specification wording; no top-level test drives a link more
+       than the skew late against its own held fragment
+     - open, a known issue (the model does not predict both orders)
+   * - 39
+     - The signal table defined ``commit_block[k]`` without fragments that
+       wait for the vote. If such a fragment did not hold the block, the page
+       writer could take the following tail and a link would have two commits
+       past the writer.
+     - low
+     - A commit that waits for the vote is parked and holds the block, as a
+       commit waiting for its slot does. The table now says so.
+     - assertion ``a_busy`` in ``lrb_assemble`` (the block equals the parked
+       and in-flight commits) and ``a_commit_block``,
+       ``assemble_seq_random_full``, ``top_random_d``
+     - passes (``make test``)
+   * - 40
+     - The round robin "among the links with a tail at the head" would, read
+       literally, grant a link whose block is set or whose commit is queued,
+       and lose a take in that cycle.
+     - low
+     - The tail arbiter requests only for links whose tail may be taken, and
+       section 4.5 says the round robin runs among those.
+     - ``page_buf_block`` (no fragment of another link stuck behind a blocked
+       link), ``page_buf_latency`` (16 links ending together, one commit per
+       cycle)
+     - passes (``make test``)

@@ -1346,6 +1346,10 @@ below.
    * - A commit that completes a slot and a timeout close of that slot
      - Whichever enters the slot pipeline first decides. The slot leaves as
        exactly one record, complete or with TOUT
+   * - A held fragment of a link that falls due and the next fragment of
+       that link
+     - The order is free. Either order is judged by the rules of section 5.3
+       (section 4.5)
    * - A decision and the sweep on one entry
      - Applied in pipeline order. If the decision is first it is forwarded and
        the sweep finds the entry free. If the sweep reassigns first, the
