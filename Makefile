@@ -46,7 +46,7 @@ all: ci
 # Every step runs even after a failure, so one run reports them all.
 ci:
 	@failed=""; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab mutants coverage formal; do \
 	  echo "=== make $$step"; \
 	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
 	done; \
@@ -114,7 +114,7 @@ mutants:
 coverage:
 	scripts/coverage --jobs $(JOBS) $(T)
 
-# SymbiYosys proofs at the formal configuration, outside continuous integration
+# SymbiYosys proofs at the formal configuration
 formal:
 	scripts/formal
 
