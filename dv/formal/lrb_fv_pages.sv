@@ -9,6 +9,8 @@ module lrb_fv_pages
   import lrb_pkg::*;
 #(
     parameter cfg_t CFG = CFG_FORMAL,
+    // Check the page counts only, for the unbounded proof
+    parameter bit CountsOnly = 1'b0,
     localparam int unsigned StimWidth = 256
 ) (
     input  logic                 clk_i,
@@ -177,10 +179,13 @@ module lrb_fv_pages
   );
 
   // ===========================================================================
-  // Chains held by the harness, indexed by head page
+  // Chains held by the harness
   // ===========================================================================
 
+  // A committed chain takes the first free entry of the table. Drops and
+  // reads pick an entry at random, so chains leave in any order.
   logic  [Pages-1:0]                   chain_valid_q;
+  page_t [Pages-1:0]                   chain_head_q;
   logic  [Pages-1:0][FRAG_PAGES_W-1:0] chain_pages_q;
   logic  [Pages-1:0][FRAG_BEATS_W-1:0] chain_beats_q;
   logic  [Pages-1:0]                   chain_whole_q;
@@ -191,13 +196,31 @@ module lrb_fv_pages
   logic                                commit_kept;
   page_t                               commit_head;
   tag_t                                commit_tag;
+  page_t                               room;
+  logic                                room_valid;
+  logic                                head_held;
 
   assign commit_take = commit_valid && commit_ready;
   assign commit_head = page_t'(commit.head);
   assign commit_tag  = {4'(commit.link), commit_seq_q[commit.link[0]]};
   assign commit_kept = commit_take && (commit.pages != '0);
 
-  // Drop and read requests pick a held chain by its head
+  always_comb begin
+    room       = '0;
+    room_valid = 1'b0;
+    head_held  = 1'b0;
+    for (int e = int'(Pages) - 1; e >= 0; e--) begin
+      if (!chain_valid_q[e]) begin
+        room       = page_t'(e);
+        room_valid = 1'b1;
+      end
+    end
+    for (int e = 0; e < int'(Pages); e++) begin
+      head_held |= chain_valid_q[e] && (chain_head_q[e] == commit_head);
+    end
+  end
+
+  // Drop and read requests
   page_t pick;
   logic free_take;
   logic cmd_take;
@@ -205,10 +228,15 @@ module lrb_fv_pages
   logic reading_q;
   tag_t read_tag_q;
   logic [FRAG_BEATS_W-1:0] read_left_q;
+  logic [FRAG_PAGES_W-1:0] read_pages_q;
   logic free_start;
   logic cmd_start;
+  logic [FRAG_BEATS_W-1:0] pick_beats;
 
+  // For the page counts a chain is read to the end of its last page, which
+  // keeps the pages of a read independent of its word count.
   assign pick = page_t'(stim_i[30:28]);
+  assign pick_beats = CountsOnly ? FRAG_BEATS_W'(chain_pages_q[pick]) << 2 : chain_beats_q[pick];
   assign free_take = free_valid_q && free_ready;
   assign cmd_take = cmd_valid_q && cmd_ready;
   assign beat_take = rd_valid && rd_ready;
@@ -220,6 +248,7 @@ module lrb_fv_pages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_valid_q <= '0;
+      chain_head_q  <= '0;
       chain_pages_q <= '0;
       chain_beats_q <= '0;
       chain_whole_q <= '0;
@@ -232,21 +261,23 @@ module lrb_fv_pages
       reading_q     <= 1'b0;
       read_tag_q    <= '0;
       read_left_q   <= '0;
+      read_pages_q  <= '0;
     end else begin
       if (commit_take) begin
         commit_seq_q[commit.link[0]] <= commit_seq_q[commit.link[0]] + 1'b1;
       end
       if (commit_kept) begin
-        chain_valid_q[commit_head] <= 1'b1;
-        chain_pages_q[commit_head] <= commit.pages;
-        chain_beats_q[commit_head] <= FRAG_BEATS_W'((7'(commit.words) + 7'd3) >> 2);
-        chain_whole_q[commit_head] <= !commit.err.dofl;
-        chain_tag_q[commit_head]   <= commit_tag;
+        chain_valid_q[room] <= 1'b1;
+        chain_head_q[room]  <= commit_head;
+        chain_pages_q[room] <= commit.pages;
+        chain_beats_q[room] <= FRAG_BEATS_W'((7'(commit.words) + 7'd3) >> 2);
+        chain_whole_q[room] <= !commit.err.dofl;
+        chain_tag_q[room]   <= commit_tag;
       end
 
       if (free_start) begin
         free_valid_q        <= 1'b1;
-        free_q.head         <= PAGE_W'(pick);
+        free_q.head         <= PAGE_W'(chain_head_q[pick]);
         free_q.pages        <= chain_pages_q[pick];
         chain_valid_q[pick] <= 1'b0;
       end else if (free_take) begin
@@ -255,19 +286,22 @@ module lrb_fv_pages
 
       if (cmd_start) begin
         cmd_valid_q         <= 1'b1;
-        cmd_q.head          <= PAGE_W'(pick);
-        cmd_q.beats         <= chain_beats_q[pick];
+        cmd_q.head          <= PAGE_W'(chain_head_q[pick]);
+        cmd_q.beats         <= pick_beats;
         chain_valid_q[pick] <= 1'b0;
         reading_q           <= 1'b1;
         read_tag_q          <= chain_tag_q[pick];
-        read_left_q         <= chain_beats_q[pick];
+        read_left_q         <= pick_beats;
+        read_pages_q        <= chain_pages_q[pick];
       end else if (cmd_take) begin
         cmd_valid_q <= 1'b0;
       end
 
+      // A read ends with the count of its beats, and the last flag is
+      // checked against the count
       if (beat_take) begin
         read_left_q <= read_left_q - 1'b1;
-        if (rd_beat.last) begin
+        if (read_left_q == FRAG_BEATS_W'(1)) begin
           reading_q <= 1'b0;
         end
       end
@@ -292,8 +326,8 @@ module lrb_fv_pages
       busy |= in_frag_q[k] || entry_valid_q[k] || (commit_seq_q[k] != frag_seq_q[k]);
     end
     held_pages = 0;
-    for (int p = 0; p < int'(Pages); p++) begin
-      held_pages += chain_valid_q[p] ? 32'(chain_pages_q[p]) : 0;
+    for (int e = 0; e < int'(Pages); e++) begin
+      held_pages += chain_valid_q[e] ? 32'(chain_pages_q[e]) : 0;
     end
   end
 
@@ -311,6 +345,115 @@ module lrb_fv_pages
   assign check_o = rst_ni && (commit_kept || beat_take || quiet);
 
   // ===========================================================================
+  // Page accounts
+  // ===========================================================================
+
+  // Every page is free, in a chain that a link is writing, in the commit
+  // register, held by the harness, being dropped or walked back to the free
+  // list, or in a read not yet past its page. The writer, the chain walk and
+  // the reader are seen through their own counters.
+  logic        [Links-1:0]      writer_open;
+  logic        [Links-1:0]      source_known;
+  logic        [Links-1:0]      seq_agrees;
+  logic        [Links-1:0]      writer_agrees;
+  logic        [Links-1:0][3:0] taken_q;
+  int unsigned                  writer_pages;
+  int unsigned                  commit_pages;
+  int unsigned                  drop_pages;
+  int unsigned                  walk_pages;
+  int unsigned                  cmd_pages;
+  int unsigned                  reader_pages;
+  int unsigned                  owned_pages;
+  int unsigned                  free_parts;
+  logic                         all_counted;
+  logic                         free_list_agrees;
+  logic                         units_agree;
+  logic                         chains_nonempty;
+
+  // Data entries of the current fragment taken by the writer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      for (int k = 0; k < int'(Links); k++) begin
+        if (entry_take[k] && !entry_q[k].tail) begin
+          taken_q[k] <= (entry_q[k].first ? 4'd0 : taken_q[k]) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A link that is not cut has a page for every four entries taken, and
+  // its beat offset follows the entries
+  always_comb begin
+    for (int k = 0; k < int'(Links); k++) begin
+      writer_agrees[k] = !writer_open[k] ||
+          (u_dut.u_write.cut_q[k] ?
+           (32'(u_dut.u_write.pages_q[k]) <= (32'(taken_q[k]) + 3) >> 2) :
+           ((32'(u_dut.u_write.pages_q[k]) == (32'(taken_q[k]) + 3) >> 2) &&
+            (u_dut.u_write.offset_q[k] == taken_q[k][1:0])));
+    end
+  end
+
+  always_comb begin
+    writer_pages = 0;
+    for (int k = 0; k < int'(Links); k++) begin
+      writer_open[k] = (in_frag_q[k] && !(entry_valid_q[k] && entry_q[k].first)) ||
+          (entry_valid_q[k] && entry_q[k].tail);
+      // The source counts the data entries sent, the writer's view those
+      // taken
+      source_known[k] = (!entry_valid_q[k] || (entry_q[k].tail != in_frag_q[k])) &&
+          (!in_frag_q[k] || ((entry_valid_q[k] && entry_q[k].first) ?
+           (data_entries_q[k] == 4'd1) :
+           (data_entries_q[k] == taken_q[k] + 4'(entry_valid_q[k]))));
+      // A fragment sent but not committed has its tail waiting or in the
+      // commit register
+      seq_agrees[k] = (12'(frag_seq_q[k] - commit_seq_q[k]) ==
+          12'(entry_valid_q[k] && entry_q[k].tail) + 12'(commit_valid && (commit.link[0] == k[0])));
+      writer_pages += writer_open[k] ? 32'(u_dut.u_write.pages_q[k]) : 0;
+    end
+    commit_pages = commit_valid ? 32'(commit.pages) : 0;
+    drop_pages = free_valid_q ? 32'(free_q.pages) : 0;
+    walk_pages = u_dut.u_free.walk_busy_q ? 32'(u_dut.u_free.walk_left_q) : 0;
+    cmd_pages = cmd_valid_q ? (32'(cmd_q.beats) + 3) >> 2 : 0;
+    reader_pages = u_dut.u_read.busy_q ?
+        ((32'(u_dut.u_read.beats_q) + 3) >> 2) - (32'(u_dut.u_read.beat_q) >> 2) : 0;
+    owned_pages  = 32'(free_pages) + writer_pages + commit_pages + held_pages + drop_pages +
+        walk_pages + cmd_pages + reader_pages;
+    free_parts   = Pages - 32'(u_dut.u_free.fresh_q) + 32'(u_dut.u_free.ring_count_q) +
+        32'(u_dut.u_free.ring_read_q) + 32'(u_dut.u_free.ready_count_q);
+    chains_nonempty = 1'b1;
+    for (int e = 0; e < int'(Pages); e++) begin
+      if (chain_valid_q[e] && ((chain_pages_q[e] == '0) || (32'(chain_pages_q[e]) > 4))) begin
+        chains_nonempty = 1'b0;
+      end
+    end
+  end
+
+  assign all_counted = (owned_pages == Pages);
+  assign free_list_agrees = (32'(free_pages) == free_parts) &&
+      (32'(u_dut.u_free.fresh_q) <= Pages) && (32'(u_dut.u_free.ring_count_q) <= Pages) &&
+      (u_dut.u_free.ready_count_q <= 2'd2);
+  // The walk and the reader finish before the harness sees the end of a
+  // drop or a read, and no chain is longer than four pages
+  int unsigned reader_beats;
+  logic        reader_agrees;
+
+  assign reader_beats = (u_dut.u_read.busy_q ?
+      32'(u_dut.u_read.beats_q) - 32'(u_dut.u_read.beat_q) : 0) +
+      32'(u_dut.u_read.read_q) + 32'(u_dut.u_read.out_count);
+  assign reader_agrees = (!u_dut.u_read.busy_q ||
+      ((u_dut.u_read.beat_q < u_dut.u_read.beats_q) && (32'(u_dut.u_read.beats_q) <= 16))) &&
+      (32'(u_dut.u_read.out_count) <= 4) &&
+      (!reading_q ? ((reader_beats == 0) && !cmd_valid_q) :
+       cmd_valid_q ? ((reader_beats == 0) && (read_left_q == cmd_q.beats)) :
+       (reader_beats == 32'(read_left_q)));
+  assign units_agree = (!u_dut.u_free.walk_busy_q || ((u_dut.u_free.walk_left_q != '0) &&
+      (32'(u_dut.u_free.walk_left_q) + 32'(settle_q) <= 4))) && reader_agrees &&
+      (!free_valid_q || (32'(free_q.pages) <= 4)) &&
+      (!commit_valid || ((32'(commit.pages) <= 4) && (32'(commit.link) < Links)));
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -321,7 +464,7 @@ module lrb_fv_pages
   logic beat_last;
 
   // A new chain never starts on the head of a held one
-  assign head_exclusive = !chain_valid_q[commit_head];
+  assign head_exclusive = !head_held;
   assign within_count   = 32'(free_pages) + held_pages <= Pages;
   assign count_balanced = 32'(free_pages) + held_pages == Pages;
   assign beat_tagged    = reading_q && !cmd_valid_q && (tag_t'(rd_beat.data) == read_tag_q);
@@ -337,16 +480,41 @@ module lrb_fv_pages
   f_reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
-  f_head_exclusive :
-  assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || head_exclusive);
   f_within_count :
   assert property (@(posedge clk_i) init_q || !rst_ni || within_count);
   f_count_balanced :
   assert property (@(posedge clk_i) init_q || !rst_ni || !quiet || count_balanced);
-  f_beat_tagged :
-  assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_tagged);
-  f_beat_last :
-  assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_last);
+  f_all_counted :
+  assert property (@(posedge clk_i) init_q || !rst_ni || all_counted);
+  f_room :
+  assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || room_valid);
+  f_free_list_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || free_list_agrees);
+  f_units_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || units_agree);
+  f_source_known :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (&source_known));
+  f_seq_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (&seq_agrees) && (settle_q <= SettleCycles));
+  f_writer_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (&writer_agrees));
+  f_chains_nonempty :
+  assert property (@(posedge clk_i) init_q || !rst_ni || chains_nonempty);
+
+  // Reach of the bounded proof: every page taken, and a chain read to its end
+  c_pages_exhausted :
+  cover property (@(posedge clk_i) !init_q && rst_ni && (free_pages == '0));
+  c_chain_read :
+  cover property (@(posedge clk_i) !init_q && rst_ni && beat_take && (read_left_q == FRAG_BEATS_W'(1)));
+
+  if (!CountsOnly) begin : g_order
+    f_head_exclusive :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || head_exclusive);
+    f_beat_tagged :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_tagged);
+    f_beat_last :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !beat_take || beat_last);
+  end
 `else
   a_head_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_kept |-> head_exclusive)
@@ -369,6 +537,38 @@ module lrb_fv_pages
   a_beat_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> beat_last)
   else $error("lrb_fv_pages: last flag wrong with %0d beats left", read_left_q);
+
+  a_all_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) all_counted)
+  else $error("lrb_fv_pages: %0d pages accounted for, not %0d", owned_pages, Pages);
+
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_kept |-> room_valid)
+  else $error("lrb_fv_pages: chain committed with %0d chains held", Pages);
+
+  a_free_list_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_list_agrees)
+  else $error("lrb_fv_pages: free count %0d disagrees with the free list", free_pages);
+
+  a_units_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) units_agree)
+  else $error("lrb_fv_pages: chain walk or reader count out of range");
+
+  a_source_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &source_known)
+  else $error("lrb_fv_pages: fragment source state inconsistent");
+
+  a_seq_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (&seq_agrees) && (settle_q <= SettleCycles))
+  else $error("lrb_fv_pages: fragments sent and committed disagree");
+
+  a_writer_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &writer_agrees)
+  else $error("lrb_fv_pages: writer page count or offset disagrees with the entries taken");
+
+  a_chains_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chains_nonempty)
+  else $error("lrb_fv_pages: held chain without pages or over four pages");
 `endif
 
 endmodule

@@ -1,12 +1,19 @@
+[tasks]
+counts
+order
+
 [options]
-mode bmc
-depth 14
+counts: mode prove
+counts: depth 6
+order: mode bmc
+order: depth 14
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages
+counts: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages -G CountsOnly=1
+order: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages
 prep -top lrb_fv_pages
 
 [files]
