@@ -1,4 +1,5 @@
 -f rtl/lrb_d.f
+dv/formal/lrb_fv_close.sv
 dv/formal/lrb_fv_credit.sv
 dv/formal/lrb_fv_decide.sv
 dv/formal/lrb_fv_pages.sv

@@ -10,7 +10,8 @@ module lrb_fv_slots
   import lrb_pkg::*;
 #(
     parameter cfg_t CFG = CFG_FORMAL,
-    // Check the closure bound instead of the slot life cycle
+    // Prove the guarantees that the closure bound takes from the assembler
+    // instead of the slot life cycle. The simulation checks the whole bound.
     parameter bit CloseBound = 1'b0,
     localparam int unsigned StimWidth = 256
 ) (
@@ -24,7 +25,6 @@ module lrb_fv_slots
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned SlotBits = $clog2(Slots);
   localparam int unsigned Margin = 16;
-  localparam int unsigned AgeWidth = 8;
 
   typedef logic [SlotBits-1:0] slot_t;
 
@@ -39,14 +39,23 @@ module lrb_fv_slots
   // Timeout
   // ===========================================================================
 
-  // TIMEOUT is the slot count, the smallest value for which the bound is
-  // specified, so that the proof depth stays small.
-  logic [ STAMP_W-1:0] timeout_q;
-  logic [AgeWidth-1:0] bound;
+  // TIMEOUT is taken while reset is asserted and held, anywhere from the slot
+  // count to the specified maximum. The simulation draws small values so
+  // that slots time out between its resets.
+  logic [STAMP_W-1:0] timeout_q;
+  logic [STAMP_W+1:0] bound;
 
-  assign timeout_q = STAMP_W'(Slots);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+`ifdef FORMAL
+      timeout_q <= stim_i[STAMP_W-1:0];
+`else
+      timeout_q <= STAMP_W'(Slots) + STAMP_W'(stim_i[7:0]);
+`endif
+    end
+  end
 
-  assign bound = AgeWidth'(timeout_q) + AgeWidth'(Slots) + AgeWidth'(Margin);
+  assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(Slots) + (STAMP_W + 2)'(Margin);
 
   // ===========================================================================
   // Commit source
@@ -55,8 +64,6 @@ module lrb_fv_slots
   // L1IDs are drawn from a window of eight so that fragments meet in slots,
   // repeat, arrive late and run ahead. A commit is held until taken, and is
   // offered only while its link is not blocked, as the page writer does.
-  // For the closure bound both links stay enabled, so that the proof stays
-  // shallow.
   logic                     commit_valid_q;
   frag_commit_t             commit_q;
   frag_commit_t             offer;
@@ -89,7 +96,7 @@ module lrb_fv_slots
         commit_q       <= offer;
       end
       // A link is masked or enabled now and then
-      if (!CloseBound && (stim_i[27:22] == '0)) begin
+      if (stim_i[27:22] == '0) begin
         link_en_q <= stim_i[29:28];
       end
     end
@@ -226,12 +233,11 @@ module lrb_fv_slots
   // Slot life from the port traffic
   // ===========================================================================
 
-  life_e [Slots-1:0]               life_q;
-  logic  [Slots-1:0]               seen_open_q;
-  logic  [Slots-1:0][AgeWidth-1:0] age_q;
-  slot_t                           opened;
-  slot_t                           closed;
-  slot_t                           released;
+  life_e [Slots-1:0] life_q;
+  logic  [Slots-1:0] seen_open_q;
+  slot_t             opened;
+  slot_t             closed;
+  slot_t             released;
 
   assign opened   = slot_t'(open_slot);
   assign closed   = slot_t'(close.slot);
@@ -241,13 +247,9 @@ module lrb_fv_slots
     if (!rst_ni) begin
       life_q      <= {Slots{S_FREE}};
       seen_open_q <= '0;
-      age_q       <= '0;
     end else begin
       for (int s = 0; s < int'(Slots); s++) begin
         if (life_q[s] == S_OPEN) begin
-          if (age_q[s] != '1) begin
-            age_q[s] <= age_q[s] + 1'b1;
-          end
           seen_open_q[s] <= seen_open_q[s] | slot_open[s];
           if (seen_open_q[s] && !slot_open[s]) begin
             life_q[s] <= S_QUEUED;
@@ -257,7 +259,6 @@ module lrb_fv_slots
       if (open_valid) begin
         life_q[opened]      <= S_OPEN;
         seen_open_q[opened] <= slot_open[opened];
-        age_q[opened]       <= '0;
       end
       if (close_take) begin
         life_q[closed] <= S_CLOSED;
@@ -267,6 +268,106 @@ module lrb_fv_slots
       end
     end
   end
+
+  // ===========================================================================
+  // Slot age
+  // ===========================================================================
+
+  // Cycles since the last opening of each slot, less one. The open time that
+  // the sweep keeps for a slot is the cycle count of its opening, which ties
+  // the age to the sweep's own state.
+  logic [Slots-1:0]              stamped_q;
+  logic [Slots-1:0][STAMP_W-1:0] open_age_q;
+  logic [Slots-1:0]              stamp_agrees;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamped_q  <= '0;
+      open_age_q <= '0;
+    end else begin
+      for (int s = 0; s < int'(Slots); s++) begin
+        open_age_q[s] <= open_age_q[s] + 1'b1;
+      end
+      if (open_valid) begin
+        stamped_q[opened]  <= 1'b1;
+        open_age_q[opened] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      stamp_agrees[s] = !stamped_q[s] ||
+          (STAMP_W'(u_timeout.now_q - u_timeout.u_stamp.g_flops.mem_q[s]) ==
+           open_age_q[s] + 1'b1);
+    end
+  end
+
+  // ===========================================================================
+  // Guarantees to the timeout sweep
+  // ===========================================================================
+
+  // A close request is taken at once and has closed whatever opening its
+  // slot holds CloseLatency cycles later, counting from the cycle it is
+  // offered. A new opening in the last two of those cycles may survive it.
+  // A slot shows open only from a cycle with open_valid_o, which names a
+  // slot that was not open.
+  localparam int unsigned CloseLatency = 4;
+
+  logic  [Slots-1:0]      prev_open_q;
+  logic                   prev_open_valid_q;
+  slot_t                  prev_opened_q;
+  logic  [Slots-1:0][2:0] close_wait_q;
+  logic                   close_request;
+  slot_t                  request_slot;
+  logic                   close_taken;
+  logic                   close_done;
+  logic                   open_rise;
+  logic                   open_fresh;
+  logic                   oldest_named;
+
+  assign request_slot = slot_t'(tclose.slot);
+  assign close_request = tclose_valid && tclose_ready &&
+      (tclose.kind != close_kind_e'(lrb_assemble_pkg::CLOSE_AGED));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_open_q       <= '0;
+      prev_open_valid_q <= 1'b0;
+      prev_opened_q     <= '0;
+      close_wait_q      <= '0;
+    end else begin
+      prev_open_q       <= slot_open;
+      prev_open_valid_q <= open_valid;
+      prev_opened_q     <= opened;
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (close_wait_q[s] != '0) begin
+          close_wait_q[s] <= close_wait_q[s] - 1'b1;
+        end
+      end
+      if (close_request && (close_wait_q[request_slot] == '0)) begin
+        close_wait_q[request_slot] <= 3'(CloseLatency);
+      end
+    end
+  end
+
+  always_comb begin
+    close_done = 1'b1;
+    open_rise  = 1'b1;
+    for (int s = 0; s < int'(Slots); s++) begin
+      if ((close_wait_q[s] == 3'd1) && slot_open[s] && !(open_valid && (opened == slot_t'(s))) &&
+          !(prev_open_valid_q && (prev_opened_q == slot_t'(s)))) begin
+        close_done = 1'b0;
+      end
+      if (slot_open[s] && !prev_open_q[s] && !(open_valid && (opened == slot_t'(s)))) begin
+        open_rise = 1'b0;
+      end
+    end
+  end
+
+  assign close_taken  = !tclose_valid || tclose_ready;
+  assign open_fresh   = !open_valid || !prev_open_q[opened];
+  assign oldest_named = !oldest_valid || (slot_t'(oldest_l1id) == slot_t'(oldest_slot));
 
   // ===========================================================================
   // Properties
@@ -303,8 +404,7 @@ module lrb_fv_slots
 
   // A slot shown open is open in the port view, and is closed within
   // TIMEOUT + slots + 16 cycles of the cycle it opened in. The slot shows
-  // open from the cycle of open_valid_o, and age_q is the cycles since then
-  // less one.
+  // open from the cycle of open_valid_o.
   always_comb begin
     open_state_known = 1'b1;
     within_bound     = 1'b1;
@@ -315,13 +415,30 @@ module lrb_fv_slots
       if (slot_open[s] && (life_q[s] != S_OPEN)) begin
         open_state_known = 1'b0;
       end
-      if (slot_open[s] && (age_q[s] + 1'b1 >= bound)) begin
+      if (slot_open[s] && (!stamped_q[s] || ((STAMP_W + 2)'(open_age_q[s]) + 1'b1 >= bound))) begin
         within_bound = 1'b0;
       end
     end
   end
 
   assign check_o = rst_ni && (CloseBound ? (|slot_open) : (open_valid || close_take));
+
+  // Reach of the bounded proof: a slot opened again after its release, and
+  // every slot in use at once
+  logic [Slots-1:0] released_once_q;
+  logic             reopened;
+  logic             all_in_use;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_once_q <= '0;
+    end else if (release_take) begin
+      released_once_q[released] <= 1'b1;
+    end
+  end
+
+  assign reopened   = open_valid && released_once_q[opened];
+  assign all_in_use = (in_use == Slots);
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -344,9 +461,24 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || !release_take || release_closed);
     f_open_state_known :
     assert property (@(posedge clk_i) init_q || !rst_ni || open_state_known);
+
+    c_reopened :
+    cover property (@(posedge clk_i) !init_q && rst_ni && reopened);
+    c_all_in_use :
+    cover property (@(posedge clk_i) !init_q && rst_ni && all_in_use);
   end else begin : g_bound
-    f_within_bound :
-    assert property (@(posedge clk_i) init_q || !rst_ni || within_bound);
+    f_timeout_range :
+    assume property (@(posedge clk_i) (timeout_q >= STAMP_W'(Slots)) && (timeout_q <= MAX_TIMEOUT));
+    f_close_taken :
+    assert property (@(posedge clk_i) init_q || !rst_ni || close_taken);
+    f_close_done :
+    assert property (@(posedge clk_i) init_q || !rst_ni || close_done);
+    f_open_rise :
+    assert property (@(posedge clk_i) init_q || !rst_ni || open_rise);
+    f_open_fresh :
+    assert property (@(posedge clk_i) init_q || !rst_ni || open_fresh);
+    f_oldest_named :
+    assert property (@(posedge clk_i) init_q || !rst_ni || oldest_named);
   end
 `else
   if (!CloseBound) begin : g_life
@@ -370,9 +502,33 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_state_known)
     else $error("lrb_fv_slots: slot shown open without an opening");
   end else begin : g_bound
+    a_close_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) close_taken)
+    else $error("lrb_fv_slots: close request for slot %0d not taken", request_slot);
+
+    a_close_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) close_done)
+    else $error("lrb_fv_slots: slot still open %0d cycles after its close request", CloseLatency);
+
+    a_open_rise :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_rise)
+    else $error("lrb_fv_slots: slot shown open without open_valid_o");
+
+    a_open_fresh :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_fresh)
+    else $error("lrb_fv_slots: slot %0d opened while open", opened);
+
+    a_oldest_named :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_named)
+    else $error("lrb_fv_slots: oldest slot %0d is not its L1ID modulo the slots", oldest_slot);
+
+    a_stamp_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &stamp_agrees)
+    else $error("lrb_fv_slots: open time of the sweep disagrees with the slot age");
+
     a_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) within_bound)
-    else $error("lrb_fv_slots: slot open past TIMEOUT + slots + 16 cycles");
+    else $error("lrb_fv_slots: slot open past TIMEOUT + slots + 16 cycles, TIMEOUT %0d", timeout_q);
   end
 `endif
 

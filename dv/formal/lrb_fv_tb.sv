@@ -6,14 +6,15 @@
 module lrb_fv_tb;
 
   localparam int unsigned StimWidth = 256;
-  localparam int unsigned Harnesses = 5;
+  localparam int unsigned Harnesses = 6;
 
   typedef enum int unsigned {
     H_CREDIT = 0,
     H_DECIDE = 1,
     H_PAGES  = 2,
     H_SLOTS  = 3,
-    H_CLOSE  = 4
+    H_CLOSE  = 4,
+    H_SWEEP  = 5
   } harness_e;
 
   logic                 clk;
@@ -69,6 +70,13 @@ module lrb_fv_tb;
       .check_o(check[H_CLOSE])
   );
 
+  lrb_fv_close u_sweep (
+      .clk_i  (clk),
+      .rst_ni (rst_n[H_SWEEP]),
+      .stim_i (stim),
+      .check_o(check[H_SWEEP])
+  );
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -115,6 +123,7 @@ module lrb_fv_tb;
       "fv_pages":  chosen = H_PAGES;
       "fv_slots":  chosen = H_SLOTS;
       "fv_close":  chosen = H_CLOSE;
+      "fv_sweep":  chosen = H_SWEEP;
       default:     $fatal(1, "lrb_fv_tb: unknown test %s", test);
     endcase
 
