@@ -1,6 +1,12 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 16
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla

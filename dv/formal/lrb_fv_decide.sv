@@ -23,6 +23,15 @@ module lrb_fv_decide
   localparam int unsigned HandleBits = (Handles > 1) ? $clog2(Handles) : 1;
   localparam int unsigned NodeBits = (Nodes > 1) ? $clog2(Nodes) : 1;
   localparam int unsigned Gens = 2 ** GEN_W;
+  localparam logic [1:0] MaxStall = 2'd2;
+  localparam int unsigned WaitWidth = 16;
+  // Cycles from the time an entry is overdue to its output or reassignment:
+  // a sweep pass over 4 handles under a decision flood (4 + 256), an
+  // allocation per handle (4), 16 for each reassignment of the other three
+  // entries at up to three each (144), 3 for a pair both overdue, eight
+  // outputs ahead in the FIFO at up to three cycles each (24), and the
+  // table pipeline, rounded up to a power of two
+  localparam int unsigned SweepBound = 512;
 
   typedef logic [HANDLE_W-1:0] handle_t;
   typedef logic [NODE_W-1:0] node_t;
@@ -58,13 +67,17 @@ module lrb_fv_decide
     end
   end
 
-  always_comb begin
-    dec_cfg              = '0;
-    dec_cfg.mode         = dec_mode_e'(stim_i[2]);
-    dec_cfg.overdue      = 12'(stim_i[4:3] == 2'b11);
-    dec_cfg.max_reassign = 4'(stim_i[6:5]);
-    dec_cfg.dead_misses  = 8'(stim_i[8:7]);
-    dec_cfg.epoch        = epoch_q;
+  // The mode and limits are taken in reset as well, so that the bounds on
+  // reassignments and waiting hold for one setting.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dec_cfg              <= '0;
+      dec_cfg.mode         <= dec_mode_e'(stim_i[2]);
+      dec_cfg.overdue      <= 12'(stim_i[4:3] == 2'b11);
+      dec_cfg.max_reassign <= 4'(stim_i[6:5]);
+      dec_cfg.dead_misses  <= 8'(stim_i[8:7]);
+      dec_cfg.epoch        <= stim_i[1:0];
+    end
   end
 
   // ===========================================================================
@@ -91,8 +104,9 @@ module lrb_fv_decide
   logic    notice_ready;
   notice_t notice;
   logic    notice_take;
+  logic    [1:0] notice_stall_q;
 
-  assign notice_ready = stim_i[12];
+  assign notice_ready = stim_i[12] | (notice_stall_q == MaxStall);
   assign notice_take  = notice_valid && notice_ready;
 
   l1id_t [Handles-1:0] view_l1id_q;
@@ -183,14 +197,30 @@ module lrb_fv_decide
   dec_rpt_t                  rpt;
 
   // Candidates as the dispatcher gives them: distinct nodes, second only
-  // with a best
-  assign dec_out_tready = stim_i[40] | stim_i[41];
-  assign reassign_ready = stim_i[42];
+  // with a best. The output, notice and reassignment readies are never low
+  // for more than MaxStall cycles in a row, so the unit can always progress.
+  logic     [           1:0] out_stall_q;
+  logic     [           1:0] move_stall_q;
+
+  assign dec_out_tready = stim_i[40] | stim_i[41] | (out_stall_q == MaxStall);
+  assign reassign_ready = stim_i[42] | (move_stall_q == MaxStall);
   assign best_valid     = stim_i[43];
   assign best_node      = node_t'(stim_i[44+:NodeBits]);
   assign second_valid   = best_valid && stim_i[46];
   assign second_node    = node_t'(~stim_i[44+:NodeBits]);
   assign quiesce        = (stim_i[50:47] == 4'hF);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_stall_q    <= '0;
+      notice_stall_q <= '0;
+      move_stall_q   <= '0;
+    end else begin
+      out_stall_q    <= (dec_out_tvalid && !dec_out_tready) ? out_stall_q + 1'b1 : '0;
+      notice_stall_q <= (notice_valid && !notice_ready) ? notice_stall_q + 1'b1 : '0;
+      move_stall_q   <= (reassign_req && !reassign_ready) ? move_stall_q + 1'b1 : '0;
+    end
+  end
 
   lrb_decide #(
       .CFG(CFG)
@@ -295,6 +325,58 @@ module lrb_fv_decide
     end
   end
 
+  // ===========================================================================
+  // Progress of the tracked allocation
+  // ===========================================================================
+
+  // Cycles since the tracked entry was last dispatched, by allocation or by
+  // reassignment, not counting cycles of a flush, which resets the unit.
+  // OVERDUE is 0 or 1 time unit, so an entry is overdue at once or after at
+  // most two units.
+  logic                        track_move;
+  logic        [WaitWidth-1:0] wait_q;
+  logic        [          3:0] moves_q;
+  logic                        old_gen_sent_q;
+  logic                        old_gen_word;
+  int unsigned                 overdue_cycles;
+  gen_t                        word_next_gen;
+
+  assign track_move = rpt.evt.reassigned && (rpt.l1id == track_q) && issued_q && !done_q;
+  assign overdue_cycles = (dec_cfg.overdue == '0) ? 0 :
+      (32'(dec_cfg.overdue) + 1) << DEC_TIME_SHIFT;
+
+  // A decision word that matches the tracked entry as it was before its last
+  // reassignment
+  assign word_next_gen = in_word.gen + 1'b1;
+  assign old_gen_word = dec_in_take && issued_q && (in_word.l1id == track_q) &&
+      (in_word.handle == handle_q) && (in_word.epoch == epoch_q) &&
+      announced_q[in_word.gen] && announced_q[word_next_gen] &&
+      (in_word.node == gen_node_q[in_word.gen]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q         <= '0;
+      moves_q        <= '0;
+      old_gen_sent_q <= 1'b0;
+    end else if (rearm) begin
+      wait_q         <= '0;
+      moves_q        <= '0;
+      old_gen_sent_q <= 1'b0;
+    end else begin
+      if (track_alloc || track_move) begin
+        wait_q <= '0;
+      end else if (issued_q && !done_q && !quiesce && (wait_q != '1)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (track_move) begin
+        moves_q <= moves_q + 1'b1;
+      end
+      if (old_gen_word) begin
+        old_gen_sent_q <= 1'b1;
+      end
+    end
+  end
+
   assign check_o = rst_ni && out_tracked;
 
   // ===========================================================================
@@ -306,6 +388,12 @@ module lrb_fv_decide
   logic out_fields;
   logic out_earned;
   logic notice_fields;
+  logic in_time;
+  logic moves_limited;
+  logic stale_seen;
+  logic moved_forwarded;
+  logic moved_forced;
+  gen_t out_next_gen;
 
   // Every output names an allocation already made
   assign out_known = (out_word.l1id < alloc_count_q);
@@ -315,9 +403,24 @@ module lrb_fv_decide
   assign out_fields = (out_word.handle == handle_q) && (out_word.epoch == epoch_q);
 
   // A forwarded decision follows an accepted decision that matched the
-  // entry's generation and node, and a forced accept carries accept only
+  // entry's latest generation and node, and a forced accept carries accept
+  // only
+  assign out_next_gen = out_word.gen + 1'b1;
   assign out_earned = out_word.forced ? (out_word.decision == 4'b0001) :
-      (matched_q[out_word.gen] && (out_word.node == gen_node_q[out_word.gen]));
+      (matched_q[out_word.gen] && !announced_q[out_next_gen] &&
+       (out_word.node == gen_node_q[out_word.gen]));
+
+  // Every dispatch of the tracked entry ends in its output or its next
+  // reassignment within the overdue time plus SweepBound cycles, and it is
+  // reassigned at most MAX_REASSIGN times
+  assign in_time = !issued_q || done_q || (32'(wait_q) < overdue_cycles + SweepBound);
+  assign moves_limited = (moves_q <= dec_cfg.max_reassign) && (moves_q <= 4'd3);
+
+  // Reached cases: a decision of an older generation discarded as stale, and
+  // a reassigned entry answered by its new node or forced
+  assign stale_seen = rpt.evt.stale && (rpt.l1id == track_q) && old_gen_sent_q;
+  assign moved_forwarded = out_tracked && !out_word.forced && (out_word.gen != '0);
+  assign moved_forced = out_tracked && out_word.forced && (out_word.gen != '0);
 
   // A notice moves the entry to the next generation on another node
   assign notice_fields = issued_q && (notice.handle == handle_q) &&
@@ -343,6 +446,17 @@ module lrb_fv_decide
   assert property (@(posedge clk_i) init_q || !rst_ni || !out_tracked || out_earned);
   f_notice_fields :
   assert property (@(posedge clk_i) init_q || !rst_ni || !track_notice || notice_fields);
+  f_in_time :
+  assert property (@(posedge clk_i) init_q || !rst_ni || in_time);
+  f_moves_limited :
+  assert property (@(posedge clk_i) init_q || !rst_ni || moves_limited);
+
+  c_stale_seen :
+  cover property (@(posedge clk_i) !init_q && rst_ni && stale_seen);
+  c_moved_forwarded :
+  cover property (@(posedge clk_i) !init_q && rst_ni && moved_forwarded);
+  c_moved_forced :
+  cover property (@(posedge clk_i) !init_q && rst_ni && moved_forced);
 `else
   a_out_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_take |-> out_known)
@@ -363,6 +477,32 @@ module lrb_fv_decide
   a_notice_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_notice |-> notice_fields)
   else $error("lrb_fv_decide: notice for L1ID %0d out of order", track_q);
+
+  a_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_time)
+  else $error("lrb_fv_decide: L1ID %0d waits %0d cycles since its dispatch", track_q, wait_q);
+
+  a_moves_limited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moves_limited)
+  else $error("lrb_fv_decide: L1ID %0d reassigned %0d times", track_q, moves_q);
+
+  c_stale_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stale_seen);
+  c_moved_forwarded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved_forwarded);
+  c_moved_forced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) moved_forced);
+
+  // Longest wait seen, for the report of the run
+  int unsigned longest_wait = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && issued_q && !done_q && (32'(wait_q) > longest_wait)) begin
+      longest_wait = 32'(wait_q);
+    end
+  end
+
+  final $display("lrb_fv_decide: longest wait after a dispatch %0d cycles", longest_wait);
 `endif
 
 endmodule
