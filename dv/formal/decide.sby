@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 17
 
 [engines]
 smtbmc bitwuzla

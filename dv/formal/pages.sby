@@ -10,6 +10,7 @@ order: depth 14
 
 [engines]
 smtbmc bitwuzla
+order: abc bmc3
 
 [script]
 counts: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages -G CountsOnly=1
