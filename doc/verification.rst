@@ -15,14 +15,18 @@ most easily, and the line and branch coverage of ``make coverage``.
 -------------
 
 Each proof runs SymbiYosys on a harness in ``dv/formal/`` that instantiates
-the unit unchanged and sees only its ports. The harness drives the inputs
-from one free stimulus vector, and keeps them legal by construction: valid
-signals and payloads are held until taken, chains are dropped or read only
-while the harness holds them, credits are returned only by nodes that hold
-one. Auxiliary state built from the port traffic records who owns what, and
-the properties compare the unit's outputs with it. Reset is asserted in the
-first cycle and is free after it, so a reset in mid-traffic is part of every
-proof.
+the unit unchanged. The harness drives the inputs from one free stimulus
+vector and keeps them legal by construction: valid signals and payloads are
+held until taken, chains are dropped or read only while the harness holds
+them, credits are returned only by nodes that hold one. Auxiliary state built
+from the port traffic records who owns what, and the properties compare the
+unit's outputs with it. Reset is asserted in the first cycle and is free
+after it, so a reset in mid-traffic is part of every proof.
+
+An unbounded proof by k-induction needs invariants that tie the harness state
+to the unit's own counters. These read a few internal signals by
+hierarchical name, listed with each proof below, and are asserted like the
+properties, so a wrong invariant fails the proof instead of weakening it.
 
 Each property is written twice in its harness. Under ``FORMAL`` it is a
 clocked ``assert property`` of one expression, the form that the Yosys
@@ -34,53 +38,61 @@ are the tests of ``dv/formal/tests.txt`` and are part of ``make test``.
 1.2 Properties
 --------------
 
-The properties and the jobs that prove them are listed below. A bounded
-proof (BMC) shows that no violation exists in the first N cycles after
-reset. An unbounded proof holds in every reachable state. Every job passes
-in ``make formal``.
+The properties and the jobs that prove them are listed below. An unbounded
+proof holds in every reachable state. A bounded proof (BMC) shows that no
+violation exists in the first N cycles after reset, and a cover job shows
+that each of its cover statements is reached within N cycles, failing if one
+is not. The results of the last run are given in section 1.5.
 
 .. list-table:: Formal properties
    :header-rows: 1
-   :widths: 14 30 12 12 10 10 12
+   :widths: 14 40 14 16 16
 
    * - Job
      - Property
      - Unit
      - Engine
-     - Depth
-     - Result
-     - Target
-   * - ``pages``
-     - Page conservation: a chain is never committed on the head page of a
-       chain still held, the free count plus the pages of held chains never
-       exceeds the page count and equals it once the unit is quiet for 4
-       cycles, every beat read back carries the tag of its own fragment, and
+     - Reach
+   * - ``pages_counts``
+     - Page conservation: in every cycle the free count plus the pages of
+       chains being written, waiting in the commit register, held, being
+       dropped or walked back, and being read is the page count, the free
+       count plus the held pages never exceeds it, and the two are equal
+       once the unit is quiet for 4 cycles
+     - ``lrb_page_buf``
+     - smtbmc, Bitwuzla, k-induction
+     - unbounded (k = 6)
+   * - ``pages_order``
+     - A chain is never committed on the head page of a chain still held,
+       every beat read back carries the tag of its own fragment, and
        ``last`` comes with the last beat
      - ``lrb_page_buf``
-     - smtbmc, Bitwuzla
-     - 14
-     - pass
-     - ``make formal``
+     - smtbmc, Bitwuzla, and ABC BMC3 beside it
+     - depth 14
    * - ``slots``
      - One record per slot: a slot opens only when free or released, is
        handed to the record builder once per opening with an L1ID of its own
        slot, and is shown open only after it opened
      - ``lrb_assemble``, ``lrb_timeout``
-     - smtbmc, Bitwuzla
-     - 17
-     - pass
-     - ``make formal``
-   * - ``decide``
+     - smtbmc, Bitwuzla, and ABC BMC3 beside it
+     - depth 17
+   * - ``decide_bmc``
      - One decision per dispatch: no output names an allocation not yet
        made, an allocation gets at most one output, with its own handle and
        epoch, a forwarded decision follows a decision accepted with the
-       entry's L1ID, handle, epoch, generation and node, a forced accept
-       carries accept only, and notices step the generation by one
+       entry's L1ID, handle, epoch, latest generation and node, a forced
+       accept carries accept only, notices step the generation by one, and
+       an entry is reassigned at most ``MAX_REASSIGN`` times
      - ``lrb_decide``
      - smtbmc, Bitwuzla
-     - 16
-     - pass
-     - ``make formal``
+     - depth 14
+   * - ``decide_cover``
+     - Reached: a decision of an older generation discarded as stale
+       (cycle 12), a reassigned entry forced (13) and a reassigned entry
+       forwarded by its new node (16)
+     - ``lrb_decide``
+     - smtbmc, Bitwuzla
+     - cover, depth 17
    * - ``credit``
      - Credits within their limits: a grant goes to an enabled, live node in
        range whose outstanding count is below its credit limit in the cycle
@@ -89,111 +101,189 @@ in ``make formal``.
      - ``lrb_dispatch``
      - ABC PDR
      - unbounded
-     - pass
-     - ``make formal``
-   * - ``close``
-     - Slot closure: a slot opened at cycle t0 is no longer shown open at
+   * - ``close_sweep``
+     - Slot closure: a slot opened at cycle t0 is no longer open at
        t0 + ``TIMEOUT`` + slots + 16 (section 5.4 of the interface
-       specification), with ``TIMEOUT`` equal to the slot count
+       specification), for any ``TIMEOUT`` from the slot count to 130,048
+       and any t0
+     - ``lrb_timeout``
+     - smtbmc, Bitwuzla, k-induction
+     - unbounded (k = 10)
+   * - ``close_assembler``
+     - The assembler's guarantees to the sweep: a close request is taken at
+       once and has closed its slot 4 cycles later unless the slot opened
+       again in the last two of them, a slot is shown open
+       only from a cycle with ``open_valid_o`` for a slot that was not open,
+       and the oldest slot is its L1ID modulo the slot count
      - ``lrb_assemble``, ``lrb_timeout``
-     - smtbmc, Bitwuzla
-     - 34
-     - pass
-     - ``make formal``
+     - smtbmc, Yices, k-induction
+     - unbounded (k = 8)
 
-In ``decide`` one allocation, the K-th since reset, is followed. K is free,
-so the proof covers every allocation. Once the tracked allocation has its
-output, a later one may be taken up, which lets a random run check many
-allocations between resets. Allocations carry their own index as
-L1ID, so an output word names the allocation it answers. Decisions take
-their fields from the last notice or allocation of a handle, each field
-possibly spoiled, so matching, stale, duplicate, unknown and wrong-node
-decisions all occur. ``OVERDUE`` is 0 or 1, so the sweep reassigns and
-forces entries within the proof depth, and ``MAX_REASSIGN`` is at most 3, so
-generations 4 to 7 stand for old generations.
+1.3 Unbounded proofs
+--------------------
 
-In ``pages`` every data beat carries a 16-bit tag made of its link and its
-fragment number. A page taken by two chains, or a chain that lost a page,
-shows up as a wrong tag when the chain is read. Chains cut for want of pages
-(DOFL) are dropped, and whole chains are dropped or read.
+``pages_counts`` follows every page through the units of the page buffer. The
+writer's pages of a link are its page count (``u_write.pages_q``) while the
+harness has a fragment open on that link, the chain walk holds
+``u_free.walk_left_q`` pages while busy, and the reader holds the pages of its
+command not yet past their last beat (``u_read.busy_q``, ``beat_q`` and
+``beats_q``). The invariants that make the count inductive state that the
+free count equals the fresh, ring and prefetched pages of the free list, that
+the writer's page count and beat offset follow the entries it has taken on a
+link not cut short, that the reader's beats still to come equal the harness's
+beats still expected, that a walk ends within the 4 quiet cycles, and that
+no chain exceeds four pages. In this job the harness reads a chain to the end
+of its last page, so that the pages of a read do not depend on its word
+count, and ``pages_order`` checks the data of reads of the true length.
 
-In ``slots`` and ``close`` the record builder is replaced by the harness,
-which reads descriptors and releases closed slots in the order they were
-handed over. For ``close`` the link mask stays at both links, which keeps
-the proof shallow, and a mask change is covered by ``slots`` and by
-simulation only.
+Closure is proven in two parts. ``close_sweep`` runs the sweep against a
+model of the assembler that keeps exactly the guarantees proven by
+``close_assembler``. In the model a slot opens and closes at any time, and a
+close request has closed its slot 4 cycles later unless the slot opened
+again in the last two of those cycles. The
+invariants tie the sweep's stored open time to the cycles since the slot
+opened (``u_timeout.now_q`` and the open-time array), state that a round
+visits every slot once from its start slot (``round_pos_q``, ``visit_q``,
+``check_slot_q``), and that an open slot's age is at most ``TIMEOUT`` plus
+the cycles since a check last found it not overdue, while a check that finds
+it overdue is followed by its close request and its close. Together the two
+jobs prove the bound of section 5.4 for slots opened at any time. The
+harness ``lrb_fv_slots`` with ``CloseBound`` set also checks the whole bound
+on the two units together in simulation (``fv_close``).
 
-1.3 Run time
+1.4 Bounded proofs
+------------------
+
+The reach of the bounded jobs was measured with cover statements in their
+harnesses, run once in cover mode. Within depth 14 ``pages_order`` takes all
+eight pages (cycle 11, ``c_pages_exhausted``) and reads a chain to its end
+(cycle 10, ``c_chain_read``), but it cannot also drain the eight pages, which
+takes at least eight more cycles of the chain walk. Within depth 17
+``slots`` has all four slots in use (cycle 13, ``c_all_in_use``), and a slot
+opened again after its release was not reached within 13 cycles
+(``c_reopened``). The sequences beyond these depths are covered by the
+counts of ``pages_counts``, which have no bound, and by the simulation tests
+``fv_pages`` and ``fv_slots``.
+
+In ``decide_bmc`` one allocation, the K-th since reset, is followed. K is
+free, so the proof covers every allocation. Once the tracked allocation has
+its output, a later one may be taken up, which lets a random run check many
+allocations between resets. Allocations carry their own index as L1ID, so an
+output word names the allocation it answers. Decisions take their fields
+from the last notice or allocation of a handle, each field possibly spoiled,
+so matching, stale, duplicate, unknown and wrong-node decisions all occur.
+The mode, ``OVERDUE`` (0 or 1 time unit) and ``MAX_REASSIGN`` (0 to 3) are
+taken in reset and held. With ``OVERDUE`` at 0 an entry is overdue as soon
+as the sweep reads it, so the sweep reassigns and forces entries within the
+depth, and generations 4 to 7 stand for old generations. The cover job shows
+that depth 14 contains a reassignment with its notice followed by a stale
+decision discarded (cycle 12) and by a forced accept (cycle 13). A decision
+forwarded after a reassignment first comes at cycle 16, beyond the depth of
+``decide_bmc``, and the cover job runs to depth 17 to reach it.
+
+Every dispatch of the tracked entry must end in its output or its next
+reassignment within the overdue time plus 512 cycles (``SweepBound`` in the
+harness). The figure is the sweep pass of section 8.3 of the interface
+specification over 4 handles under a decision flood (260 cycles), an
+allocation per handle, 16 cycles for each reassignment of the other three
+entries at up to three each, 3 cycles for a pair both overdue and eight
+outputs ahead in the output FIFO at up to three cycles each, rounded up. The
+output, notice and reassignment readies are never low for more than two
+cycles in a row, and cycles of a flush are not counted. This bound lies far
+beyond the depth of ``decide_bmc``, so it is checked in simulation only
+(``fv_decide``, longest wait 284 cycles over 20,000 cycles).
+
+1.5 Run time
 ------------
 
-``make formal`` runs the five jobs one after the other, each in
-``build/formal/JOB``, and prints one line per job with its engine, depth and
-time. A job that fails, is undecided, crashes or passes the time limit of
-``FORMAL_TIMEOUT`` seconds (2,400 by default) fails the target. The times of
-the last passing runs are listed below. They were taken while other builds
-loaded the 2-core machine, so a quiet machine should need about half.
+``make formal`` runs the jobs side by side, at most ``FORMAL_JOBS`` at once (4
+by default, which leaves half of an 8-core machine to the rest of
+``make ci``), longest first, each in ``build/formal/JOB``, and prints one line
+per job with its engines, reach and time, then the wall time. A k-induction
+job runs its base case and its induction step as two processes, and
+``slots`` and ``pages_order`` run two engines side by side and take the first
+answer, so up to about seven solver processes run at once. A job that fails,
+is undecided, crashes or passes the time limit of ``FORMAL_TIMEOUT`` seconds
+(1,800 by default) fails the target.
 
-.. list-table:: Job times (``make formal``)
+The last run, with ``FORMAL_TIMEOUT`` at 2,400, took 2,401 s of wall time
+while the machine ran at a load average of about 40 on its 8 cores. Seven
+jobs passed and ``slots`` reached its time limit in its last cycle, so the
+target failed. The job times of that run are listed below. The target of
+15 minutes for ``make formal`` was not met, and its time on an unloaded
+machine was not measured.
+
+.. list-table:: Job times (``make formal``, loaded machine)
    :header-rows: 1
-   :widths: 20 20 20
+   :widths: 30 30 20
 
    * - Job
-     - Depth
+     - Reach
      - Time
-   * - ``pages``
-     - 14
-     - 78 s
    * - ``slots``
-     - 17
-     - 654 s
-   * - ``decide``
-     - 16
-     - 283 s
+     - depth 17
+     - time limit (2,400 s) in cycle 16
+   * - ``pages_order``
+     - depth 14
+     - 2,009 s
+   * - ``decide_cover``
+     - cover, depth 17
+     - 1,609 s
+   * - ``decide_bmc``
+     - depth 14
+     - 683 s
+   * - ``close_sweep``
+     - unbounded
+     - 336 s
+   * - ``pages_counts``
+     - unbounded
+     - 131 s
+   * - ``close_assembler``
+     - unbounded
+     - 44 s
    * - ``credit``
      - unbounded
-     - 9 s
-   * - ``close``
-     - 34
-     - 965 s
+     - 12 s
 
-The target takes about 33 minutes in all, well over the five minutes that
-``make ci`` allows a step, so it is not part of ``make ci``. Each bounded job
-spends most of its time in its last two or three cycles, and one cycle more
-roughly doubles its time.
-
-1.4 Simulation of the properties
+1.6 Simulation of the properties
 --------------------------------
 
 The tests below run each harness with its concurrent assertions in the
 simulator for 20,000 cycles. They are listed in ``dv/formal/tests.txt`` and
-run in ``make test``. A check is counted for each tracked output, grant,
-committed chain, read beat or quiet cycle, opening and close, or cycle with
-a slot open.
+run in ``make test``. A check is counted for each tracked output, committed
+chain, read beat or quiet cycle, opening and close, grant, or cycle with a
+slot open.
 
 .. list-table:: Simulation tests
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 20 30 50
 
    * - Test
-     - Job
+     - Jobs
      - Harness
    * - ``fv_pages``
-     - ``pages``
+     - ``pages_counts``, ``pages_order``
      - ``lrb_fv_pages``
    * - ``fv_slots``
      - ``slots``
      - ``lrb_fv_slots``
    * - ``fv_decide``
-     - ``decide``
+     - ``decide_bmc``, ``decide_cover``
      - ``lrb_fv_decide``
    * - ``fv_credit``
      - ``credit``
      - ``lrb_fv_credit``
    * - ``fv_close``
-     - ``close``
-     - ``lrb_fv_slots`` with ``CloseBound`` set
+     - ``close_assembler``
+     - ``lrb_fv_slots`` with ``CloseBound`` set, with the whole bound
+   * - ``fv_sweep``
+     - ``close_sweep``
+     - ``lrb_fv_close``
 
-1.5 Planted faults
+In simulation ``TIMEOUT`` is drawn from the slot count to the slot count plus
+255, so that slots time out between resets.
+
+1.7 Planted faults
 ------------------
 
 Each job was run on a copy of the RTL with one line changed, to show that it
@@ -202,7 +292,7 @@ below, with the cycle of the counterexample.
 
 .. list-table:: Planted faults
    :header-rows: 1
-   :widths: 10 20 44 26
+   :widths: 14 20 40 26
 
    * - Job
      - File
@@ -216,51 +306,49 @@ below, with the cycle of the counterexample.
      - ``lrb_dispatch.sv``
      - A returned credit leaves the outstanding count unchanged
      - ``f_count_agrees`` fails, cycle 6
-   * - ``decide``
+   * - ``pages_counts``
+     - ``lrb_page_free.sv``
+     - A returned page adds two to the free count
+     - undecided: the induction step fails on ``f_all_counted`` and
+       ``f_free_list_agrees``, and the base case is clean to depth 6
+   * - ``pages_order``
+     - ``lrb_page_free.sv``
+     - The counter of never-used pages does not advance
+     - ``f_free_list_agrees`` fails, cycle 3
+   * - ``close_sweep``
+     - ``lrb_timeout.sv``
+     - A slot is taken as overdue 24 cycles late
+     - ``f_age_follows`` fails, cycle 8
+   * - ``close_assembler``
+     - ``lrb_assemble_rules.sv``
+     - A closing slot is written back as open
+     - ``f_open_rise`` fails, cycle 7
+   * - ``decide_bmc``
      - ``lrb_decide.sv``
      - The L1ID is left out of the decision match
      - ``f_out_earned`` fails, cycle 7
-   * - ``pages``
-     - ``lrb_page_free.sv``
-     - The counter of never-used pages does not advance
-     - ``f_head_exclusive`` fails, cycle 6
-   * - ``pages``
-     - ``lrb_page_free.sv``
-     - A returned page adds two to the free count
-     - ``f_within_count`` fails, cycle 9
-   * - ``slots``
-     - ``lrb_assemble_rules.sv``
-     - A closing slot is written back as open
-     - ``f_open_state_known`` fails, cycle 7
-   * - ``close``
-     - ``lrb_timeout.sv``
-     - A slot is taken as overdue 24 cycles late
-     - ``f_within_bound`` fails, cycle 31
 
-1.6 Limits
+1.8 Limits
 ----------
 
-The bounded jobs show no violation within their depth only. In ``close`` a
-slot must open early enough for its bound to fall inside the depth, so the
-check covers slots opened in the first few cycles after reset. ``TIMEOUT``
-is held at the slot count in the harness, in simulation too, and larger
-values are left to the tests of the assembler and of the top level.
+Exclusive ownership of pages and the data of reads are proven to depth 14
+only, and one record per slot to depth 17. Their unbounded proofs would need
+invariants over the free-list ring and the next-pointer chains, and over the
+close queue and the slot pipeline of the assembler.
 
-The harnesses see ports only. A page that is held by a chain but never read
-is checked by the counts and by its head, not by its tag. A slot that opens
-and completes in one pass raises no ``open_valid_o``, so ``slots`` accepts
-the close of a free slot while ``slots_used_o`` counts more slots than the
-harness holds. For a few cycles after a release this count still includes
-the released slot, and a wrong close of a free slot in that window would
-not be seen.
+The harnesses see ports and the counters named above. A page that is held by
+a chain but never read is checked by the counts and by its head, not by its
+tag. A slot that opens and completes in one pass raises no ``open_valid_o``,
+so ``slots`` accepts the close of a free slot while ``slots_used_o`` counts
+more slots than the harness holds. For a few cycles after a release this
+count still includes the released slot, and a wrong close of a free slot in
+that window would not be seen.
 
-In ``decide`` the depth reaches forwarded decisions, forced accepts and
-reassignment notices, but no decision forwarded after a reassignment. A
-stale decision of an older generation is therefore checked by the test
-``fv_decide`` only. Only at most one output per allocation is checked. That
-every allocation gets an output is not, because the overdue sweep works in units
-of 16,384 cycles. The simulation tests of the units and of the top level
-check it.
+That every dispatched record gets its decision within the stated bound is
+checked in simulation only, because the bound of 512 cycles lies beyond any
+depth that ``decide_bmc`` reaches. In ``decide_bmc`` the mode and limits are
+held from reset, so a change of ``OVERDUE`` or ``MAX_REASSIGN`` with entries
+outstanding is left to the unit tests of ``lrb_decide``.
 
 2 Line and branch coverage
 ==========================
