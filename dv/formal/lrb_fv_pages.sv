@@ -434,6 +434,7 @@ module lrb_fv_pages
   assign free_list_agrees = (32'(free_pages) == free_parts) &&
       (32'(u_dut.u_free.fresh_q) <= Pages) && (32'(u_dut.u_free.ring_count_q) <= Pages) &&
       (u_dut.u_free.ready_count_q <= 2'd2);
+
   // The walk and the reader finish before the harness sees the end of a
   // drop or a read, and no chain is longer than four pages
   int unsigned reader_beats;
