@@ -139,7 +139,8 @@ gives the result of the make target named in it, on the design as it stands.
        requests have first priority in the slot pipeline. The bound is the
        timeout plus the slot count plus a fixed pipeline depth.
      - ``assemble_min_frag``, ``assemble_timeout_exact``; ``make formal``
-       (``close``, bounded at 34 cycles), ``fv_close``
+       (``close_sweep`` and ``close_assembler``, unbounded), ``fv_close``,
+       ``fv_sweep``
      - passed (``make test``, ``make formal``)
    * - 10
      - A node with 3 events outstanding changes weight from 4 to 1. Its load
