@@ -224,11 +224,6 @@ module lrb_assemble_tb
   } mhold_e;
 
   typedef struct {
-    logic [Links-1:0] links;
-    longint           since;
-  } mvote_t;
-
-  typedef struct {
     logic [31:0] l1id;
     int          link;
     result_e     result;
@@ -289,7 +284,8 @@ module lrb_assemble_tb
   bit                     m_ref_valid;
   logic       [     31:0] m_ref_old;
   bit                     m_ref_old_valid;
-  mvote_t                 m_votes         [logic    [31:0]];
+  longint                 m_cand_since    [Links];
+  bit                     m_recount_won;
   int                     n_seq           [string];
   logic       [Links-1:0] m_link_en_seen;
   longint                 m_edge;
@@ -383,15 +379,14 @@ module lrb_assemble_tb
     m_ref_valid     = 1'b0;
     m_ref_old       = '0;
     m_ref_old_valid = 1'b0;
-    m_votes.delete();
-    m_link_en_seen = '0;
-    m_rise_prev    = '0;
-    m_en_hist[0]   = '0;
-    m_en_hist[1]   = '0;
-    m_newest       = '0;
-    m_newest_valid = 1'b0;
-    m_oldest_moved = -1000;
-    m_cover_prev   = '0;
+    m_link_en_seen  = '0;
+    m_rise_prev     = '0;
+    m_en_hist[0]    = '0;
+    m_en_hist[1]    = '0;
+    m_newest        = '0;
+    m_newest_valid  = 1'b0;
+    m_oldest_moved  = -1000;
+    m_cover_prev    = '0;
     pending.delete();
     exp_close.delete();
     exp_free.delete();
@@ -492,6 +487,40 @@ module lrb_assemble_tb
     else n_seq[what] = 1;
   endfunction
 
+  // Enabled links holding a candidate less than a slot count from the L1ID
+  function automatic int m_count_near(logic [31:0] key);
+    int n;
+    n = 0;
+    for (int j = 0; j < Links; j++) begin
+      if (m_hold_kind[j] == H_VOTE && m_en_hist[0][j] && m_window(m_hold[j].l1id, key)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // The vote is won at V. Candidates near V are taken, the others are judged
+  // again, and every released slot is judged against V from now on.
+  function automatic void m_win(logic [31:0] v);
+    m_ref           = v;
+    m_ref_valid     = 1'b1;
+    m_ref_old_valid = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (m_state[s] == MS_RELEASED) m_vflag[s] = 1'b1;
+    end
+    m_vote = v;
+    for (int j = 0; j < Links; j++) begin
+      if (m_hold_kind[j] == H_VOTE && m_window(m_hold[j].l1id, v)) begin
+        if ((m_edge - 1) - m_cand_since[j] >= longint'(timeout) + 1) m_count("acquired at lapse");
+        m_hold_kind[j] = H_TAKEN;
+        if (m_parked[j]) m_wake_seen[j] = 1'b1;
+      end else if (m_hold_kind[j] == H_VOTE) begin
+        m_hold_kind[j] = H_LAPSED;
+        if (m_parked[j]) m_wake_seen[j] = 1'b1;
+      end
+    end
+  endfunction
+
   // Judges a fragment by the link's sequence. A_PARK puts the returned
   // fragment in the park register, ready at once.
   function automatic mact_e m_sequence(mop_t op, output mop_t park_op, output bit evmm);
@@ -585,12 +614,21 @@ module lrb_assemble_tb
         return A_PARK;
       end
       H_VOTE: begin
-        if (x == held.l1id + 1 || !m_ref_valid) begin
+        if (x == held.l1id) begin
+          m_count("candidate copy");
+          return A_DUP;
+        end
+        if (x == held.l1id + 1 || x == {held.l1id[31:24] + 8'd1, 24'd0} || !m_ref_valid) begin
           m_count("block");
+          // The link's own candidate is counted again
+          if (2 * m_count_near(held.l1id) > $countones(m_en_hist[0])) begin
+            m_count("acquired");
+            m_count("recount win");
+            m_win(held.l1id);
+            m_recount_won = 1'b1;
+          end
           return A_BLOCK;
         end
-        m_votes[held.l1id].links[k] = 1'b0;
-        if (m_votes[held.l1id].links == '0) m_votes.delete(held.l1id);
         m_count("unvote");
         // Judged again without a vote, or dropped as stale when the next
         // fragment is not newer than L + 1
@@ -618,45 +656,20 @@ module lrb_assemble_tb
       return A_SLOT;
     end
     if (!m_ref_valid || !m_in_window_x(x)) begin
-      if (!op.novote && m_hold_kind[k] == H_NONE && (m_votes.exists(
-              x
-          ) || m_votes.size() < 4) && m_en_hist[0][k]) begin
-        int votes;
-        votes = m_votes.exists(x) ? $countones(m_votes[x].links) : 0;
-        if (2 * (votes + 1) > $countones(m_en_hist[1])) begin
+      if (!op.novote && m_hold_kind[k] == H_NONE && m_en_hist[0][k]) begin
+        if (2 * (m_count_near(x) + 1) > $countones(m_en_hist[0])) begin
           m_count("acquired");
-          m_ref           = x;
-          m_ref_valid     = 1'b1;
-          m_ref_old_valid = 1'b0;
-          m_last[k]       = x;
-          m_first[k]      = 1'b0;
-          m_mark[k]       = 1'b0;
-          m_voted         = 1'b1;
-          // Every released slot is judged against the voted L1ID from now on
-          for (int s = 0; s < Slots; s++) begin
-            if (m_state[s] == MS_RELEASED) m_vflag[s] = 1'b1;
-          end
-          m_vote = x;
-          // Every other candidate lapses and is judged again
-          foreach (m_votes[c]) begin
-            for (int j = 0; j < Links; j++) begin
-              if (m_votes[c].links[j] && m_hold_kind[j] == H_VOTE) begin
-                m_hold_kind[j] = (c == x) ? H_TAKEN : H_LAPSED;
-                if (m_parked[j]) m_wake_seen[j] = 1'b1;
-              end
-            end
-          end
-          m_votes.delete();
+          m_last[k]  = x;
+          m_first[k] = 1'b0;
+          m_mark[k]  = 1'b0;
+          m_voted    = 1'b1;
+          m_win(x);
           return A_SLOT;
         end
         m_count("vote");
-        if (!m_votes.exists(x)) begin
-          m_votes[x].links = '0;
-          m_votes[x].since = m_edge - 1;
-        end
-        m_votes[x].links[k] = 1'b1;
-        m_hold[k]           = op;
-        m_hold_kind[k]      = H_VOTE;
+        m_hold[k]       = op;
+        m_hold_kind[k]  = H_VOTE;
+        m_cand_since[k] = m_edge - 1;
         return A_VOTE;
       end
       if (m_in_window(step) && !fresh && !op.lapsed) begin
@@ -728,7 +741,6 @@ module lrb_assemble_tb
   // A candidate lapses once the timeout has passed since it was entered, and
   // a fragment held behind L is due for L + 1 at the same age
   function automatic void m_lapse();
-    logic [31:0] gone[$];
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] == H_BACK && (m_edge - 1) - m_hold_at[k] >= longint'(timeout)) begin
         if (!m_aged[k]) begin
@@ -738,19 +750,18 @@ module lrb_assemble_tb
         m_aged[k] = 1'b1;
       end
     end
-    foreach (m_votes[x]) begin
-      if ((m_edge - 1) - m_votes[x].since >= longint'(timeout) + 1) begin
-        gone.push_back(x);
-        for (int j = 0; j < Links; j++) begin
-          if (m_votes[x].links[j] && m_hold_kind[j] == H_VOTE) begin
-            m_hold_kind[j] = H_LAPSED;
-            if (m_parked[j]) m_wake_seen[j] = 1'b1;
-          end
-        end
+  endfunction
+
+  // A candidate lapses once the timeout has passed since it was entered. The
+  // decision of the same edge still saw it, as the design's does.
+  function automatic void m_vote_lapse();
+    for (int k = 0; k < Links; k++) begin
+      if (m_hold_kind[k] == H_VOTE && (m_edge - 1) - m_cand_since[k] >= longint'(timeout) + 1) begin
+        m_hold_kind[k] = H_LAPSED;
+        if (m_parked[k]) m_wake_seen[k] = 1'b1;
         m_count("lapse");
       end
     end
-    foreach (gone[i]) m_votes.delete(gone[i]);
   endfunction
 
   function automatic void m_park_op(int k, mop_t op, bit ready, bit vote = 1'b0);
@@ -773,6 +784,7 @@ module lrb_assemble_tb
     mop_t  park_op;
     bit    evmm;
     m_voted = 1'b0;
+    m_recount_won = 1'b0;
     act = m_sequence(op, park_op, evmm);
     if (act != A_SLOT) begin
       asm_evt_t want;
@@ -805,7 +817,7 @@ module lrb_assemble_tb
         end
         A_HOLD, A_VOTE: m_busy[op.link] = 1'b0;
         A_PARK: m_park_op(op.link, park_op, 1'b1);
-        A_BLOCK: m_park_op(op.link, op, 1'b0, 1'b1);
+        A_BLOCK: m_park_op(op.link, op, m_recount_won, 1'b1);
         default: ;
       endcase
       return;
@@ -1071,7 +1083,13 @@ module lrb_assemble_tb
   int                   desc_check_slot;
   close_t               desc_check_close;
 
+  // The design takes the enables a cycle late
+  logic   [  Links-1:0] link_en_view;
+  logic   [  Links-1:0] link_en_last = '0;
+
   always @(posedge clk) begin
+    link_en_view = link_en_last;
+    link_en_last = rst_n ? link_en : '0;
     if (!rst_n) begin
       // Requests offered during a reset must not be taken
       check(!commit_ready && !release_ready && !tclose_ready, "request taken during reset");
@@ -1116,6 +1134,7 @@ module lrb_assemble_tb
           check(evt[k] == '0, $sformatf("events %b on link %0d with no decision", evt[k], k));
         end
       end
+      m_vote_lapse();
       if (pending.size() != 0) begin
         check(pending[0].issue + IssueToResult > cycle, "operation result missed");
       end
@@ -1189,7 +1208,7 @@ module lrb_assemble_tb
       timeout_prev = timeout;
       for (int s = 0; s < Slots; s++) begin
         bit covered;
-        covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en & ~m_present[s]) == '0);
+        covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en_view & ~m_present[s]) == '0);
         if (covered) begin
           m_cover_last[s] = cycle;
           if (m_cover_since[s] < 0) m_cover_since[s] = cycle;
@@ -1209,7 +1228,7 @@ module lrb_assemble_tb
         end
         m_cover_prev[s] = covered;
       end
-      link_en_prev = link_en;
+      link_en_prev = link_en_view;
 
       // Retry offered by the design
       if (u_assemble.take_retry) begin
@@ -1284,10 +1303,16 @@ module lrb_assemble_tb
       end
       // Enables as the decision of the next cycle sees them
       m_en_hist[1] = m_en_hist[0];
-      m_en_hist[0] = link_en;
+      m_en_hist[0] = link_en_view;
       // Enable rises seen at this edge count from the next decision on
-      m_rise_prev    = link_en & ~m_link_en_seen;
-      m_link_en_seen = link_en;
+      // A fragment waiting for the vote is sent again after an enable change
+      if (link_en_view != m_link_en_seen) begin
+        for (int k = 0; k < Links; k++) begin
+          if (m_parked[k] && m_hold_kind[k] == H_VOTE) m_wake_seen[k] = 1'b1;
+        end
+      end
+      m_rise_prev    = link_en_view & ~m_link_en_seen;
+      m_link_en_seen = link_en_view;
 
       // Handshakes of this cycle
       issues = int'(u_assemble.take_retry) + int'(u_assemble.take_held);
@@ -1467,14 +1492,10 @@ module lrb_assemble_tb
             k, link_q[k].size(), m_busy[k], commit_block[k], m_hold_kind[k].name(), m_parked[k],
             m_wake_seen[k], m_last[k]);
       end
-      foreach (m_votes[x]) begin
-        $display("lrb_assemble_tb: vote %08h links %b since %0d", x, m_votes[x].links,
-                 m_votes[x].since);
-      end
-      for (int e = 0; e < 4; e++) begin
-        $display("lrb_assemble_tb: candidate %0d valid %b L1ID %08h links %b since %0d", e,
-                 u_assemble.u_seq.vote_valid_q[e], u_assemble.u_seq.vote_l1id_q[e],
-                 u_assemble.u_seq.vote_links_q[e], u_assemble.u_seq.vote_stamp_q[e]);
+      for (int k = 0; k < Links; k++) begin
+        $display("lrb_assemble_tb: link %0d candidate %b L1ID %08h age %0d", k,
+                 u_assemble.u_seq.u_vote.cand_q[k], u_assemble.u_seq.u_vote.l1id_q[k],
+                 u_assemble.u_seq.u_vote.age_q[k]);
       end
       $fatal(1, "lrb_assemble_tb: watchdog expired at cycle %0d", cycle);
     end
