@@ -47,8 +47,9 @@ module lrb_link_rx
   localparam logic [WCNT_W-1:0] MinCounted = WCNT_W'(FRAG_HDR_WORDS + FRAG_TRL_WORDS);
   localparam logic [UsedW-1:0] Capacity = UsedW'(Entries);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TAIL_IDLE,
+    TAIL_READ_FIRST,
     TAIL_WAIT_FIRST,
     TAIL_WAIT_SECOND,
     TAIL_WRITE
@@ -139,29 +140,54 @@ module lrb_link_rx
   // Tail entry
   rx_tail_t                                     tail_q;
   tail_state_e                                  tail_state_q;
+  logic        [          PtrW-1:0]             first_addr_q;
   logic        [          PtrW-1:0]             second_addr_q;
   logic        [         LaneW-1:0]             first_lane_q;
   logic        [         LaneW-1:0]             second_lane_q;
   logic                                         second_same_q;
   logic                                         second_read_q;
 
+  // Decodes of the kept and received counts, registered beside the counts so
+  // that the FIFO write enable and the counts it steers start from flops.
+  typedef struct packed {
+    logic at_bcid;
+    logic at_min;
+    logic short_frag;
+    logic lane_full;
+    logic end_partial;
+  } kept_flags_t;
+
+  function automatic kept_flags_t kept_flags(input logic [WCNT_W-1:0] kept);
+    kept_flags_t flags;
+    flags.at_bcid = (kept == WCNT_W'(HDR_POS_BCID));
+    flags.at_min = (kept == MinStored);
+    flags.short_frag = (kept < MinStored);
+    flags.lane_full   = (kept >= WCNT_W'(WORDS_PER_BEAT)) &&
+        (kept[LaneW-1:0] == LaneW'(WORDS_PER_BEAT - 1));
+    flags.end_partial = (kept > MinStored) && (kept[LaneW-1:0] != '0);
+    return flags;
+  endfunction
+
+  kept_flags_t             kept_flags_q;
+  logic                    received_max_q;
+
   // ==========================================================================
   // Word placement and FIFO space
   // ==========================================================================
 
-  logic        [         UsedW-1:0]             used;
-  logic                                         finish;
-  logic                                         begin_frag;
-  logic                                         stored_in;
-  logic                                         new_entry;
-  logic                                         space_ok;
-  logic                                         keep_word;
-  logic                                         storable;
-  logic                                         drop_full;
-  logic                                         drop_over;
-  logic                                         garbage_word;
-  logic        [         LaneW-1:0]             lane;
-  logic                                         in_first;
+  logic        [UsedW-1:0] used;
+  logic                    finish;
+  logic                    begin_frag;
+  logic                    stored_in;
+  logic                    new_entry;
+  logic                    space_ok;
+  logic                    keep_word;
+  logic                    storable;
+  logic                    drop_full;
+  logic                    drop_over;
+  logic                    garbage_word;
+  logic        [LaneW-1:0] lane;
+  logic                    in_first;
 
   assign used = UsedW'(count_q) + UsedW'(first_alloc_q) + UsedW'(stage_alloc_q) +
       UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE);
@@ -172,7 +198,7 @@ module lrb_link_rx
   assign garbage_word = !in_frag_q && in_valid_q && in_enable_q && !is_start;
 
   assign stored_in = in_frag_q && is_word;
-  assign drop_over = stored_in && (received_q == MaxStored);
+  assign drop_over = stored_in && received_max_q;
   assign lane = kept_q[LaneW-1:0];
   assign in_first = (kept_q < WCNT_W'(WORDS_PER_BEAT));
   assign new_entry = (lane == '0);
@@ -238,7 +264,7 @@ module lrb_link_rx
   logic                  status_two;
   rx_tail_t              tail_next;
 
-  assign frag_short = (kept_q < MinStored);
+  assign frag_short = kept_flags_q.short_frag;
   assign frag_kept = finish && !frag_short;
 
   // Trailer words are the last three stored words.
@@ -293,7 +319,9 @@ module lrb_link_rx
       in_frag_q       <= 1'b0;
       garbage_mark_q  <= 1'b0;
       received_q      <= '0;
+      received_max_q  <= 1'b0;
       kept_q          <= '0;
+      kept_flags_q    <= kept_flags('0);
       check_q         <= '0;
       first_alloc_q   <= 1'b0;
       stage_alloc_q   <= 1'b0;
@@ -305,7 +333,8 @@ module lrb_link_rx
         if (drop_over) begin
           check_q.oversize <= 1'b1;
         end else begin
-          received_q <= received_q + 1'b1;
+          received_q     <= received_q + 1'b1;
+          received_max_q <= (received_q + 1'b1 == MaxStored);
         end
         if (drop_full) begin
           check_q.fifo_ovf <= 1'b1;
@@ -313,7 +342,8 @@ module lrb_link_rx
       end
 
       if (keep_word) begin
-        kept_q <= kept_next;
+        kept_q       <= kept_next;
+        kept_flags_q <= kept_flags(kept_next);
         if (kept_q == '0) begin
           first_alloc_q   <= 1'b1;
           tail_reserved_q <= 1'b1;
@@ -363,7 +393,9 @@ module lrb_link_rx
         in_frag_q       <= 1'b1;
         garbage_mark_q  <= 1'b0;
         received_q      <= '0;
+        received_max_q  <= 1'b0;
         kept_q          <= '0;
+        kept_flags_q    <= kept_flags('0);
         check_q         <= '0;
         check_q.garbage <= garbage_mark_q;
       end
@@ -423,13 +455,13 @@ module lrb_link_rx
   entry_t tail_entry;
   rx_tail_t tail_out;
 
-  assign first_write_end = frag_kept && (kept_q == MinStored);
+  assign first_write_end = frag_kept && kept_flags_q.at_min;
   // A word that completes an entry always has room, because its entry was
   // reserved by an earlier word. The writes are therefore decided without the
   // space check, which keeps that check off the RAM write and the pointers.
-  assign first_write = (storable && kept_q == WCNT_W'(HDR_POS_BCID)) || first_write_end;
-  assign stage_write_full = storable && !in_first && (lane == LaneW'(WORDS_PER_BEAT - 1));
-  assign stage_write_end = frag_kept && (kept_q > MinStored) && (lane != '0);
+  assign first_write = (storable && kept_flags_q.at_bcid) || first_write_end;
+  assign stage_write_full = storable && kept_flags_q.lane_full;
+  assign stage_write_end = frag_kept && kept_flags_q.end_partial;
   assign parser_write = first_write || stage_write_full || stage_write_end;
 
   always_comb begin
@@ -477,7 +509,8 @@ module lrb_link_rx
   assign tail_ready = (tail_state_q == TAIL_WRITE) ||
       (tail_state_q == TAIL_WAIT_FIRST && !second_read_q) || (tail_state_q == TAIL_WAIT_SECOND);
   assign tail_write = tail_ready && !parser_write && !stage_hold_q;
-  assign ram_we = parser_write || stage_hold_q || tail_write;
+  // The tail waits only for the writes above, so the enable needs no select.
+  assign ram_we = parser_write || stage_hold_q || tail_ready;
 
   always_comb begin
     if (first_write) begin
@@ -496,14 +529,20 @@ module lrb_link_rx
   logic            readback_read;
   logic [PtrW-1:0] readback_addr;
 
-  assign readback_read = readback || (tail_state_q == TAIL_WAIT_FIRST && second_read_q);
-  assign readback_addr = readback ? status0_addr : second_addr_q;
+  // The first read-back waits one cycle after the end word. The count check
+  // and the fragment end then stay off the FIFO read and its counts.
+  assign readback_read = (tail_state_q == TAIL_READ_FIRST) ||
+      (tail_state_q == TAIL_WAIT_FIRST && second_read_q);
+  assign readback_addr = (tail_state_q == TAIL_READ_FIRST) ? first_addr_q : second_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_state_q <= TAIL_IDLE;
     end else begin
       case (tail_state_q)
+        TAIL_READ_FIRST: begin
+          tail_state_q <= TAIL_WAIT_FIRST;
+        end
         TAIL_WAIT_FIRST: begin
           if (second_read_q) begin
             tail_state_q <= TAIL_WAIT_SECOND;
@@ -523,7 +562,7 @@ module lrb_link_rx
         default: ;
       endcase
       if (frag_kept) begin
-        tail_state_q <= readback ? TAIL_WAIT_FIRST : TAIL_WRITE;
+        tail_state_q <= readback ? TAIL_READ_FIRST : TAIL_WRITE;
       end
     end
   end
@@ -532,6 +571,7 @@ module lrb_link_rx
     if (frag_kept) begin
       tail_q        <= tail_next;
       first_lane_q  <= status0_pos[LaneW-1:0];
+      first_addr_q  <= status0_addr;
       second_lane_q <= status1_pos[LaneW-1:0];
       second_addr_q <= status1_addr;
       second_same_q <= status_two && (status1_addr == status0_addr);
@@ -799,6 +839,12 @@ module lrb_link_rx
       (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)) |->
       !(garbage_word || (finish && frag_short) || drop_full))
   else $error("lrb_link_rx: report in the cycle of the L1ID word");
+
+  a_count_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_flags_q == kept_flags(
+      kept_q
+  ) && received_max_q == (received_q == MaxStored))
+  else $error("lrb_link_rx: registered count decodes out of step");
 
   a_received_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
