@@ -11,6 +11,8 @@ module lrb_fv_pages
     parameter cfg_t CFG = CFG_FORMAL,
     // Check the page counts only, for the unbounded proof
     parameter bit CountsOnly = 1'b0,
+    // Check the read order only, for the bounded proof
+    parameter bit OrderOnly = 1'b0,
     localparam int unsigned StimWidth = 256
 ) (
     input  logic                 clk_i,
@@ -175,7 +177,8 @@ module lrb_fv_pages
       .reserve_i     (reserve),
       .oldest_valid_i(stim_i[24]),
       .oldest_l1id_i (L1ID_W'(stim_i[27:25])),
-      .free_pages_o  (free_pages)
+      .free_pages_o  (free_pages),
+      .commit_wait_o ()
   );
 
   // ===========================================================================
@@ -368,7 +371,48 @@ module lrb_fv_pages
   logic                         all_counted;
   logic                         free_list_agrees;
   logic                         units_agree;
+  logic                         queue_agrees;
+  logic                         stages_agree;
+  logic                         idle;
   logic                         chains_nonempty;
+
+  // Entries waiting for the writer, oldest first: the two-entry input stage,
+  // then the source's own register
+  logic      [Links-1:0][2:0] wait_valid;
+  rx_entry_t [Links-1:0][2:0] wait_entry;
+  logic      [Links-1:0]      stage_take;
+  rx_entry_t [Links-1:0]      stage_head;
+
+  always_comb begin
+    for (int k = 0; k < int'(Links); k++) begin
+      stage_take[k] = u_dut.u_write.stage_valid[k] && u_dut.u_write.stage_pop[k];
+      stage_head[k] = u_dut.u_write.slot_q[k][u_dut.u_write.rd_ptr_q[k]];
+      wait_valid[k] = '0;
+      wait_entry[k] = '0;
+      wait_valid[k][0] = (u_dut.u_write.count_q[k] != '0);
+      wait_entry[k][0] = stage_head[k];
+      wait_valid[k][1] = (u_dut.u_write.count_q[k] == 2'd2);
+      wait_entry[k][1] = u_dut.u_write.slot_q[k][!u_dut.u_write.rd_ptr_q[k]];
+      if (u_dut.u_write.count_q[k] == 2'd2) begin
+        wait_valid[k][2] = entry_valid_q[k];
+        wait_entry[k][2] = entry_q[k];
+      end else if (u_dut.u_write.count_q[k] == 2'd1) begin
+        wait_valid[k][1] = entry_valid_q[k];
+        wait_entry[k][1] = entry_q[k];
+      end else begin
+        wait_valid[k][0] = entry_valid_q[k];
+        wait_entry[k][0] = entry_q[k];
+      end
+    end
+  end
+
+  // Commits in the writer's queue, oldest first
+  logic         [1:0] queued_valid;
+  frag_commit_t [1:0] queued;
+
+  assign queued_valid = {(u_dut.u_write.u_queue.count_q == 2'd2), (u_dut.u_write.u_queue.count_q != '0)};
+  assign queued[0] = u_dut.u_write.u_queue.g_flops.mem_q[u_dut.u_write.u_queue.g_flops.rd_ptr_q];
+  assign queued[1] = u_dut.u_write.u_queue.g_flops.mem_q[!u_dut.u_write.u_queue.g_flops.rd_ptr_q];
 
   // Data entries of the current fragment taken by the writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -376,8 +420,8 @@ module lrb_fv_pages
       taken_q <= '0;
     end else begin
       for (int k = 0; k < int'(Links); k++) begin
-        if (entry_take[k] && !entry_q[k].tail) begin
-          taken_q[k] <= (entry_q[k].first ? 4'd0 : taken_q[k]) + 1'b1;
+        if (stage_take[k] && !stage_head[k].tail) begin
+          taken_q[k] <= (stage_head[k].first ? 4'd0 : taken_q[k]) + 1'b1;
         end
       end
     end
@@ -398,21 +442,65 @@ module lrb_fv_pages
   always_comb begin
     writer_pages = 0;
     for (int k = 0; k < int'(Links); k++) begin
-      writer_open[k] = (in_frag_q[k] && !(entry_valid_q[k] && entry_q[k].first)) ||
-          (entry_valid_q[k] && entry_q[k].tail);
-      // The source counts the data entries sent, the writer's view those
-      // taken
-      source_known[k] = (!entry_valid_q[k] || (entry_q[k].tail != in_frag_q[k])) &&
-          (!in_frag_q[k] || ((entry_valid_q[k] && entry_q[k].first) ?
-           (data_entries_q[k] == 4'd1) :
-           (data_entries_q[k] == taken_q[k] + 4'(entry_valid_q[k]))));
+      int unsigned waiting_tails;
+      int unsigned current_data;
+      int unsigned open_data;
+      logic        open_ended;
+      logic        current_first;
+      logic        order_ok;
+      logic        last_tail;
+
+      // The writer has a fragment open unless the next entry it takes starts
+      // one
+      writer_open[k] = wait_valid[k][0] ? !wait_entry[k][0].first : in_frag_q[k];
+
+      // Entries waiting in order: no entry is both first and tail, a first
+      // entry follows exactly a tail, and the latest one tells whether the
+      // source is inside a fragment
+      waiting_tails = 0;
+      current_data  = 0;
+      current_first = 1'b0;
+      open_data     = 0;
+      open_ended    = 1'b0;
+      order_ok      = 1'b1;
+      last_tail     = !in_frag_q[k];
+      for (int i = 0; i < 3; i++) begin
+        if (wait_valid[k][i]) begin
+          order_ok &= !(wait_entry[k][i].first && wait_entry[k][i].tail);
+          if (i > 0) begin
+            order_ok &= wait_valid[k][i-1] && (wait_entry[k][i].first == wait_entry[k][i-1].tail);
+          end
+          open_ended |= wait_entry[k][i].first || wait_entry[k][i].tail;
+          open_data += open_ended ? 0 : 1;
+          if (wait_entry[k][i].tail) begin
+            waiting_tails += 1;
+            current_data  = 0;
+            current_first = 1'b0;
+          end else begin
+            current_data  = wait_entry[k][i].first ? 1 : current_data + 1;
+            current_first |= wait_entry[k][i].first;
+          end
+          last_tail = wait_entry[k][i].tail;
+        end
+      end
+
+      // The source counts the data entries sent, the writer those taken
+      source_known[k] = order_ok && (last_tail == !in_frag_q[k]) &&
+          (!writer_open[k] || (32'(taken_q[k]) + open_data <= MaxDataEntries)) &&
+          (!in_frag_q[k] || (current_first ? (32'(data_entries_q[k]) == current_data) :
+           (32'(data_entries_q[k]) == 32'(taken_q[k]) + current_data)));
       // A fragment sent but not committed has its tail waiting or in the
-      // commit register
-      seq_agrees[k] = (12'(frag_seq_q[k] - commit_seq_q[k]) ==
-          12'(entry_valid_q[k] && entry_q[k].tail) + 12'(commit_valid && (commit.link[0] == k[0])));
+      // commit queue, where a link has at most one commit
+      seq_agrees[k] = (32'(12'(frag_seq_q[k] - commit_seq_q[k])) ==
+          waiting_tails + 32'(u_dut.u_write.pending_q[k]));
       writer_pages += writer_open[k] ? 32'(u_dut.u_write.pages_q[k]) : 0;
     end
-    commit_pages = commit_valid ? 32'(commit.pages) : 0;
+    commit_pages = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (queued_valid[i]) begin
+        commit_pages += 32'(queued[i].pages);
+      end
+    end
     drop_pages = free_valid_q ? 32'(free_q.pages) : 0;
     walk_pages = u_dut.u_free.walk_busy_q ? 32'(u_dut.u_free.walk_left_q) : 0;
     cmd_pages = cmd_valid_q ? (32'(cmd_q.beats) + 3) >> 2 : 0;
@@ -452,7 +540,36 @@ module lrb_fv_pages
   assign units_agree = (!u_dut.u_free.walk_busy_q || ((u_dut.u_free.walk_left_q != '0) &&
       (32'(u_dut.u_free.walk_left_q) + 32'(settle_q) <= 4))) && reader_agrees &&
       (!free_valid_q || (32'(free_q.pages) <= 4)) &&
-      (!commit_valid || ((32'(commit.pages) <= 4) && (32'(commit.link) < Links)));
+      queue_agrees && stages_agree && (u_dut.active_q || idle);
+
+  // The page buffer starts one cycle after reset, so until then nothing has
+  // been sent
+  assign idle = (entry_valid_q == '0) && (in_frag_q == '0) && (frag_seq_q == '0) &&
+      (commit_seq_q == '0) && (chain_valid_q == '0) && !free_valid_q && !cmd_valid_q &&
+      !reading_q && (taken_q == '0);
+
+  // Each queued commit is a link's one pending commit, and the pointers of
+  // the queue and the input stages follow their counts
+  always_comb begin
+    queue_agrees = (u_dut.u_write.u_queue.count_q <= 2'd2) &&
+        (u_dut.u_write.u_queue.g_flops.wr_ptr_q ==
+         (u_dut.u_write.u_queue.g_flops.rd_ptr_q ^ u_dut.u_write.u_queue.count_q[0])) &&
+        (!queued_valid[1] || (queued[0].link != queued[1].link));
+    for (int i = 0; i < 2; i++) begin
+      queue_agrees &= !queued_valid[i] || ((32'(queued[i].pages) <= 4) && (32'(queued[i].link) < Links));
+    end
+    for (int k = 0; k < int'(Links); k++) begin
+      queue_agrees &= u_dut.u_write.pending_q[k] ==
+          ((queued_valid[0] && (32'(queued[0].link) == k)) ||
+           (queued_valid[1] && (32'(queued[1].link) == k)));
+    end
+    stages_agree = 1'b1;
+    for (int k = 0; k < int'(Links); k++) begin
+      stages_agree &= (u_dut.u_write.count_q[k] <= 2'd2) &&
+          (u_dut.u_write.data_ptr_q[k] == u_dut.u_write.rd_ptr_q[k]) &&
+          (u_dut.u_write.wr_ptr_q[k] == (u_dut.u_write.rd_ptr_q[k] ^ u_dut.u_write.count_q[k][0]));
+    end
+  end
 
   // ===========================================================================
   // Properties
@@ -481,26 +598,30 @@ module lrb_fv_pages
   f_reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
-  f_within_count :
-  assert property (@(posedge clk_i) init_q || !rst_ni || within_count);
-  f_count_balanced :
-  assert property (@(posedge clk_i) init_q || !rst_ni || !quiet || count_balanced);
-  f_all_counted :
-  assert property (@(posedge clk_i) init_q || !rst_ni || all_counted);
-  f_room :
-  assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || room_valid);
-  f_free_list_agrees :
-  assert property (@(posedge clk_i) init_q || !rst_ni || free_list_agrees);
-  f_units_agree :
-  assert property (@(posedge clk_i) init_q || !rst_ni || units_agree);
-  f_source_known :
-  assert property (@(posedge clk_i) init_q || !rst_ni || (&source_known));
-  f_seq_agrees :
-  assert property (@(posedge clk_i) init_q || !rst_ni || (&seq_agrees) && (settle_q <= SettleCycles));
-  f_writer_agrees :
-  assert property (@(posedge clk_i) init_q || !rst_ni || (&writer_agrees));
-  f_chains_nonempty :
-  assert property (@(posedge clk_i) init_q || !rst_ni || chains_nonempty);
+  // The counts hold at every depth by the counts task, so the order task
+  // leaves them out to keep the solver on the read order
+  if (!OrderOnly) begin : g_counts
+    f_within_count :
+    assert property (@(posedge clk_i) init_q || !rst_ni || within_count);
+    f_count_balanced :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !quiet || count_balanced);
+    f_all_counted :
+    assert property (@(posedge clk_i) init_q || !rst_ni || all_counted);
+    f_room :
+    assert property (@(posedge clk_i) init_q || !rst_ni || !commit_kept || room_valid);
+    f_free_list_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || free_list_agrees);
+    f_units_agree :
+    assert property (@(posedge clk_i) init_q || !rst_ni || units_agree);
+    f_source_known :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&source_known));
+    f_seq_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&seq_agrees) && (settle_q <= SettleCycles));
+    f_writer_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&writer_agrees));
+    f_chains_nonempty :
+    assert property (@(posedge clk_i) init_q || !rst_ni || chains_nonempty);
+  end
 
   // Reach of the bounded proof: every page taken, and a chain read to its end
   c_pages_exhausted :

@@ -10,11 +10,10 @@ order: depth 14
 
 [engines]
 smtbmc bitwuzla
-order: abc bmc3
 
 [script]
 counts: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages -G CountsOnly=1
-order: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages
+order: read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_pages.sv --top lrb_fv_pages -G OrderOnly=1
 prep -top lrb_fv_pages
 
 [files]
