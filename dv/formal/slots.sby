@@ -4,7 +4,6 @@ depth 17
 
 [engines]
 smtbmc bitwuzla
-abc bmc3
 
 [script]
 read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_slots.sv --top lrb_fv_slots -G CloseBound=0
