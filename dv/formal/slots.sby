@@ -1,6 +1,12 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 17
+bmc: mode bmc
+bmc: depth 17
+cover: mode cover
+cover: depth 17
 
 [engines]
 smtbmc bitwuzla
