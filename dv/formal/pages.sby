@@ -4,7 +4,7 @@ order
 
 [options]
 counts: mode prove
-counts: depth 6
+counts: depth 11
 order: mode bmc
 order: depth 14
 
