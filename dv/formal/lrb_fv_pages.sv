@@ -378,10 +378,10 @@ module lrb_fv_pages
 
   // Entries waiting for the writer, oldest first: the two-entry input stage,
   // then the source's own register
-  logic      [Links-1:0][2:0] wait_valid;
-  rx_entry_t [Links-1:0][2:0] wait_entry;
-  logic      [Links-1:0]      stage_take;
-  rx_entry_t [Links-1:0]      stage_head;
+  logic        [Links-1:0][2:0] wait_valid;
+  rx_entry_t   [Links-1:0][2:0] wait_entry;
+  logic        [Links-1:0]      stage_take;
+  rx_entry_t   [Links-1:0]      stage_head;
 
   always_comb begin
     for (int k = 0; k < int'(Links); k++) begin
@@ -410,7 +410,9 @@ module lrb_fv_pages
   logic         [1:0] queued_valid;
   frag_commit_t [1:0] queued;
 
-  assign queued_valid = {(u_dut.u_write.u_queue.count_q == 2'd2), (u_dut.u_write.u_queue.count_q != '0)};
+  assign queued_valid = {
+    (u_dut.u_write.u_queue.count_q == 2'd2), (u_dut.u_write.u_queue.count_q != '0)
+  };
   assign queued[0] = u_dut.u_write.u_queue.g_flops.mem_q[u_dut.u_write.u_queue.g_flops.rd_ptr_q];
   assign queued[1] = u_dut.u_write.u_queue.g_flops.mem_q[!u_dut.u_write.u_queue.g_flops.rd_ptr_q];
 
@@ -457,13 +459,13 @@ module lrb_fv_pages
       // Entries waiting in order: no entry is both first and tail, a first
       // entry follows exactly a tail, and the latest one tells whether the
       // source is inside a fragment
-      waiting_tails = 0;
-      current_data  = 0;
-      current_first = 1'b0;
-      open_data     = 0;
-      open_ended    = 1'b0;
-      order_ok      = 1'b1;
-      last_tail     = !in_frag_q[k];
+      waiting_tails  = 0;
+      current_data   = 0;
+      current_first  = 1'b0;
+      open_data      = 0;
+      open_ended     = 1'b0;
+      order_ok       = 1'b1;
+      last_tail      = !in_frag_q[k];
       for (int i = 0; i < 3; i++) begin
         if (wait_valid[k][i]) begin
           order_ok &= !(wait_entry[k][i].first && wait_entry[k][i].tail);
@@ -477,7 +479,7 @@ module lrb_fv_pages
             current_data  = 0;
             current_first = 1'b0;
           end else begin
-            current_data  = wait_entry[k][i].first ? 1 : current_data + 1;
+            current_data = wait_entry[k][i].first ? 1 : current_data + 1;
             current_first |= wait_entry[k][i].first;
           end
           last_tail = wait_entry[k][i].tail;
