@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 14
 cover: mode cover
 cover: depth 17
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
