@@ -55,27 +55,33 @@ is not. The results of the last run are given in section 1.5.
      - Reach
    * - ``pages_counts``
      - Page conservation: in every cycle the free count plus the pages of
-       chains being written, waiting in the commit register, held, being
+       chains being written, waiting in the commit queue, held, being
        dropped or walked back, and being read is the page count, the free
        count plus the held pages never exceeds it, and the two are equal
        once the unit is quiet for 4 cycles
      - ``lrb_page_buf``
      - smtbmc, Bitwuzla, k-induction
-     - unbounded (k = 6)
+     - unbounded (k = 11)
    * - ``pages_order``
      - A chain is never committed on the head page of a chain still held,
        every beat read back carries the tag of its own fragment, and
        ``last`` comes with the last beat
      - ``lrb_page_buf``
-     - smtbmc, Bitwuzla, and ABC BMC3 beside it
+     - smtbmc, Bitwuzla
      - depth 14
-   * - ``slots``
+   * - ``slots_bmc``
      - One record per slot: a slot opens only when free or released, is
        handed to the record builder once per opening with an L1ID of its own
        slot, and is shown open only after it opened
      - ``lrb_assemble``, ``lrb_timeout``
-     - smtbmc, Bitwuzla, and ABC BMC3 beside it
+     - smtbmc, Bitwuzla
      - depth 17
+   * - ``slots_cover``
+     - Reached: all four slots in use (cycle 13) and a released slot opened
+       again (15)
+     - ``lrb_assemble``, ``lrb_timeout``
+     - smtbmc, Bitwuzla
+     - cover, depth 17
    * - ``decide_bmc``
      - One decision per dispatch: no output names an allocation not yet
        made, an allocation gets at most one output, with its own handle and
@@ -123,18 +129,34 @@ is not. The results of the last run are given in section 1.5.
 --------------------
 
 ``pages_counts`` follows every page through the units of the page buffer. The
-writer's pages of a link are its page count (``u_write.pages_q``) while the
-harness has a fragment open on that link, the chain walk holds
+writer takes a link's entries through a two-entry input stage
+(``u_write.count_q``, ``rd_ptr_q`` and ``slot_q``) and queues its commits in a
+two-entry queue (``u_write.u_queue``) with at most one commit of a link, which
+``u_write.pending_q`` marks. The harness lists the entries waiting for the
+writer on each link, the stage first and then its own register, and takes a
+link's fragment as open in the writer unless the next of those entries is
+a first entry. The writer's pages of a link are its page count
+(``u_write.pages_q``) while its fragment is open, the commit queue holds the
+pages of its commits, the chain walk holds
 ``u_free.walk_left_q`` pages while busy, and the reader holds the pages of its
 command not yet past their last beat (``u_read.busy_q``, ``beat_q`` and
 ``beats_q``). The invariants that make the count inductive state that the
 free count equals the fresh, ring and prefetched pages of the free list, that
 the writer's page count and beat offset follow the entries it has taken on a
-link not cut short, that the reader's beats still to come equal the harness's
+link not cut short, that the waiting entries form fragments in order with at
+most 15 data entries in the open one, that the queued commits are exactly
+the pending links, that the pointers of the stage and the queue follow their
+counts, that nothing has been sent before the page buffer starts one cycle
+after reset, that the reader's beats still to come equal the harness's
 beats still expected, that a walk ends within the 4 quiet cycles, and that
 no chain exceeds four pages. In this job the harness reads a chain to the end
 of its last page, so that the pages of a read do not depend on its word
 count, and ``pages_order`` checks the data of reads of the true length.
+Because the counts hold at every depth here, ``pages_order`` leaves them out
+(``OrderOnly``) and checks only the order properties.
+The induction runs to depth 11 rather than the 6 it needs, so that its base
+case also covers a chain dropped and walked back to the free list, which the
+planted fault of section 1.7 first shows at cycle 10.
 
 Closure is proven in two parts. ``close_sweep`` runs the sweep against a
 model of the assembler that keeps exactly the guarantees proven by
@@ -155,15 +177,24 @@ on the two units together in simulation (``fv_close``).
 ------------------
 
 The reach of the bounded jobs was measured with cover statements in their
-harnesses, run once in cover mode. Within depth 14 ``pages_order`` takes all
-eight pages (cycle 11, ``c_pages_exhausted``) and reads a chain to its end
-(cycle 10, ``c_chain_read``), but it cannot also drain the eight pages, which
-takes at least eight more cycles of the chain walk. Within depth 17
-``slots`` has all four slots in use (cycle 13, ``c_all_in_use``), and a slot
-opened again after its release was not reached within 13 cycles
-(``c_reopened``). The sequences beyond these depths are covered by the
-counts of ``pages_counts``, which have no bound, and by the simulation tests
-``fv_pages`` and ``fv_slots``.
+harnesses, run in cover mode. On the RTL before the page writer's input
+stage, ``pages_order`` took all
+eight pages within depth 14 (cycle 11, ``c_pages_exhausted``) and read a
+chain to its end (cycle 10, ``c_chain_read``), but it cannot also drain the eight pages, which
+takes at least eight more cycles of the chain walk.
+
+The longest sequence that ``slots_bmc`` must see is a slot opened,
+completed, closed, released and opened again, since the properties tie each
+opening to the release before it. With the commit source, the assembler's
+pipeline and the release handshake of the harness, the shortest such
+sequence ends at cycle 15, where ``c_reopened`` is reached. Depth 17 holds it
+and two cycles after it, and all four slots are in use from cycle 13
+(``c_all_in_use``). The job ``slots_cover`` runs these cover statements to
+the same depth on every run, so a change of the RTL that moves the
+reopening beyond the depth of ``slots_bmc`` fails the target. The pages of a
+drained chain reused by a new one lie beyond depth 14 and are covered by
+the counts of ``pages_counts``, which have no bound, and by the simulation
+test ``fv_pages``.
 
 In ``decide_bmc`` one allocation, the K-th since reset, is followed. K is
 free, so the proof covers every allocation. Once the tracked allocation has
@@ -199,51 +230,81 @@ beyond the depth of ``decide_bmc``, so it is checked in simulation only
 ``make formal`` runs the jobs side by side, at most ``FORMAL_JOBS`` at once (4
 by default, which leaves half of an 8-core machine to the rest of
 ``make ci``), longest first, each in ``build/formal/JOB``, and prints one line
-per job with its engines, reach and time, then the wall time. A k-induction
-job runs its base case and its induction step as two processes, and
-``slots`` and ``pages_order`` run two engines side by side and take the first
-answer, so up to about seven solver processes run at once. A job that fails,
-is undecided, crashes or passes the time limit of ``FORMAL_TIMEOUT`` seconds
-(1,800 by default) fails the target.
+per job with its engines, reach, wall time and CPU time, then the total wall
+time. The CPU time is that of every process of the job, read by
+``/usr/bin/time``. Every job runs one solver, except that a k-induction job
+runs its base case and its induction step as two processes. A job that
+fails, is undecided, crashes or passes the time limit of ``FORMAL_TIMEOUT``
+seconds (1,800 by default) fails the target. A job listed in
+``KNOWN_ISSUES.txt`` as ``test formal NAME: reason``, with NAME as printed,
+still runs and is reported as KNOWN ISSUE, or KNOWN ISSUE NOW PASSES, and
+does not fail the target.
 
-The last run, with ``FORMAL_TIMEOUT`` at 2,400, took 2,401 s of wall time
-while the machine ran at a load average of about 40 on its 8 cores. Seven
-jobs passed and ``slots`` reached its time limit in its last cycle, so the
-target failed. The job times of that run are listed below. The target of
-15 minutes for ``make formal`` was not met, and its time on an unloaded
-machine was not measured.
+On a machine with no other load each job takes about its CPU time, so the
+longest job bounds the wall time of the target. Earlier runs raced ABC BMC3
+beside smtbmc on ``slots`` and ``pages_order``, but smtbmc was ahead in
+both, so the second engine was dropped to leave its core to the other
+jobs.
+
+The last run of ``make formal`` on the merged RTL of the assembler's vote
+and the page writer's input stage and commit queue, with ``FORMAL_JOBS`` at
+3, was made at a load average of 15 to 20 on the 8 cores of the machine.
+Every job that had finished passed, and ``slots_bmc``, the longest, ended
+after 1,132 s. The job times of that run are listed below, with the wall
+time under that load and the CPU time, which is close to the wall time on a
+machine with no other load. The CPU times add up to 846 s and the longest is
+372 s, so the target of 15 minutes should hold on a quiet machine, but a run
+on one has not been made.
 
 .. list-table:: Job times (``make formal``, loaded machine)
    :header-rows: 1
-   :widths: 30 30 20
+   :widths: 24 24 26 26
 
    * - Job
      - Reach
-     - Time
-   * - ``slots``
+     - Wall time
+     - CPU time
+   * - ``slots_bmc``
      - depth 17
-     - time limit (2,400 s) in cycle 16
+     - 1,132 s
+     - 372 s
    * - ``pages_order``
      - depth 14
-     - 2,009 s
+     - 324 s
+     - 120 s
    * - ``decide_cover``
      - cover, depth 17
-     - 1,609 s
+     - 301 s :sup:`a`
+     - 93 s :sup:`a`
+   * - ``slots_cover``
+     - cover, depth 17
+     - 294 s :sup:`a`
+     - 90 s :sup:`a`
    * - ``decide_bmc``
      - depth 14
-     - 683 s
+     - 195 s
+     - 72 s
    * - ``close_sweep``
      - unbounded
-     - 336 s
+     - 107 s
+     - 40 s
    * - ``pages_counts``
      - unbounded
-     - 131 s
+     - 89 s
+     - 39 s
    * - ``close_assembler``
      - unbounded
-     - 44 s
+     - 55 s
+     - 17 s
    * - ``credit``
      - unbounded
-     - 12 s
+     - 20 s
+     - 3 s
+
+:sup:`a` The two cover jobs were run again alone, at the same load, once
+their traces were written through the Yosys simulator. In the full run they
+still had smtbmc write them, which took several minutes of the run, and
+``slots_cover`` had not finished when this was written.
 
 1.6 Simulation of the properties
 --------------------------------
@@ -265,7 +326,7 @@ slot open.
      - ``pages_counts``, ``pages_order``
      - ``lrb_fv_pages``
    * - ``fv_slots``
-     - ``slots``
+     - ``slots_bmc``, ``slots_cover``
      - ``lrb_fv_slots``
    * - ``fv_decide``
      - ``decide_bmc``, ``decide_cover``
@@ -287,7 +348,9 @@ In simulation ``TIMEOUT`` is drawn from the slot count to the slot count plus
 ------------------
 
 Each job was run on a copy of the RTL with one line changed, to show that it
-can fail. The copies are not kept. The faults and the results are listed
+can fail. The copies are not kept. The rows of ``pages_counts`` and
+``pages_order`` were run on the RTL with the writer's input stage and commit
+queue, the others on the RTL before it. The faults and the results are listed
 below, with the cycle of the counterexample.
 
 .. list-table:: Planted faults
@@ -309,12 +372,21 @@ below, with the cycle of the counterexample.
    * - ``pages_counts``
      - ``lrb_page_free.sv``
      - A returned page adds two to the free count
-     - undecided: the induction step fails on ``f_all_counted`` and
-       ``f_free_list_agrees``, and the base case is clean to depth 6
-   * - ``pages_order``
+     - ``f_all_counted`` and ``f_free_list_agrees`` fail in the base case,
+       cycle 10
+   * - ``pages_counts``
      - ``lrb_page_free.sv``
      - The counter of never-used pages does not advance
      - ``f_free_list_agrees`` fails, cycle 3
+   * - ``pages_order``
+     - ``lrb_page_free.sv``
+     - The counter of never-used pages does not advance
+     - ``f_head_exclusive`` fails, cycle 7
+   * - ``pages_order``
+     - ``lrb_page_free.sv``
+     - A returned page adds two to the free count
+     - passes to depth 14, as expected, because the order properties
+       do not read the free count
    * - ``close_sweep``
      - ``lrb_timeout.sv``
      - A slot is taken as overdue 24 cycles late
@@ -334,12 +406,19 @@ below, with the cycle of the counterexample.
 Exclusive ownership of pages and the data of reads are proven to depth 14
 only, and one record per slot to depth 17. Their unbounded proofs would need
 invariants over the free-list ring and the next-pointer chains, and over the
-close queue and the slot pipeline of the assembler.
+close queue and the slot pipeline of the assembler. Within depth 17 a slot
+is opened again after its release at cycle 15, with two cycles after it, so
+longer sequences, such as the close of that second opening, are left to
+``fv_slots``.
+
+The page harness leaves ``hold_due_i`` of the page buffer at its default of
+zero and ``commit_wait_o`` open, so the wait of a tail behind a held fragment
+of the assembler is not part of the page proofs.
 
 The harnesses see ports and the counters named above. A page that is held by
 a chain but never read is checked by the counts and by its head, not by its
 tag. A slot that opens and completes in one pass raises no ``open_valid_o``,
-so ``slots`` accepts the close of a free slot while ``slots_used_o`` counts
+so ``slots_bmc`` accepts the close of a free slot while ``slots_used_o`` counts
 more slots than the harness holds. For a few cycles after a release this
 count still includes the released slot, and a wrong close of a free slot in
 that window would not be seen.
