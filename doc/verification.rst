@@ -250,9 +250,9 @@ The last run of ``make formal`` on the merged RTL of the assembler's vote
 and the page writer's input stage and commit queue, with ``FORMAL_JOBS`` at
 3, was made at a load average of 15 to 20 on the 8 cores of the machine.
 All nine jobs passed, and the target took 1,350 s of wall time, of which
-``slots_bmc``, the longest job, took 1,132 s. The job times of that run are listed below, with the wall
-time under that load and the CPU time, which is close to the wall time on a
-machine with no other load. The CPU times add up to 846 s and the longest is
+``slots_bmc``, the longest job, took 1,132 s. The job times of that run are
+listed below, with the wall time under that load and the CPU time, which is
+close to the wall time on a machine with no other load. The CPU times add up to 846 s and the longest is
 372 s, so the target of 15 minutes should hold on a quiet machine, but a run
 on one has not been made.
 
@@ -301,7 +301,7 @@ on one has not been made.
      - 20 s
      - 3 s
 
-:sup:`a` The two cover jobs were run again alone, at the same load, once
+:sup:`a` The two cover jobs were run again side by side, at the same load, once
 their traces were written through the Yosys simulator. In the full run smtbmc
 still wrote them, and ``decide_cover`` took 491 s of wall time and 177 s of
 CPU time, ``slots_cover`` 1,025 s and 427 s.
