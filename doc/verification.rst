@@ -526,13 +526,8 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-from 223 of the 226 tests of ``dv/**/tests.txt``, the top-level tests of
-RoIB-D and RoIB-R at full size included. ``assemble_vote_five`` is a listed
-failing test. Two tests failed in Verilator although they pass in the
-default simulator (``decide_sweep_flood_reduced`` and
-``top_reassign_target``). ``KNOWN_ISSUES.txt`` lists them as a weakness and
-not as failing tests, so the target reported a failure, and their data is
-not in the figures.
+over all 247 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
+RoIB-R at full size included, in a clean clone under ``make ci``.
 
 .. list-table:: Line and branch coverage of the RTL
    :header-rows: 1
@@ -543,13 +538,13 @@ not in the figures.
      - Total
      - Coverage
    * - Line
-     - 717
-     - 719
+     - 754
+     - 756
      - 99.7 % (target 90 %)
    * - Branch
-     - 1,083
-     - 1,090
-     - 99.4 % (target 90 %)
+     - 1,106
+     - 1,112
+     - 99.5 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
 
@@ -562,15 +557,15 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - Branch points
      - Total
    * - ``lrb_assemble_seq.sv``
-     - 64 of 65
-     - 82 of 84
-     - 98.0 %
+     - 63 of 64
+     - 67 of 68
+     - 98.5 %
    * - ``lrb_flush.sv``
      - 7 of 7
      - 9 of 10
      - 94.1 %
    * - ``lrb_link_rx.sv``
-     - 52 of 53
+     - 54 of 55
      - 82 of 82
      - 99.3 %
    * - ``lrb_robreq_map.sv``
@@ -583,7 +578,7 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - 97.5 %
 
 The points not reached are the byte-strobe arms of the request-builder
-registers, one wrap case of the request map, three rare arms of the L1ID
+registers, one wrap case of the request map, two rare arms of the L1ID
 sequence tracker, one arm of the flush sequence and one arm of the link
 receiver's trailer handling.
 
@@ -632,15 +627,15 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
    * - Decision flood: the sweep takes a cycle from a presented decision (row 16)
      - ``cover_decision_flood``
      - ``top_decision_flood``
-     - 163,399
+     - 163,485
    * - Sixteen first L1IDs after a flush: every link's first L1ID differs and every first fragment is placed (row 24)
      - ``cover_vote_sixteen_first``
      - ``top_vote_sixteen``
-     - not run
+     - 61,112
    * - A reassignment takes its new node's last credit (row 17)
      - ``cover_reassign_last_credit``
      - ``top_hold_dispatch``
-     - 8
+     - 7
    * - A fragment held behind L is dropped at its hold time-out (row 21)
      - ``cover_fragment_behind_last``
      - ``top_seq_behind_last``
@@ -648,22 +643,14 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
    * - A server table write waits for the walk while the request stream is held
      - ``cover_server_write_stalled``
      - ``top_req_table_writes``
-     - 2,644
-
-The point ``cover_vote_sixteen_first`` belongs to design review row 24. Its
-test ``top_vote_sixteen`` is not in this tree yet, so the point is reported
-as a known issue and not judged.
+     - 2,620
 
 2.6 Run time
 ------------
 
-``make coverage`` at 8 jobs, from an empty build folder, took 21.5 minutes
-and 99 minutes of processor time while other work shared the machine (load
-average 13 to 35 on 8 cores). The 36 Verilator builds took 118 minutes in
-all, the longest being the RoIB-R testbench at 11.8 minutes, and the 226
-test runs 35 minutes in all, the longest being ``top_reassign_target`` at
-4.3 minutes, which runs into its watchdog.
-
-``make coverage`` is not part of ``make ci`` yet. On the shared machine it
-takes about two thirds of the half hour that ``make ci`` aims at for all its
-targets together.
+``make coverage`` at 8 jobs, from an empty build folder, took 16.9 minutes of
+wall time for its builds and test runs while a synthesis run and the long
+runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
+The 36 Verilator builds took 99.9 minutes in all, the longest being the
+RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
+minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
