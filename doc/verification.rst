@@ -246,17 +246,11 @@ beside smtbmc on ``slots`` and ``pages_order``, but smtbmc was ahead in
 both, so the second engine was dropped to leave its core to the other
 jobs.
 
-The last run of ``make formal`` on the merged RTL of the assembler's vote
-and the page writer's input stage and commit queue, with ``FORMAL_JOBS`` at
-3, was made at a load average of 15 to 20 on the 8 cores of the machine.
-All nine jobs passed, and the target took 1,350 s of wall time, of which
-``slots_bmc``, the longest job, took 1,132 s. The job times of that run are
-listed below, with the wall time under that load and the CPU time, which is
-close to the wall time on a machine with no other load. The CPU times add up to 846 s and the longest is
-372 s, so the target of 15 minutes should hold on a quiet machine, but a run
-on one has not been made.
+The run of ``make formal`` under ``make ci`` in a clean clone, with
+``FORMAL_JOBS`` at 4 and nothing else running, took 357 s of wall time, and
+every job passed. The job times are listed below.
 
-.. list-table:: Job times (``make formal``, loaded machine)
+.. list-table:: Job times (``make formal`` under ``make ci``)
    :header-rows: 1
    :widths: 24 24 26 26
 
@@ -266,45 +260,40 @@ on one has not been made.
      - CPU time
    * - ``slots_bmc``
      - depth 17
-     - 1,132 s
-     - 372 s
+     - 357 s
+     - 356 s
    * - ``pages_order``
      - depth 14
-     - 324 s
-     - 120 s
+     - 138 s
+     - 137 s
    * - ``decide_cover``
      - cover, depth 17
-     - 301 s :sup:`a`
-     - 93 s :sup:`a`
+     - 113 s
+     - 112 s
    * - ``slots_cover``
      - cover, depth 17
-     - 294 s :sup:`a`
-     - 90 s :sup:`a`
+     - 103 s
+     - 103 s
    * - ``decide_bmc``
      - depth 14
-     - 195 s
-     - 72 s
+     - 85 s
+     - 85 s
    * - ``close_sweep``
      - unbounded
-     - 107 s
-     - 40 s
+     - 36 s
+     - 44 s
    * - ``pages_counts``
-     - unbounded
-     - 89 s
-     - 39 s
+     - unbounded (k = 11)
+     - 28 s
+     - 43 s
    * - ``close_assembler``
      - unbounded
-     - 55 s
-     - 17 s
+     - 16 s
+     - 18 s
    * - ``credit``
      - unbounded
-     - 20 s
      - 3 s
-
-:sup:`a` The two cover jobs were run again side by side, at the same load, once
-their traces were written through the Yosys simulator. In the full run smtbmc
-still wrote them, and ``decide_cover`` took 491 s of wall time and 177 s of
-CPU time, ``slots_cover`` 1,025 s and 427 s.
+     - 3 s
 
 1.6 Simulation of the properties
 --------------------------------
