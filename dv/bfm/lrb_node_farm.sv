@@ -37,6 +37,7 @@ module lrb_node_farm
   // ==========================================================================
 
   int unsigned latency_mean = 200;
+  int unsigned latency_min = 0;
   latency_dist_e latency_dist = LAT_EXP;
   node_mode_e mode[NODES];
   bit alive[NODES];
@@ -130,7 +131,7 @@ module lrb_node_farm
     word.l1id     = hdr.l1id;
     if (mode[node] == NODE_WRONG_NODE) word.node = NODE_W'((node + 1) % NODES);
     if (mode[node] == NODE_WRONG_GEN) word.gen = hdr.gen + 1'b1;
-    due = cycles + 1 + draw_latency();
+    due = cycles + 1 + latency_min + draw_latency();
     schedule(word, node, due);
     if (mode[node] == NODE_TWICE) schedule(word, node, due + 1 + draw_latency());
   endfunction
