@@ -998,6 +998,7 @@ module lrb_tb_top;
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
+  `include "lrb_tb_fwd_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1018,11 +1019,13 @@ module lrb_tb_top;
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
+    else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else run_test(test_name);
 `else
     if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
+    else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
