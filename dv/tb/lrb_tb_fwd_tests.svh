@@ -15,7 +15,8 @@ localparam int unsigned LOAD_DATA_MAX = 48;
 localparam int unsigned LOAD_STATUS = 2;
 localparam int unsigned LOAD_CREDIT = 64;
 
-// Node latency drawn uniformly from 20 to 200 us
+// Node latency drawn uniformly from 20 to 200 us. About 110 answers are then
+// owed at once, and none comes near OVERDUE, where it could meet the sweep.
 localparam int unsigned LOAD_LATENCY_MIN = 9_600;
 localparam int unsigned LOAD_LATENCY_MEAN = 43_200;
 
