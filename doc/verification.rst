@@ -643,3 +643,161 @@ runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
 The 36 Verilator builds took 99.9 minutes in all, the longest being the
 RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
 minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
+
+3 Decision forwarding under load
+================================
+
+3.1 Stimulus
+------------
+
+The throughput runs of ``make test`` end before their 10 ms decisions
+return. The tests below run the same input pattern in ``lrb_tb_top``, where
+the reference model checks every record, request and decision, with nodes
+that answer within microseconds instead. Events arrive with exponential
+spacing at one million per second on every link, with 8 to 48 data words
+and 2 status words per fragment and a skew of up to 20 us per link. Every
+node is enabled at weight 1 with 64 credits, as in the throughput runs.
+
+The node latency is drawn uniformly from 20 to 200 us (9,600 to 96,000
+cycles). At one million events per second this keeps about 110 decisions
+outstanding, and their answers come back out of dispatch order while
+records leave at the full rate. The
+latency stays far below ``OVERDUE`` (about 50 ms at reset), so no answer
+meets the sweep, and a run of 3,000 events returns all but the last few
+percent of its decisions before its last record has left.
+
+The flood tests let the nodes answer at once but hold their answers back for
+50 to 400 us at a time and then present them back to back, so that the
+decision input is valid in every cycle until the held answers are taken.
+The record stream's TREADY is random in these tests.
+
+The tests are listed below. Each runs 3,000 events, except
+``top_fwd_load_r``, which runs 2,000 so that its run under ``make coverage``
+stays well inside the limit of 1,200 s per test.
+
+.. list-table:: Forwarding tests
+   :header-rows: 1
+   :widths: 26 14 30 30
+
+   * - Test
+     - Build
+     - Node answers
+     - Streams
+   * - ``top_fwd_load``
+     - RoIB-D
+     - 20 to 200 us
+     - Records always ready, decisions out ready at random in 80 % of
+       cycles
+   * - ``top_fwd_load_r``
+     - RoIB-R
+     - 20 to 200 us
+     - As ``top_fwd_load``, every data word an RoI word, 13 to 20 ROBs per
+       RoI and 12 ROBs per server, requests always ready
+   * - ``top_fwd_flood``
+     - RoIB-D
+     - At once, held for 50 to 400 us
+     - Records ready at random in 50 to 90 % of cycles, decisions out
+       always ready
+   * - ``top_fwd_flood_reduced``
+     - Reduced RoIB-D
+     - At once, held for 50 to 400 us
+     - As ``top_fwd_flood``, with 1,024 handles, so that freed handles
+       are issued again under the flood
+
+3.2 Checks
+----------
+
+Besides the checks of the reference model, each test judges the points
+below at its end, after the nodes have been drained. The model predicts
+every forwarded decision from the accepted input word and its decision
+entry (L1ID, handle, node, generation, epoch, decision bits, forced clear)
+and requires the decisions to leave in the order they were accepted.
+
+.. list-table:: Checks of the forwarding tests
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - Limit
+   * - Decisions out per record, counted by L1ID
+     - Exactly one for every record, none for any other L1ID
+   * - Decision bits of each forwarded decision against those the node
+       sent for that L1ID
+     - Equal
+   * - Decisions accepted and forwarded
+     - One of each per record, no forced accept and no notice
+   * - Decisions forwarded within 2,048 cycles of a record beat
+     - More than zero and at least 75 % of the records
+   * - Decision entries in use at the peak, from the model
+     - At least 50
+   * - Longest wait of a presented decision for TREADY
+     - 32 cycles
+   * - Cycles in which the decision input accepts, of those in which it
+       is valid
+     - At least 33 %
+   * - BUSY during the load tests
+     - Never asserted
+   * - Longest run of valid cycles on the decision input in the flood
+       tests
+     - At least 256 cycles
+
+The specification gives no numeric bound on TREADY of the decision input.
+The two limits on acceptance follow from section 8.3 of the interface
+specification, by which the sweep takes a table cycle ahead of a presented
+decision only while its lag count is 256, and they leave room for a
+registered TREADY.
+
+3.3 Results
+-----------
+
+The figures below were measured by ``make test`` on the simulator, and the
+run times also by ``make coverage`` in Verilator, while the machine carried
+other work (load average 15 to 28 on 8 cores). The Verilator builds with
+coverage took 353 s for ``dv/tb/tb_d.f``, 400 s for ``dv/tb/tb_r.f`` and
+244 s for ``dv/tb/tb_reduced.f``, two at a time. These four tests are the
+longest runs of ``make coverage``.
+
+.. list-table:: Results of the forwarding tests
+   :header-rows: 1
+   :widths: 22 16 12 12 12 13 13
+
+   * - Test
+     - Forwarded while records flowed
+     - Peak entries in use
+     - Accepted of valid cycles
+     - Longest wait for TREADY
+     - Run time, ``make test``
+     - Run time, ``make coverage``
+   * - ``top_fwd_load``
+     - 2,866 of 3,000 (95.5 %)
+     - 131
+     - 99.8 %
+     - 1 cycle
+     - 112 s
+     - 628 s
+   * - ``top_fwd_load_r``
+     - 1,854 of 2,000 (92.7 %)
+     - 132
+     - 99.9 %
+     - 1 cycle
+     - 87 s
+     - 455 s
+   * - ``top_fwd_flood``
+     - 3,000 of 3,000 (100 %)
+     - 396
+     - 86.8 %
+     - 2 cycles
+     - 134 s
+     - 471 s
+   * - ``top_fwd_flood_reduced``
+     - 2,682 of 3,000 (89.4 %)
+     - 401
+     - 89.0 %
+     - 2 cycles
+     - 76 s
+     - 306 s
+
+No test forced a decision or sent a notice, and BUSY and XOFF never rose in
+any of them. ``top_fwd_load_r`` checked 340,272 requests against the
+request model. The longest runs of valid cycles on the decision input were
+544 cycles in ``top_fwd_flood`` and 559 in ``top_fwd_flood_reduced``.
