@@ -798,6 +798,8 @@ longest runs of ``make coverage``.
      - 306 s
 
 No test forced a decision or sent a notice, and BUSY and XOFF never rose in
-any of them. ``top_fwd_load_r`` checked 340,272 requests against the
+any of them. Because ties of load go to the lowest node number, records
+reached 133 of the 256 nodes in the load tests and every node in the flood
+tests, which hold up to about 400 answers. ``top_fwd_load_r`` checked 340,272 requests against the
 request model. The longest runs of valid cycles on the decision input were
 544 cycles in ``top_fwd_flood`` and 559 in ``top_fwd_flood_reduced``.

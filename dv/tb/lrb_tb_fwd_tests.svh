@@ -181,10 +181,13 @@ function automatic void fwd_report(string name, int unsigned events_n);
   longint unsigned wrong;
   longint unsigned missing;
   longint unsigned outputs;
-  wrong   = 0;
-  missing = 0;
-  outputs = 0;
+  int unsigned nodes_used;
+  wrong      = 0;
+  missing    = 0;
+  outputs    = 0;
+  nodes_used = 0;
   foreach (fwd_out_count[x]) outputs += fwd_out_count[x];
+  for (int n = 0; n < NODES; n++) if (u_farm.node_received[n] > 0) nodes_used++;
 
   $display(
       "tb: %0d records, %0d decisions forwarded, %0d forced, %0d forwarded while records flowed",
@@ -195,6 +198,7 @@ function automatic void fwd_report(string name, int unsigned events_n);
            fwd_accepted, fwd_stall_max, fwd_burst_max);
   $display("tb: BUSY high in %0d of %0d cycles, XOFF on %.4f%% of link cycles", fwd_busy_cycles,
            fwd_cycles, 100.0 * fwd_xoff_cycles / (fwd_cycles > 0 ? fwd_cycles * LINKS : 1));
+  $display("tb: records reached %0d of %0d nodes", nodes_used, NODES);
   $display("LRB-FIGURE %s.forwarded_while_flowing %0d", name, fwd_flowing);
   $display("LRB-FIGURE %s.max_entries_in_use %0d", name, fwd_in_use_max);
   $display("LRB-FIGURE %s.accept_pct %.1f", name,
