@@ -750,9 +750,9 @@ registered TREADY.
 3.3 Results
 -----------
 
-The figures below were measured by ``make test`` on the simulator, and the
-run times also by ``make coverage`` in Verilator, while the machine carried
-other work (load average 15 to 28 on 8 cores). The Verilator builds with
+The figures below were measured by ``make test`` on the simulator, two
+tests at a time, and the run times also by ``make coverage`` in Verilator,
+while the machine carried other work (load average 15 to 28 on 8 cores). The Verilator builds with
 coverage took 353 s for ``dv/tb/tb_d.f``, 400 s for ``dv/tb/tb_r.f`` and
 244 s for ``dv/tb/tb_reduced.f``, two at a time. These four tests are the
 longest runs of ``make coverage``.
@@ -773,28 +773,28 @@ longest runs of ``make coverage``.
      - 131
      - 99.8 %
      - 1 cycle
-     - 112 s
+     - 100 s
      - 628 s
    * - ``top_fwd_load_r``
      - 1,854 of 2,000 (92.7 %)
      - 132
      - 99.9 %
      - 1 cycle
-     - 87 s
+     - 103 s
      - 455 s
    * - ``top_fwd_flood``
      - 3,000 of 3,000 (100 %)
      - 396
      - 86.8 %
      - 2 cycles
-     - 134 s
+     - 79 s
      - 471 s
    * - ``top_fwd_flood_reduced``
      - 2,682 of 3,000 (89.4 %)
      - 401
      - 89.0 %
      - 2 cycles
-     - 76 s
+     - 63 s
      - 306 s
 
 No test forced a decision or sent a notice, and BUSY and XOFF never rose in
