@@ -752,10 +752,10 @@ registered TREADY.
 
 The figures below were measured by ``make test`` on the simulator, two
 tests at a time, and the run times also by ``make coverage`` in Verilator,
-while the machine carried other work (load average 15 to 28 on 8 cores). The Verilator builds with
-coverage took 353 s for ``dv/tb/tb_d.f``, 400 s for ``dv/tb/tb_r.f`` and
-244 s for ``dv/tb/tb_reduced.f``, two at a time. These four tests are the
-longest runs of ``make coverage``.
+while the machine carried other work (load average 15 to 28 on 8 cores).
+The Verilator builds with coverage took 353 s for ``dv/tb/tb_d.f``, 400 s
+for ``dv/tb/tb_r.f`` and 244 s for ``dv/tb/tb_reduced.f``, two at a time.
+These four tests are the longest runs of ``make coverage``.
 
 .. list-table:: Results of the forwarding tests
    :header-rows: 1
