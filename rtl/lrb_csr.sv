@@ -171,8 +171,9 @@ module lrb_csr
 
   // Per-node counter reads wait for the counter RAM
   lrb_csr_apb #(
-      .win_req_t(win_req_t),
-      .win_rsp_t(win_rsp_t)
+      .win_req_t      (win_req_t),
+      .win_rsp_t      (win_rsp_t),
+      .WINDOW_WAIT_MAX(CFG.roi_map_entries + 8)
   ) u_apb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -7,7 +7,8 @@ module lrb_csr_apb
   import lrb_pkg::*;
 #(
     parameter type win_req_t = lrb_pkg::win_req_t,
-    parameter type win_rsp_t = lrb_pkg::win_rsp_t
+    parameter type win_rsp_t = lrb_pkg::win_rsp_t,
+    parameter int unsigned WINDOW_WAIT_MAX = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -176,6 +177,27 @@ module lrb_csr_apb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       win_rsp_valid_i |-> (win_wait_q && !win_req_q))
   else $error("lrb_csr_apb: window response without a request in flight");
+
+  // Wait states of a window transfer, counted from its first access cycle
+  int unsigned window_waits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_waits <= 0;
+    end else if (psel_i && penable_i && !pready_o && win_access_o && taken_q) begin
+      window_waits <= window_waits + 1;
+    end else begin
+      window_waits <= 0;
+    end
+  end
+
+  a_window_answer_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_rsp_valid_i |=> pready_o)
+  else $error("lrb_csr_apb: window answer not passed on in the next cycle");
+
+  a_window_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_waits <= WINDOW_WAIT_MAX)
+  else $error("lrb_csr_apb: window transfer past %0d wait states", WINDOW_WAIT_MAX);
 
   a_slow_is_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

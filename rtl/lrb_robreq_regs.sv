@@ -63,18 +63,24 @@ module lrb_robreq_regs
   localparam int unsigned TABLE_BIT = 16;
   localparam int unsigned MAP_COUNT_LSB = 16;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     T_IDLE,
     T_START,
     T_MAP_DATA,
     T_SRV_DATA,
-    T_SRV_WAIT,
-    T_SRV_LEFT,
+    T_SRV_MID,
     T_SRV_RIGHT,
-    T_SRV_WRITE,
-    T_SRV_SPAN,
-    T_SRV_SETTLE
+    T_SRV_WRITE
   } table_state_e;
+
+  // A server entry keeps the value of the version in use beside the newest
+  typedef struct packed {
+    logic [SERVER_W-1:0] held;
+    logic [SERVER_W-1:0] newest;
+  } srv_entry_t;
+
+  localparam int unsigned SrvW = $bits(srv_entry_t);
+  localparam int unsigned SettleCycles = 2;
 
   function automatic logic [WORD_W-1:0] apply_strb(input logic [WORD_W-1:0] old_value,
                                                    input logic [WORD_W-1:0] new_value,
@@ -242,38 +248,51 @@ module lrb_robreq_regs
   // Table accesses
   // ==========================================================================
 
-  logic map_op;
-  logic srv_op;
-  logic srv_op_write;
-  logic [MapW-1:0] map_rdata[2];
-  logic [SERVER_W-1:0] srv_rdata;
-  logic [ROB_W-1:0] op_rob;
-  logic [ROB_W-1:0] srv_op_rob;
+  logic                map_op;
+  logic                srv_op;
+  logic                srv_op_write;
+  logic [    MapW-1:0] map_rdata     [2];
+  srv_entry_t          srv_rdata;
+  logic [   ROB_W-1:0] op_rob;
+  logic [   ROB_W-1:0] srv_op_rob;
   logic [SERVER_W-1:0] new_server;
-  map_entry_t new_entry;
+  srv_entry_t          new_srv_entry;
+  srv_entry_t          mid_q;
+  map_entry_t          new_entry;
+  logic [    Robs-1:0] pending_q;
 
   assign op_rob = ROB_W'(op_index_q);
   assign new_server = table_data_q[SERVER_W-1:0];
   assign new_entry.first = table_data_q[ROB_W-1:0];
   assign new_entry.count = table_data_q[MAP_COUNT_LSB+:ROB_COUNT_W];
 
-  // The first cycle of a map access or a server read takes the port
+  // The first cycle of a map access takes the port. A server access takes
+  // it in every cycle up to its write, so the walk never reads an entry
+  // between the read and the write of a table access.
   assign map_op = (state_q == T_START) && !clear_q && !op_server_q;
-  assign srv_op = ((state_q == T_START) && !clear_q && op_server_q && !op_write_q) ||
-      (state_q == T_SRV_LEFT) || (state_q == T_SRV_RIGHT) || (state_q == T_SRV_WRITE);
+  assign srv_op = ((state_q == T_START) && !clear_q && op_server_q) ||
+      (state_q == T_SRV_MID) || (state_q == T_SRV_RIGHT) || (state_q == T_SRV_WRITE);
   assign srv_op_write = (state_q == T_SRV_WRITE);
 
+  // Write order: ROB r-1 at the start, r, r+1, then the write of r
   always_comb begin
     srv_op_rob = op_rob;
-    if (state_q == T_SRV_LEFT) begin
+    if ((state_q == T_START) && op_write_q) begin
       srv_op_rob = op_rob - 1'b1;
     end else if (state_q == T_SRV_RIGHT) begin
       srv_op_rob = op_rob + 1'b1;
     end
   end
 
+  // The first write of an entry since the last switch keeps the value in
+  // use, a later one only replaces the newest
+  always_comb begin
+    new_srv_entry.newest = new_server;
+    new_srv_entry.held   = pending_q[op_rob] ? mid_q.held : mid_q.newest;
+  end
+
   assign table_done = (state_q == T_MAP_DATA) || (state_q == T_SRV_DATA) ||
-      (state_q == T_SRV_SETTLE) || (map_op && op_write_q);
+      (state_q == T_SRV_WRITE) || (map_op && op_write_q);
 
   map_entry_t read_entry;
 
@@ -285,7 +304,7 @@ module lrb_robreq_regs
       table_rdata[ROB_W-1:0] = read_entry.first;
       table_rdata[MAP_COUNT_LSB+:ROB_COUNT_W] = read_entry.count;
     end else if (state_q == T_SRV_DATA) begin
-      table_rdata[SERVER_W-1:0] = srv_rdata;
+      table_rdata[SERVER_W-1:0] = srv_rdata.newest;
     end
   end
 
@@ -296,6 +315,7 @@ module lrb_robreq_regs
       op_server_q <= 1'b0;
       op_index_q  <= '0;
       left_q      <= '0;
+      mid_q       <= '0;
     end else begin
       case (state_q)
         T_IDLE: begin
@@ -311,31 +331,59 @@ module lrb_robreq_regs
             if (!op_server_q) begin
               state_q <= op_write_q ? T_IDLE : T_MAP_DATA;
             end else begin
-              state_q <= op_write_q ? T_SRV_WAIT : T_SRV_DATA;
+              state_q <= op_write_q ? T_SRV_MID : T_SRV_DATA;
             end
           end
         end
-        T_SRV_WAIT: begin
-          if (walk_idle_i) begin
-            state_q <= T_SRV_LEFT;
-          end
+        T_SRV_MID: begin
+          state_q <= T_SRV_RIGHT;
+          left_q  <= srv_rdata.newest;
         end
-        T_SRV_LEFT:  state_q <= T_SRV_RIGHT;
         T_SRV_RIGHT: begin
           state_q <= T_SRV_WRITE;
-          left_q  <= srv_rdata;
+          mid_q   <= srv_rdata;
         end
-        T_SRV_WRITE: state_q <= T_SRV_SPAN;
-        T_SRV_SPAN:  state_q <= T_SRV_SETTLE;
-        default:     state_q <= T_IDLE;
+        default: state_q <= T_IDLE;
       endcase
     end
   end
 
-  assign walk_hold_o = (state_q == T_SRV_WAIT) || (state_q == T_SRV_LEFT) ||
-      (state_q == T_SRV_RIGHT) || (state_q == T_SRV_WRITE) || (state_q == T_SRV_SPAN) ||
-      (state_q == T_SRV_SETTLE) ||
-      ((state_q == T_START) && op_server_q && op_write_q);
+  // ==========================================================================
+  // Server table versions
+  // ==========================================================================
+
+  // Writes go to the newest value of each entry and mark it pending, while
+  // the walk keeps reading the held value. The pending writes become the
+  // version in use together, once the walk is idle, and new events wait for
+  // that switch. The walk is held two more cycles while the span prefix
+  // settles.
+  logic                    pending_any_q;
+  logic                    switch_now;
+  logic [$clog2(SettleCycles+1)-1:0] settle_q;
+
+  assign switch_now = pending_any_q && walk_idle_i && (state_q == T_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= '0;
+      pending_any_q <= 1'b0;
+      settle_q      <= '0;
+    end else begin
+      if (switch_now) begin
+        pending_q     <= '0;
+        pending_any_q <= 1'b0;
+        settle_q      <= ($clog2(SettleCycles + 1))'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (srv_op_write) begin
+        pending_q[op_rob] <= 1'b1;
+        pending_any_q     <= 1'b1;
+      end
+    end
+  end
+
+  assign walk_hold_o = pending_any_q || (settle_q != '0);
 
   // ==========================================================================
   // Clear pass after the reset pin
@@ -404,15 +452,18 @@ module lrb_robreq_regs
   // Server table
   // ==========================================================================
 
-  logic                srv_en;
-  logic                srv_we;
-  logic [   ROB_W-1:0] srv_addr;
-  logic [SERVER_W-1:0] srv_wdata;
+  logic               srv_en;
+  logic               srv_we;
+  logic [  ROB_W-1:0] srv_addr;
+  srv_entry_t         srv_wdata;
+  logic               walk_read;
+  logic               walk_held_q;
 
   assign srv_busy_o = clear_q || srv_op;
+  assign walk_read  = srv_rd_i && !srv_busy_o;
 
   always_comb begin
-    srv_en    = srv_rd_i && !srv_busy_o;
+    srv_en    = walk_read;
     srv_we    = 1'b0;
     srv_addr  = srv_rob_i;
     srv_wdata = '0;
@@ -424,13 +475,13 @@ module lrb_robreq_regs
       srv_en    = 1'b1;
       srv_we    = srv_op_write;
       srv_addr  = srv_op_rob;
-      srv_wdata = new_server;
+      srv_wdata = new_srv_entry;
     end
   end
 
   lrb_ram_1p #(
       .DEPTH(Robs),
-      .WIDTH(SERVER_W)
+      .WIDTH(SrvW)
   ) u_server_ram (
       .clk_i  (clk_i),
       .en_i   (srv_en),
@@ -440,26 +491,43 @@ module lrb_robreq_regs
       .rdata_o(srv_rdata)
   );
 
-  assign srv_server_o = srv_rdata;
+  // The walk takes the held value of an entry written since the last switch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_held_q <= 1'b0;
+    end else if (walk_read) begin
+      walk_held_q <= pending_q[srv_rob_i];
+    end
+  end
+
+  assign srv_server_o = walk_held_q ? srv_rdata.held : srv_rdata.newest;
 
   // ==========================================================================
   // Span starts
   // ==========================================================================
 
   // A ROB starts a span when its server differs from the one below it. The
-  // write of ROB r compares its new server with the entries r-1 and r+1 read
-  // just before, so the flops always match the table.
+  // write of ROB r compares its new server with the newest values of r-1 and
+  // r+1 read just before, so the newest starts always match the table. The
+  // walk sees the starts of the version in use, copied at each switch.
+  logic [Robs-1:0] span_newest_q;
   logic [Robs-1:0] span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      span_q <= Robs'(1);
-    end else if (srv_op_write) begin
-      if (op_rob != '0) begin
-        span_q[op_rob] <= (left_q != new_server);
+      span_newest_q <= Robs'(1);
+      span_q        <= Robs'(1);
+    end else begin
+      if (srv_op_write) begin
+        if (op_rob != '0) begin
+          span_newest_q[op_rob] <= (left_q != new_server);
+        end
+        if (32'(op_rob) < Robs - 1) begin
+          span_newest_q[op_rob+1'b1] <= (srv_rdata.newest != new_server);
+        end
       end
-      if (32'(op_rob) < Robs - 1) begin
-        span_q[op_rob+1'b1] <= (srv_rdata != new_server);
+      if (switch_now) begin
+        span_q <= span_newest_q;
       end
     end
   end
@@ -468,7 +536,7 @@ module lrb_robreq_regs
 
   // Offset of the last span start below each 64-ROB word, by a prefix over
   // the words. It takes two register stages and settles two cycles after a
-  // write, while the walk is still held.
+  // switch, while the walk is still held.
   logic [RobWords-1:0]      word_has;
   logic [RobWords-1:0][5:0] word_last;
   logic [RobWords-1:0][5:0] prev_start_q;
@@ -552,9 +620,26 @@ module lrb_robreq_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_q[0])
   else $error("lrb_robreq_regs: ROB 0 does not start a span");
 
-  a_server_write_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) srv_op_write |-> walk_idle_i)
-  else $error("lrb_robreq_regs: server table written during a walk");
+  a_switch_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      switch_now |-> (walk_idle_i && (state_q == T_IDLE)))
+  else $error("lrb_robreq_regs: server table version switched during a walk");
+
+  a_pending_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_any_q |-> walk_hold_o)
+  else $error("lrb_robreq_regs: walk free to start with server writes pending");
+
+  // Every window access is answered within five cycles once the clear pass
+  // is over, whatever the walk does
+  a_answer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (win_valid_i && !clear_q) |-> ##[1:5] rsp_valid_q)
+  else $error("lrb_robreq_regs: window access not answered within five cycles");
+
+  a_answer_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (win_valid_i && clear_q) |-> ##[1:MapEntries+6] rsp_valid_q)
+  else $error("lrb_robreq_regs: window access not answered after the clear pass");
 
   a_lookup_not_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) map_rd_i |-> !map_busy_o)
