@@ -248,18 +248,18 @@ module lrb_robreq_regs
   // Table accesses
   // ==========================================================================
 
-  logic                map_op;
-  logic                srv_op;
-  logic                srv_op_write;
-  logic [    MapW-1:0] map_rdata     [2];
-  srv_entry_t          srv_rdata;
-  logic [   ROB_W-1:0] op_rob;
-  logic [   ROB_W-1:0] srv_op_rob;
-  logic [SERVER_W-1:0] new_server;
-  srv_entry_t          new_srv_entry;
-  srv_entry_t          mid_q;
-  map_entry_t          new_entry;
-  logic [    Robs-1:0] pending_q;
+  logic                      map_op;
+  logic                      srv_op;
+  logic                      srv_op_write;
+  logic       [    MapW-1:0] map_rdata     [2];
+  srv_entry_t                srv_rdata;
+  logic       [   ROB_W-1:0] op_rob;
+  logic       [   ROB_W-1:0] srv_op_rob;
+  logic       [SERVER_W-1:0] new_server;
+  srv_entry_t                new_srv_entry;
+  srv_entry_t                mid_q;
+  map_entry_t                new_entry;
+  logic       [    Robs-1:0] pending_q;
 
   assign op_rob = ROB_W'(op_index_q);
   assign new_server = table_data_q[SERVER_W-1:0];
@@ -357,8 +357,8 @@ module lrb_robreq_regs
   // version in use together, once the walk is idle, and new events wait for
   // that switch. The walk is held two more cycles while the span prefix
   // settles.
-  logic                    pending_any_q;
-  logic                    switch_now;
+  logic                              pending_any_q;
+  logic                              switch_now;
   logic [$clog2(SettleCycles+1)-1:0] settle_q;
 
   assign switch_now = pending_any_q && walk_idle_i && (state_q == T_IDLE);
@@ -452,12 +452,12 @@ module lrb_robreq_regs
   // Server table
   // ==========================================================================
 
-  logic               srv_en;
-  logic               srv_we;
-  logic [  ROB_W-1:0] srv_addr;
-  srv_entry_t         srv_wdata;
-  logic               walk_read;
-  logic               walk_held_q;
+  logic                   srv_en;
+  logic                   srv_we;
+  logic       [ROB_W-1:0] srv_addr;
+  srv_entry_t             srv_wdata;
+  logic                   walk_read;
+  logic                   walk_held_q;
 
   assign srv_busy_o = clear_q || srv_op;
   assign walk_read  = srv_rd_i && !srv_busy_o;
