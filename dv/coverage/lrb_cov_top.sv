@@ -223,7 +223,7 @@ module lrb_cov_top
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     asm_rpt.valid && asm_rpt.evt.window_drop && back_due_seen_q[asm_rpt.link]);
 
-  // A server table write waits for the walk while the request stream is held
+  // Server table write pending while a held request stream holds the walk
   if (CFG.robreq) begin : g_req
     cover_server_write_stalled :
     cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -272,6 +272,7 @@ package lrb_tb_req_pkg;
     bit cut_ok;
     int server_versions[$];
     tb_req_list_t cands[$];
+    int cand_versions[$];
     tb_req_t seen[$];
   endclass
 
@@ -305,6 +306,11 @@ package lrb_tb_req_pkg;
     logic [31:0] map_write_value[int unsigned][$];
     int unsigned server_snap[$][ROB_LIMIT];
     int version;
+
+    // Events take server table versions in record order, so no event may use
+    // a version older than one that an earlier event was seen to use
+    int version_floor;
+    longint unsigned floor_raises = 0;
 
     // Latency of first requests, checked while the limit is not zero
     longint unsigned latency_limit = 0;
@@ -346,6 +352,7 @@ package lrb_tb_req_pkg;
       server_snap.delete();
       server_snap.push_back('{default: 0});
       version = 0;
+      version_floor = 0;
       pending.delete();
       flushing = 1'b0;
     endfunction
@@ -500,9 +507,17 @@ package lrb_tb_req_pkg;
       return 1'b1;
     endfunction
 
-    function void add_cand(req_event ev, tb_req_list_t list);
-      foreach (ev.cands[i]) if (same_list(ev.cands[i], list)) return;
+    // A list given by several versions keeps the oldest, and -1 stands for
+    // the list of a disabled builder, which says nothing of the version
+    function void add_cand(req_event ev, tb_req_list_t list, int from_version);
+      foreach (ev.cands[i]) begin
+        if (same_list(ev.cands[i], list)) begin
+          if (from_version < ev.cand_versions[i]) ev.cand_versions[i] = from_version;
+          return;
+        end
+      end
       ev.cands.push_back(list);
+      ev.cand_versions.push_back(from_version);
     endfunction
 
     function void predict(req_event ev);
@@ -512,10 +527,11 @@ package lrb_tb_req_pkg;
       logic [31:0] choices[$][$];
       int unsigned combos;
       ev.cands.delete();
+      ev.cand_versions.delete();
       if (ev.loose) return;
       if (!ev.enabled || ev.maybe_disabled) begin
         tb_req_list_t none;
-        add_cand(ev, none);
+        add_cand(ev, none, -1);
         if (!ev.enabled && !ev.maybe_disabled) return;
       end
       space = rob_space(rob_space_reg);
@@ -550,7 +566,8 @@ package lrb_tb_req_pkg;
             rest /= choices[a].size();
           end
           add_cand(ev, split_requests(
-                   robs, server_snap[ev.server_versions[v]], ev.l1id, ev.node, ev.handle, ev.lrs));
+                   robs, server_snap[ev.server_versions[v]], ev.l1id, ev.node, ev.handle, ev.lrs),
+                   ev.server_versions[v]);
         end
       end
     endfunction
@@ -600,6 +617,38 @@ package lrb_tb_req_pkg;
       ev = pending.pop_front();
       if (ev.seen.size() > 0) events_with_requests++;
       note_span_errors(ev);
+      raise_floor(ev);
+    endfunction
+
+    // The oldest version that explains a retired event becomes the floor of
+    // the events behind it
+    function void raise_floor(req_event ev);
+      int used;
+      if (ev.loose || ev.cut_ok) return;
+      used = -1;
+      foreach (ev.cands[i]) begin
+        if (ev.cand_versions[i] < 0 || !same_list(ev.seen, ev.cands[i])) continue;
+        if (used < 0 || ev.cand_versions[i] < used) used = ev.cand_versions[i];
+      end
+      if (used <= version_floor) return;
+      version_floor = used;
+      floor_raises++;
+      foreach (pending[p]) begin
+        int kept[$];
+        if (pending[p].loose) continue;
+        foreach (pending[p].server_versions[v]) begin
+          if (pending[p].server_versions[v] >= version_floor)
+            kept.push_back(pending[p].server_versions[v]);
+        end
+        if (kept.size() == pending[p].server_versions.size()) continue;
+        model.check(kept.size() > 0, $sformatf(
+                    "L1ID 0x%08h has no server table version at or after %0d",
+                    pending[p].l1id,
+                    version_floor
+                    ));
+        pending[p].server_versions = kept;
+        predict(pending[p]);
+      end
     endfunction
 
     // SPAN_ERR follows from the pieces actually sent, taken from the

@@ -510,8 +510,7 @@ task automatic test_req_backpressure();
   $display("tb: %0d records out, %0d requests accepted while held", model.emitted,
            req_model.requests_seen);
 
-  // A map write completes while the builder is held. A server table write
-  // waits until no event is being split.
+  // Map and server table writes both complete while the builder is held
   begin
     longint unsigned start;
     start = cycle;
@@ -528,7 +527,7 @@ task automatic test_req_backpressure();
     end
   join_none
   repeat (3000) @(posedge clk);
-  tb_check(!server_written, "server table write completed while an event was held in its split");
+  tb_check(server_written, "server table write still open with the builder held");
   for (int phase = 0; phase < 6; phase++) begin
     u_req_sink.ready_pct = $urandom_range(60, 5);
     repeat (3000) @(posedge clk);

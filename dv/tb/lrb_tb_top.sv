@@ -998,6 +998,7 @@ module lrb_tb_top;
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
+  `include "lrb_tb_regbound_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1015,12 +1016,14 @@ module lrb_tb_top;
     req_model = new(model, CFG);
     model.record_hook = req_model;
     if (is_req_test(test_name)) run_req_test(test_name);
+    else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);
 `else
     if (is_csr_test(test_name)) run_csr_test(test_name);
+    else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);

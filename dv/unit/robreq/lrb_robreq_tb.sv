@@ -895,10 +895,12 @@ module lrb_robreq_tb
 
   // Throughput at the rate of the requirements
   task automatic test_throughput(input int events);
-    link_sel_t sel;
-    longint    start;
-    longint    total_requests;
-    longint    next_arrival;
+    link_sel_t   sel;
+    longint      start;
+    longint      total_requests;
+    longint      next_arrival;
+    int unsigned traffic_seed;
+    traffic_seed = rnd() | 1;
     wait_clear();
     load_map_random(13, 24);
     layout_even(12);
@@ -910,6 +912,10 @@ module lrb_robreq_tb
     p_rec = 100;
     p_req_ready = 100;
     rec_stall_cycles = 0;
+
+    // The traffic restarts from a seed drawn before the tables were loaded,
+    // so it does not move with the wait states of the table writes
+    rng_state = traffic_seed;
     start = cycle;
     next_arrival = cycle;
     for (int n = 0; n < events; n++) begin
