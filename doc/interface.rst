@@ -1218,18 +1218,29 @@ the merging, fills the input queue and then holds the record stream.
 ------------------------------
 
 Software reads and writes both tables through ``TABLE_ADDR`` and
-``TABLE_DATA`` (section 13.1). The tables can be written while records flow,
-with the outcomes below.
+``TABLE_DATA`` (section 13.1). A table access takes the table port ahead of
+the lookups, so it completes within the wait states of section 13.2 whatever
+the record and request streams do. The tables can be written while records
+flow, with the outcomes below.
 
 * A write to the RoI map replaces the entry in both copies in one cycle. An
   RoI word looked up before that cycle uses the old entry, and one looked up
   after it the new entry, so one record can see both. The order of a map
   write against the lookups of a record in flight is free.
-* A write to the server table waits until no event is being split into
-  requests, and is then applied between two events. Every event therefore
-  uses one version of the server table. The APB transfer is held with PREADY
-  low while it waits, which lasts as long as the request stream holds the
-  builder.
+* A write to the server table completes at once and goes to a pending
+  version of the table. Each entry holds the value of the version in use
+  beside its newest value. Events are split into requests with the version
+  in use, and a ``TABLE_DATA`` read returns the newest value. When no event
+  is being split, every pending write becomes part of the version in use in
+  one cycle. From the first pending write until two cycles after that switch
+  the builder starts splitting no new event.
+* Every event therefore uses one version of the server table, and events use
+  versions in the order of their records. An event whose record ends (its
+  last beat is accepted) after a server table write completes uses that
+  write. An event whose first request was presented before the write started
+  uses the version before it. Between the two the order is free.
+* A request stream held off by ``req_tready_i`` delays the switch, and with
+  it the next event, but never the APB transfer.
 * A register write (``ROB_SPACE``, ``ROI_LIMIT``, ``LINK_SEL[k]``) takes
   effect for the RoI words mapped after it, and its order against a record in
   flight is free. ``REQ_CTRL.ENABLE`` is sampled when the builder takes the
@@ -1371,7 +1382,8 @@ below.
        (section 9.8)
    * - An APB write to the server table while an event is split into
        requests
-     - The write waits and is applied between two events (section 9.8)
+     - The write completes, and the event keeps the version it started
+       with. The write applies from the next event (section 9.8)
    * - An APB read of a table and a lookup in the same cycle
      - The read goes first and the lookup waits one cycle
    * - A weight or credit change during dispatch
@@ -1402,9 +1414,10 @@ Reserved bits read zero and ignore writes. An access to an unmapped address,
 or with ``paddr[1:0]`` not zero, completes with PSLVERR, and a write to a
 read-only register is ignored. Writes complete in the first access cycle.
 Reads hold PREADY low for one cycle (one wait state), except in the request
-builder window and the per-node counters (section 15.2). A transfer that
-starts while the registers are still in reset is held with PREADY low until
-they leave it (two cycles after ``rst_ni`` rises) and is then performed.
+builder window and the per-node counters. The bound of every access is given
+in section 13.2. A transfer that starts while the registers are still in
+reset is held with PREADY low until they leave it (two cycles after
+``rst_ni`` rises) and is then performed.
 Counters are 32 bits and wrap. The per-node counters are cleared by a flush
 and every other counter survives it. The register map is listed below.
 
@@ -1642,9 +1655,8 @@ The registers of the request builder sit in the window 0x3000 to 0x3FFF. An
 access to the window completes when the builder answers it, one or more
 cycles after the access starts. A register access is answered in the next
 cycle. A ``TABLE_DATA`` access is answered when the table access is done,
-which takes a few cycles, and longer while the clear pass runs or, for a
-server table write, until the builder is between two events (section 9.8).
-Window registers are not datapath registers, so they can be accessed while
+which takes a few cycles, and after the end of the clear pass when it
+starts during the pass (section 13.2). Window registers are not datapath registers, so they can be accessed while
 the datapath is in reset. In RoIB-D every access to the window completes with
 PSLVERR. The registers are listed below.
 
@@ -1702,6 +1714,69 @@ uses bits 10:0 of it. Bits that an entry does not hold are not stored and
 read zero. ``LINK_SEL[k]`` exists for the configured links only. An access
 to any other offset of the window, or with ``paddr[1:0]`` not zero,
 completes with PSLVERR.
+
+13.2 Wait states
+----------------
+
+Wait states are the access cycles of a transfer in which PREADY is low,
+counted from its first access cycle. Every bound below holds whatever the
+link inputs and the record, request, monitor and decision streams do. No
+register access waits on a stream. A flush started by ``CTRL.FLUSH`` waits
+for the packets on the outputs, but its write completes at once, and the end
+of the flush is seen in ``STATUS.FLUSH_DONE``. The bounds are listed below,
+with n the node count (256 at full size).
+
+.. list-table:: Wait states per access
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Access
+     - Wait states
+     - Worst case
+   * - Write of any register outside the request builder window, including
+       ``CTRL`` (also with FLUSH), ``EPOCH``, ``NODE_CFG[n]``,
+       ``NODE_REVIVE``, ``LOG_POP`` and the per-node counters
+     - 0
+     - Every write
+   * - Read of any register outside the request builder window and the
+       per-node counters, including the datapath registers, ``NODE_CFG[n]``,
+       ``NODE_STAT[n]``, the link and block counters and the error log
+       registers
+     - 1
+     - Every read. A datapath register read while the datapath is in reset
+       completes with PSLVERR after the same wait state
+   * - Per-node counter read, clearing pass ended
+     - 4 to n + 4
+     - In every cycle of the wait, the counter group of the read receives an
+       increment for a node that holds a deferred increment in that group
+       (section 15.2)
+   * - Per-node counter read set up before the clearing pass has ended
+     - Ends at most 3n + 8 cycles after the first active cycle of the
+       datapath
+     - The read waits for the pass, then as above
+   * - Window register other than ``TABLE_DATA``, and any access to an
+       unmapped window offset
+     - 2
+     - Every access. In RoIB-D every window access completes with PSLVERR
+       after 2 wait states
+   * - ``TABLE_DATA`` write, RoI map
+     - 3
+     - Every write
+   * - ``TABLE_DATA`` read, RoI map or server table
+     - 4
+     - Every read
+   * - ``TABLE_DATA`` write, server table
+     - 6
+     - Every write. The write reads the entry and both neighbours before it
+       writes, so the span starts can be updated
+   * - ``TABLE_DATA`` access set up during the table clear pass
+     - At most 4,100
+     - Set up in the first cycle after the registers leave reset. The access
+       waits for the end of the 4,096-cycle pass (section 9.9)
+
+A transfer set up while the registers are in reset waits in addition until
+they leave it (section 13). The table accesses take the table port ahead of
+the lookups of the request builder, which then wait (section 12).
 
 14 Error log
 ============
@@ -2017,9 +2092,18 @@ datapath becoming active, n being the node count.
 
 APB reads of the per-node counters hold PREADY low until the pass has ended
 in every group. A read then takes at least four wait states, and at most
-n + 4 under any event traffic (260 at full size). A read that starts before
-the pass has ended, such as one in the first cycle after either reset, ends
-at most 3n + 8 cycles after the first cycle in which the datapath is active.
+n + 4 under any event traffic (260 at full size). A read waits one cycle for
+each update that keeps its slot, and every such update empties one node, so
+the longest wait needs a held update on every node of the group read and one
+update per cycle for those nodes while the read waits. The pass holds the
+first update of every node reported while it runs, so it leaves exactly that
+state when every node is reported once during the pass.
+
+A read that starts before the pass has ended, such as one in the first cycle
+after either reset, ends at most 3n + 8 cycles after the first cycle in which
+the datapath is active. This adds the longest pass to the longest read. The
+pass is longest when every node is reported twice in a row while it runs,
+and it then leaves no held update behind, so the bound is not reached.
 A read returns the counter with every event reported up to the cycle of its
 setup phase, and may include events reported while it waits. Writes to the
 per-node counters complete in their first access cycle and are ignored.

@@ -629,7 +629,8 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
      - ``cover_fragment_behind_last``
      - ``top_seq_behind_last``
      - 1
-   * - A server table write waits for the walk while the request stream is held
+   * - A server table write pending while the walk holds an event under a
+       held request stream
      - ``cover_server_write_stalled``
      - ``top_req_table_writes``
      - 2,620
@@ -643,3 +644,53 @@ runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
 The 36 Verilator builds took 99.9 minutes in all, the longest being the
 RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
 minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
+
+3 Register wait states
+======================
+
+The wait states of interface specification section 13.2 are measured in the
+tests below. The APB BFM times every transfer from its first access cycle,
+and a test fails when a transfer exceeds its bound. The case of each test
+and the worst figures seen are listed below (``make test``).
+
+.. list-table:: Register wait state tests
+   :header-rows: 1
+   :widths: 22 38 22 18
+
+   * - Test
+     - Case
+     - Worst seen
+     - Bound
+   * - ``top_regbound_tables`` (RoIB-R)
+     - Request stream held for 100,000 cycles with records in flight. The
+       server spans of the first and last piece of every record owed
+       requests are written, map entries in use are written, and both
+       tables are read back. After the release every request is checked
+       against the reference model with its table version
+     - Server write 6, server read 4, map write 3, map read 4, window
+       register 2
+     - 6, 4, 3, 4, 2
+   * - ``top_regbound_node_read`` (RoIB-D)
+     - Every node reported during the clearing pass after a flush, then a
+       counter read under one report per cycle for the other 255 nodes, at
+       24 offsets of the read against the reports
+     - 256
+     - 260
+   * - ``top_regbound_clear`` (RoIB-R)
+     - Counter read in the first active cycle after a pin reset and after a
+       flush, with every node reported twice in a row during the pass.
+       ``TABLE_DATA`` in the table clear pass after a pin reset
+     - Read ended 506 cycles after the first active cycle. Map read 4,090,
+       server write 4,092
+     - 776 cycles, 4,100
+   * - ``top_regbound_held`` (RoIB-D)
+     - Record, monitor and decision streams held with records in flight,
+       every register group accessed, ``CTRL.FLUSH`` written
+     - Reads 1, writes 0, counter reads 4
+     - 1, 0, 260
+
+Two faults were planted in a copy of ``lrb_robreq_regs``: the walk reading
+the newest server entry instead of the one in use, and the version switch
+made without waiting for the walk, with its assertion taken out. The
+reference model failed ``top_regbound_tables`` on each (``make test`` on the
+copy).
