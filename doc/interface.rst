@@ -1656,8 +1656,8 @@ access to the window completes when the builder answers it, one or more
 cycles after the access starts. A register access is answered in the next
 cycle. A ``TABLE_DATA`` access is answered when the table access is done,
 which takes a few cycles, and after the end of the clear pass when it
-starts during the pass (section 13.2). Window registers are not datapath registers, so they can be accessed while
-the datapath is in reset. In RoIB-D every access to the window completes with
+starts during the pass (section 13.2). Window registers are not datapath
+registers, so they can be accessed while the datapath is in reset. In RoIB-D every access to the window completes with
 PSLVERR. The registers are listed below.
 
 .. list-table:: Request builder registers
@@ -1734,13 +1734,13 @@ with n the node count (256 at full size).
      - Wait states
      - Worst case
    * - Write of any register outside the request builder window, including
-       ``CTRL`` (also with FLUSH), ``EPOCH``, ``NODE_CFG[n]``,
-       ``NODE_REVIVE``, ``LOG_POP`` and the per-node counters
+       ``CTRL`` (also with FLUSH), ``EPOCH``, ``NODE_CFG``, ``NODE_REVIVE``,
+       ``LOG_POP`` and the per-node counters
      - 0
      - Every write
    * - Read of any register outside the request builder window and the
-       per-node counters, including the datapath registers, ``NODE_CFG[n]``,
-       ``NODE_STAT[n]``, the link and block counters and the error log
+       per-node counters, including the datapath registers, ``NODE_CFG``,
+       ``NODE_STAT``, the link and block counters and the error log
        registers
      - 1
      - Every read. A datapath register read while the datapath is in reset
@@ -1748,8 +1748,7 @@ with n the node count (256 at full size).
    * - Per-node counter read, clearing pass ended
      - 4 to n + 4
      - In every cycle of the wait, the counter group of the read receives an
-       increment for a node that holds a deferred increment in that group
-       (section 15.2)
+       update for a node that has a held update in that group (section 15.2)
    * - Per-node counter read set up before the clearing pass has ended
      - Ends at most 3n + 8 cycles after the first active cycle of the
        datapath
@@ -2101,9 +2100,9 @@ state when every node is reported once during the pass.
 
 A read that starts before the pass has ended, such as one in the first cycle
 after either reset, ends at most 3n + 8 cycles after the first cycle in which
-the datapath is active. This adds the longest pass to the longest read. The
-pass is longest when every node is reported twice in a row while it runs,
-and it then leaves no held update behind, so the bound is not reached.
+the datapath is active. This adds the longest pass to the longest read and
+is not tight. The pass is longest when every node is reported twice in a row
+while it runs, and it then leaves no held update behind for the read.
 A read returns the counter with every event reported up to the cycle of its
 setup phase, and may include events reported while it waits. Writes to the
 per-node counters complete in their first access cycle and are ignored.

@@ -7,7 +7,7 @@
 // Bounds
 // ============================================================================
 
-// Wait states of interface specification section 13, table of wait states
+// Bounds in wait states, n + 4 for a counter read
 localparam int unsigned WAIT_WRITE = 0;
 localparam int unsigned WAIT_READ = 1;
 localparam int unsigned WAIT_WINDOW_REG = 2;
