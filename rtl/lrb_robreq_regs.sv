@@ -258,6 +258,7 @@ module lrb_robreq_regs
   logic       [SERVER_W-1:0] new_server;
   srv_entry_t                new_srv_entry;
   srv_entry_t                mid_q;
+  logic                      mid_pending_q;
   map_entry_t                new_entry;
   logic       [    Robs-1:0] pending_q;
 
@@ -288,7 +289,7 @@ module lrb_robreq_regs
   // use, a later one only replaces the newest
   always_comb begin
     new_srv_entry.newest = new_server;
-    new_srv_entry.held   = pending_q[op_rob] ? mid_q.held : mid_q.newest;
+    new_srv_entry.held   = mid_pending_q ? mid_q.held : mid_q.newest;
   end
 
   assign table_done = (state_q == T_MAP_DATA) || (state_q == T_SRV_DATA) ||
@@ -310,12 +311,13 @@ module lrb_robreq_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= T_IDLE;
-      op_write_q  <= 1'b0;
-      op_server_q <= 1'b0;
-      op_index_q  <= '0;
-      left_q      <= '0;
-      mid_q       <= '0;
+      state_q       <= T_IDLE;
+      op_write_q    <= 1'b0;
+      op_server_q   <= 1'b0;
+      op_index_q    <= '0;
+      left_q        <= '0;
+      mid_q         <= '0;
+      mid_pending_q <= 1'b0;
     end else begin
       case (state_q)
         T_IDLE: begin
@@ -340,8 +342,9 @@ module lrb_robreq_regs
           left_q  <= srv_rdata.newest;
         end
         T_SRV_RIGHT: begin
-          state_q <= T_SRV_WRITE;
-          mid_q   <= srv_rdata;
+          state_q       <= T_SRV_WRITE;
+          mid_q         <= srv_rdata;
+          mid_pending_q <= pending_q[op_rob];
         end
         default: state_q <= T_IDLE;
       endcase
