@@ -55,14 +55,14 @@ endfunction
 // ============================================================================
 
 // Decision of an unknown handle, counted in DISC_UNKNOWN of its node
-function automatic void unknown_for_node(int unsigned node, int unsigned serial);
+task automatic unknown_for_node(int unsigned node, int unsigned serial);
   dec_word_t word;
   word = '0;
   word.l1id = 32'hB0DE_0000 + serial;
   word.handle = HANDLE_W'(CFG.handles - 1);
   word.node = NODE_W'(node);
   u_farm.send_decision(word);
-endfunction
+endtask
 
 task automatic wait_decisions_in();
   while (u_farm.pending_count() > 0 || dec_in_tvalid === 1'b1) @(posedge clk);
