@@ -999,6 +999,7 @@ module lrb_tb_top;
   `include "lrb_tb_req_tests.svh"
 `endif
   `include "lrb_tb_fwd_tests.svh"
+  `include "lrb_tb_regbound_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1016,6 +1017,7 @@ module lrb_tb_top;
     req_model = new(model, CFG);
     model.record_hook = req_model;
     if (is_req_test(test_name)) run_req_test(test_name);
+    else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
@@ -1023,6 +1025,7 @@ module lrb_tb_top;
     else run_test(test_name);
 `else
     if (is_csr_test(test_name)) run_csr_test(test_name);
+    else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
