@@ -962,65 +962,59 @@ entry of the next run.
 8.3 Overdue events
 ------------------
 
-The table is held in two banks by handle parity. A sweep read takes the even
-and the odd entry of one handle pair in a single table cycle, so the sweep
-visits the entries in handle order two at a time, covering only handles
-already issued. An entry is overdue when
+The table is held in two banks by handle parity. The sweep reads the even and
+the odd entry of one handle pair in a single table cycle and visits the pairs
+in handle order, covering only handles already issued. After the last issued
+pair it starts again at pair 0. An entry is overdue when
 ``(now - dispatch time) mod 4096`` reaches ``OVERDUE`` (1,464 at reset, about
 50 ms), with times in units of 16,384 cycles counted from the datapath
-reset. A sweep read handles at most one entry, the even one if it is
-overdue and otherwise the odd one. When both entries of a pair are overdue,
-the even entry is handled, the sweep reads already behind it are cancelled
-and the sweep starts again at the odd entry, which costs three more table
-cycles.
+reset.
+
+The sweep never waits for an action. When it reads a valid entry that is not
+queued and is either overdue or already marked due, it writes the entry back
+marked due. If the overdue queue has room, the entry is also marked queued
+and its handle enters the queue. Both entries of a pair can be marked and
+queued by one read, the even one first. An entry marked due stays due, so
+the wrap of the age modulo 4096 never hides it. A due entry that finds the
+queue full is queued by a later read of the sweep.
+
+The overdue queue holds 32 entries, each with the handle, node and
+reassignment count of its entry. A forwarded decision on a queued entry
+frees the entry as usual, and its queue entry is dropped without a table
+cycle when it reaches the head. The head of the queue is acted on by a
+retry, which reads the entry again in a table cycle of its own. One retry is
+in flight at a time, so a retry enters at most once every three cycles. The
+entry is acted on as it stands in the retry's check cycle, even if
+``OVERDUE``, ``MAX_REASSIGN`` or the mode changed after it was queued.
 
 The table pipeline takes one operation per cycle. An allocation always goes
-first. A pending retry (below) goes next, then a decision, then the sweep.
-To keep the sweep moving under a flood of decisions it keeps a lag count,
-which rises by one in each cycle in which the sweep was ready but a decision
-entered, and falls by one, not below zero, in each cycle in which the sweep
-entered. While the lag is 256 the sweep goes ahead of a decision. In every
-cycle that a retry or the sweep takes ahead of a decision, TREADY on the
-decision input is low. The sweep is ready when a handle has been issued, no
-reassignment is pending, no flush is under way and the output FIFO has room. A retry is ready under the same conditions,
-with the dispatcher's candidates fresh and room for a notice.
+first. The sweep keeps a lag count, which rises by two in each cycle in which
+the sweep was ready but a retry or a decision entered, and falls by one, not
+below zero, in each cycle in which the sweep entered. While the lag is below
+512, a retry or a decision goes ahead of the sweep, and while it is 512 or
+more the sweep goes first. When a retry and a decision both wait, they take
+the cycle in turn. In every cycle that the sweep or a retry takes ahead of a
+decision, TREADY on the decision input is low. The sweep is ready when a
+handle has been issued and no flush is under way. A retry is ready when the
+head of the queue holds a live entry, no retry is in flight, no flush is
+under way and the output FIFO has room. In reassign mode it also needs the
+dispatcher's candidates fresh and room for a notice.
 
-The pass times that follow from these rules are listed below.
-
-.. list-table:: Sweep pass time
-   :header-rows: 1
-
-   * - Load on the table
-     - Pass over N issued handles
-   * - Decisions and records at one million per second each, nothing
-       overdue
-     - N / 2 (rounded up) plus one cycle per decision and per allocation,
-       8,226 cycles or 17.1 us at N = 16,384 (``decide_sweep_pass`` in
-       ``make test``)
-   * - Decision input valid in every cycle
-     - At most N + 256 cycles, plus one cycle per allocation and 16 cycles
-       per reassignment in the pass while the notice buffer has room
-
-A pair whose two entries are both overdue when it is read adds three cycles
-to these figures.
-
-In reassign mode an overdue entry is deferred. The sweep reads already behind
-it are cancelled, the sweep stops and records wait until its retry, which
-reads the entry again. In the retry's check cycle the new node is chosen, the
-eligible node of lowest load other than the entry's own, ties to the lowest
-number, and that node is charged its credit in the same cycle. A node
-disabled, dead or at its credit limit in that cycle is never chosen. The
-candidates come from the selection pipeline of section 7, so a node that
-became eligible within the selection latency before the check cycle is not yet
-seen, and the entry can then be forced although that node is eligible. The old
-node's credit is returned, with a miss, one cycle later, so for one cycle the
-event holds a credit on both nodes. The entry's generation is incremented, its
-dispatch time restarts, the reassignment counts against ``MAX_REASSIGN`` and a
-reassignment notice for the new node enters a two-entry buffer in the cycle
-after the charge. The sweep then continues with the next handle. A deferred
-entry is moved or forced at its retry even if ``OVERDUE`` was raised
-meanwhile, and a retry finds nothing to do if a decision freed the entry
-first.
+Records wait while the queue holds an entry in reassign mode. In the retry's
+check cycle the new node is chosen, the eligible node of lowest load other
+than the entry's own, ties to the lowest number, and that node is charged its
+credit in the same cycle. A node disabled, dead or at its credit limit in
+that cycle is never chosen. The candidates come from the selection pipeline
+of section 7, so a node that became eligible within the selection latency
+before the check cycle is not yet seen, and the entry can then be forced
+although that node is eligible. The old node's credit is returned, with a
+miss, one cycle later, so for one cycle the event holds a credit on both
+nodes. The entry's generation is incremented, its dispatch time restarts,
+its due and queued marks are cleared, the reassignment counts against
+``MAX_REASSIGN`` and a reassignment notice for the new node enters a
+two-entry buffer in the cycle after the charge. If the candidates are no
+longer fresh in the check cycle, nothing is changed and the same entry is
+retried.
 
 If no other node is eligible at the retry, or after ``MAX_REASSIGN``
 reassignments (2 at reset), or in force-accept mode, a forced accept is
@@ -1036,11 +1030,36 @@ a revival clears it too.
 The new node and the test for another eligible node use the dispatcher's
 state in the retry's check cycle. That state counts records already picked
 but not yet presented and notices not yet presented. A notice waits in its
-buffer while the record stream is held, and the retries wait with it because
-they need room for a notice. A forced accept leaves on the decision stream,
-which a held record stream does not stop. It is therefore not ordered
-against the notices and records around it, and it can declare a node dead
-before a record picked for that node is presented (section 7).
+buffer while the record stream is held, and the retries in reassign mode wait
+with it because they need room for a notice. The sweep goes on meanwhile. A
+forced accept leaves on the decision stream, which a held record stream does
+not stop. It is therefore not ordered against the notices and records around
+it, and it can declare a node dead before a record picked for that node is
+presented (section 7).
+
+The pass times that follow from these rules are listed below. A pass is
+timed from one read of pair 0 by the sweep to the next.
+
+.. list-table:: Sweep pass time
+   :header-rows: 1
+
+   * - Load on the table
+     - Pass over N issued handles
+   * - Decisions and records at one million per second each, nothing
+       overdue
+     - N / 2 (rounded up) plus one cycle per decision and per allocation,
+       8,226 cycles or 17.1 us at N = 16,384 (``decide_sweep_pass`` in
+       ``make test``)
+   * - Any mix of decisions (input valid in every cycle), retries, held
+       notices and held outputs
+     - At most 3N / 4 + 257 cycles plus one cycle per allocation. At
+       N = 16,384 with allocations at most once every six cycles (section
+       7) this is 15,058 cycles or 31.4 us
+
+The requirement is a pass of at most 16,320 cycles (34 us). Because a pass
+is shorter than one time unit, the sweep reads every entry at every age, so
+an entry at ``OVERDUE`` 4,095 is marked due in the first pass after its age
+reaches 4,095.
 
 8.4 Bounds
 ----------
@@ -1049,6 +1068,18 @@ Decisions outstanding are bounded by the number of entries and by the sum of
 the nodes' credit limits. The reset default of three credits allows 768.
 Software raises the credits to use the table: 16,384 outstanding at 1 MHz
 needs 64 per node.
+
+An overdue entry is marked due at most one pass after its age reaches
+``OVERDUE``. With the decision output and the notice buffer taking beats, a
+retry enters within 16 cycles of the previous one, so a full queue empties
+within 512 cycles, far less than a pass. A due entry that finds the queue
+full therefore waits one more pass for each 32 actions taken ahead of it. An
+overdue entry is acted on within ``(1 + floor(A / 32)) x 16,320 + 512``
+cycles after its age reaches ``OVERDUE``, where A is the number of other
+entries reassigned or forced in that time. Every cycle in which the retries
+wait for room in the output FIFO or the notice buffer, or for a flush, adds
+one cycle to the bound. An overdue entry is acted on once. It can meet a
+decision at any point, and section 12 gives the outcome.
 
 9 Request stream
 ================
@@ -1350,17 +1381,19 @@ below.
        that link
      - The order is free. Either order is judged by the rules of section 5.3
        (section 4.5)
-   * - A decision and the sweep on one entry
-     - Applied in pipeline order. If the decision is first it is forwarded and
-       the sweep finds the entry free. If the sweep reassigns first, the
-       decision is stale
+   * - A decision and the sweep or a retry on one entry
+     - Applied in pipeline order. If the decision is first it is forwarded,
+       the sweep finds the entry free and a queue entry of it is dropped. The
+       sweep's marks never change a decision's outcome. If a retry reassigns
+       first the decision is stale, and if it forces first the decision is a
+       duplicate
    * - A decision on one entry and a sweep read of the other entry of its
        pair
      - Applied in pipeline order. Each sees the entry as left by the
        operations ahead of it
    * - Both entries of a pair overdue in one sweep read
-     - The even entry is handled first and the odd one by the next read
-       (section 8.3)
+     - Both are marked in that read and queued, the even one first (section
+       8.3)
    * - A decision and an allocation of one entry
      - The allocation is first only if the entry was free, so the decision
        is a duplicate or stale
@@ -1388,8 +1421,8 @@ below.
    * - A reassignment and a record pick
      - Never in one cycle. The record waits
    * - A decision, a retry and the sweep wanting one table cycle
-     - The retry goes first, the sweep only while its lag is 256, and
-       otherwise the decision (section 8.3)
+     - The sweep goes first while its lag is 512 or more. Otherwise the retry
+       and the decision take such cycles in turn (section 8.3)
    * - A reassignment and a change of the new node's enable or credit limit
      - A change made before the cycle in which the node is charged keeps the
        node from being chosen. A later change takes no credit back
