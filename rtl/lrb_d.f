@@ -28,6 +28,7 @@ rtl/lrb_record.sv
 rtl/lrb_cost_table.sv
 rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
+rtl/lrb_decide_queue.sv
 rtl/lrb_decide_sweep.sv
 rtl/lrb_decide.sv
 rtl/lrb_throttle.sv

@@ -52,17 +52,31 @@ module lrb_decide
   localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned NoticeDepth = 2;
+  localparam int unsigned QueueDepth = 32;
   localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned ClockWidth = DEC_TIME_SHIFT + DEC_TIME_W;
   localparam int unsigned ReassignWidth = 4;
-  localparam int unsigned SweepLagLimit = 256;
+  localparam int unsigned SweepLagLimit = 512;
+
+  // Stages of the dispatcher's selection tree, as lrb_dispatch counts them.
+  // A credit returned by a retry reaches its candidates this many cycles
+  // after the next retry could first issue.
+  localparam int unsigned NodeLevels = (CFG.nodes > 1) ? $clog2(CFG.nodes) : 1;
+  localparam int unsigned SettleCycles = (NodeLevels + 1) / 2;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
 
   typedef logic [HANDLE_W-1:0] handle_t;
   typedef logic [HANDLE_W:0] count_t;
+  typedef logic [BankAddrWidth-1:0] pair_t;
 
+  // Due and queued are kept in the entry, so an overdue entry is never lost
+  // while the queue is full and never queued twice.
   typedef struct packed {
     logic                     valid;
+    logic                     queued;
+    logic                     due;
     logic [ReassignWidth-1:0] reassigns;
     logic [DEC_TIME_W-1:0]    stamp;
     logic [EPOCH_W-1:0]       epoch;
@@ -73,7 +87,12 @@ module lrb_decide
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
-  // The sweep shares the pipeline with allocations and decisions.
+  typedef struct packed {
+    logic [NODE_W-1:0]        node;
+    logic [ReassignWidth-1:0] reassigns;
+  } queued_t;
+
+  // Retries are sweep operations on a single entry
   typedef enum logic [1:0] {
     OP_ALLOC  = 2'd0,
     OP_DECIDE = 2'd1,
@@ -91,12 +110,9 @@ module lrb_decide
     RES_FORCE      = 3'd7
   } result_e;
 
-  // A sweep read covers the even and odd entry of a handle pair, from its
-  // start handle on and below the fresh counter.
   typedef struct packed {
     op_kind_e              kind;
     logic                  retry;
-    logic                  kill;
     logic                  unknown;
     logic [1:0]            banks;
     handle_t               handle;
@@ -107,12 +123,13 @@ module lrb_decide
     logic [DECISION_W-1:0] decision;
   } op_t;
 
+  // One entry per bank, so that a sweep read writes back both of its pair
   typedef struct packed {
     op_kind_e              kind;
     result_e               result;
-    logic                  we;
+    logic [1:0]            we;
     handle_t               handle;
-    entry_t                entry;
+    entry_t [1:0]          entry;
     logic [NODE_W-1:0]     old_node;
     logic [L1ID_W-1:0]     word_l1id;
     logic [NODE_W-1:0]     word_node;
@@ -150,42 +167,48 @@ module lrb_decide
   // Accept
   // ===========================================================================
 
-  logic                          dec_take;
-  logic                          out_room;
-  logic      [OutCountWidth-1:0] out_count;
-  logic      [              1:0] in_flight;
-  dec_word_t                     dec_in;
+  logic                            dec_take;
+  logic                            out_room;
+  logic      [  OutCountWidth-1:0] out_count;
+  logic      [                1:0] in_flight;
+  dec_word_t                       dec_in;
 
-  logic                          sweep_issue;
-  logic                          retry_issue;
-  logic                          retry_pending;
-  handle_t                       retry_handle;
-  handle_t                       issue_handle;
-  logic                          dec_hold;
-  logic                          defer;
-  logic                          restart;
-  handle_t                       act_handle;
-  count_t                        restart_next;
-  logic                          notice_room;
-  logic      [              1:0] issue_banks;
-  handle_t                       odd_issue;
+  logic                            sweep_issue;
+  logic                            retry_issue;
+  logic                            retry_busy;
+  logic                            retry_done;
+  logic                            retry_redo;
+  handle_t                         issue_handle;
+  logic                            dec_hold;
+  logic                            notice_room;
+  logic                            pass_start;
+  logic      [                1:0] issue_banks;
+  handle_t                         odd_issue;
 
-  logic                          read_valid_q;
-  op_t                           read_q;
-  logic                          check_valid_q;
-  op_t                           check_q;
-  logic                          write_valid_q;
-  write_t                        write_q;
+  logic                            head_valid;
+  logic                            head_live;
+  handle_t                         head_handle;
+  queued_t                         head_data;
+  logic                            head_pop;
+  logic      [QueueCountWidth-1:0] queue_free;
+  logic      [    SettleWidth-1:0] settle_q;
+
+  logic                            read_valid_q;
+  op_t                             read_q;
+  logic                            check_valid_q;
+  op_t                             check_q;
+  logic                            write_valid_q;
+  write_t                          write_q;
 
   assign dec_in = dec_word_t'(dec_in_tdata_i);
 
-  // Every decision or sweep in the pipeline may still need an output entry.
-  assign in_flight = 2'(read_valid_q && (read_q.kind != OP_ALLOC)) +
-      2'(check_valid_q && (check_q.kind != OP_ALLOC)) +
-      2'(write_valid_q && (write_q.kind != OP_ALLOC));
+  // Every decision or retry in the pipeline may still need an output entry
+  assign in_flight = 2'(read_valid_q && ((read_q.kind == OP_DECIDE) || read_q.retry)) +
+      2'(check_valid_q && ((check_q.kind == OP_DECIDE) || check_q.retry)) +
+      2'(write_valid_q && ((write_q.kind == OP_DECIDE) || (write_q.result == RES_FORCE)));
   assign out_room = (32'(out_count) + 32'(in_flight)) < OutDepth;
 
-  // Allocations win the pipeline entry, as they come at most once a record.
+  // Allocations win the pipeline entry, as they come at most once a record
   assign dec_in_tready_o = !quiesce_i && !alloc_take && out_room && !dec_hold;
   assign dec_take = dec_in_tvalid_i && dec_in_tready_o;
 
@@ -198,20 +221,20 @@ module lrb_decide
       .out_room_i      (out_room),
       .alloc_take_i    (alloc_take),
       .dec_valid_i     (dec_in_tvalid_i),
+      .dec_take_i      (dec_take),
       .fresh_i         (fresh_q),
-      .reassign_ready_i(reassign_ready_i),
+      .mode_force_i    (cfg_i.mode == MODE_FORCE),
+      .reassign_ready_i(reassign_ready_i && (settle_q == '0)),
       .notice_room_i   (notice_room),
-      .defer_i         (defer),
-      .restart_i       (restart),
-      .restart_handle_i(act_handle),
-      .restart_next_i  (restart_next),
-      .retry_done_i    (check_valid_q && check_q.retry),
+      .head_live_i     (head_live),
+      .head_handle_i   (head_handle),
+      .retry_done_i    (retry_done || retry_redo),
       .dec_hold_o      (dec_hold),
       .sweep_issue_o   (sweep_issue),
       .retry_issue_o   (retry_issue),
+      .retry_busy_o    (retry_busy),
       .issue_handle_o  (issue_handle),
-      .retry_pending_o (retry_pending),
-      .retry_handle_o  (retry_handle)
+      .pass_start_o    (pass_start)
   );
 
   // A retry reads its own entry alone
@@ -220,7 +243,7 @@ module lrb_decide
     if (retry_issue) begin
       issue_banks = issue_handle[0] ? 2'b10 : 2'b01;
     end else begin
-      issue_banks = {count_t'(odd_issue) < fresh_q, !issue_handle[0]};
+      issue_banks = {count_t'(odd_issue) < fresh_q, 1'b1};
     end
   end
 
@@ -236,7 +259,6 @@ module lrb_decide
     if (alloc_take) begin
       read_q.kind     <= OP_ALLOC;
       read_q.retry    <= 1'b0;
-      read_q.kill     <= 1'b0;
       read_q.unknown  <= 1'b0;
       read_q.banks    <= '0;
       read_q.handle   <= alloc_handle;
@@ -248,7 +270,6 @@ module lrb_decide
     end else if (dec_take) begin
       read_q.kind     <= OP_DECIDE;
       read_q.retry    <= 1'b0;
-      read_q.kill     <= 1'b0;
       read_q.unknown  <= (count_t'(dec_in.handle) >= fresh_q);
       read_q.banks    <= dec_in.handle[0] ? 2'b10 : 2'b01;
       read_q.handle   <= dec_in.handle;
@@ -260,7 +281,6 @@ module lrb_decide
     end else begin
       read_q.kind     <= OP_SWEEP;
       read_q.retry    <= retry_issue;
-      read_q.kill     <= restart;
       read_q.unknown  <= 1'b0;
       read_q.banks    <= issue_banks;
       read_q.handle   <= issue_handle;
@@ -272,20 +292,18 @@ module lrb_decide
     end
   end
 
-  assign reassign_req_o = retry_pending;
-
   // ===========================================================================
   // Table read
   // ===========================================================================
 
-  logic                     table_re;
-  logic                     even_re;
-  logic                     odd_re;
-  logic [BankAddrWidth-1:0] table_raddr;
-  logic [   EntryWidth-1:0] even_rdata;
-  logic [   EntryWidth-1:0] odd_rdata;
-  logic                     table_we;
-  logic [BankAddrWidth-1:0] table_waddr;
+  logic                   table_re;
+  logic                   even_re;
+  logic                   odd_re;
+  pair_t                  table_raddr;
+  logic  [EntryWidth-1:0] even_rdata;
+  logic  [EntryWidth-1:0] odd_rdata;
+  logic  [           1:0] table_we;
+  pair_t                  table_waddr;
 
   // Entries are banked by handle parity, so that one sweep read takes a
   // pair. Handles at or above the fresh counter were never written since
@@ -293,18 +311,18 @@ module lrb_decide
   assign table_re    = read_valid_q && (read_q.kind != OP_ALLOC) && !read_q.unknown;
   assign even_re     = table_re && read_q.banks[0];
   assign odd_re      = table_re && read_q.banks[1];
-  assign table_raddr = BankAddrWidth'(read_q.handle >> 1);
-  assign table_we    = write_valid_q && write_q.we;
-  assign table_waddr = BankAddrWidth'(write_q.handle >> 1);
+  assign table_raddr = pair_t'(read_q.handle >> 1);
+  assign table_we    = write_valid_q ? write_q.we : 2'b00;
+  assign table_waddr = pair_t'(write_q.handle >> 1);
 
   lrb_ram_1r1w #(
       .DEPTH(BankDepth),
       .WIDTH(EntryWidth)
   ) u_table_even (
       .clk_i  (clk_i),
-      .we_i   (table_we && !write_q.handle[0]),
+      .we_i   (table_we[0]),
       .waddr_i(table_waddr),
-      .wdata_i(write_q.entry),
+      .wdata_i(write_q.entry[0]),
       .re_i   (even_re),
       .raddr_i(table_raddr),
       .rdata_o(even_rdata)
@@ -315,9 +333,9 @@ module lrb_decide
       .WIDTH(EntryWidth)
   ) u_table_odd (
       .clk_i  (clk_i),
-      .we_i   (table_we && write_q.handle[0]),
+      .we_i   (table_we[1]),
       .waddr_i(table_waddr),
-      .wdata_i(write_q.entry),
+      .wdata_i(write_q.entry[1]),
       .re_i   (odd_re),
       .raddr_i(table_raddr),
       .rdata_o(odd_rdata)
@@ -333,8 +351,7 @@ module lrb_decide
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      check_q      <= read_q;
-      check_q.kill <= read_q.kill || (restart && (read_q.kind == OP_SWEEP));
+      check_q <= read_q;
     end
   end
 
@@ -343,33 +360,32 @@ module lrb_decide
   // ===========================================================================
 
   logic    [   ClockWidth-1:0] clock_q;
-  logic                        last_valid_q;
-  handle_t                     last_handle_q;
-  entry_t                      last_entry_q;
-  handle_t                     even_handle;
-  handle_t                     odd_handle;
+  logic    [              1:0] last_valid_q;
+  pair_t                       last_pair_q       [2];
+  entry_t                      last_entry_q      [2];
+  pair_t                       check_pair;
   entry_t                      even_entry;
   entry_t                      odd_entry;
+  logic    [   DEC_TIME_W-1:0] now;
   logic    [   DEC_TIME_W-1:0] even_age;
   logic    [   DEC_TIME_W-1:0] odd_age;
-  logic                        even_due;
-  logic                        odd_due;
-  logic                        act_odd;
   logic                        sweeping;
-  entry_t                      own_entry;
-  logic                        even_move;
-  logic                        odd_move;
+  logic                        even_mark;
+  logic                        odd_mark;
+  logic                        even_push;
+  logic                        odd_push;
+  entry_t                      even_marked;
+  entry_t                      odd_marked;
   entry_t                      current;
   entry_t                      updated;
   result_e                     result;
   logic                        match_key;
-  logic    [   DEC_TIME_W-1:0] now;
-  logic                        overdue;
-  logic                        want_move;
-  logic                        sweep_defer;
+  logic                        retry_check;
   logic                        retry_live_q;
+  handle_t                     retry_handle_q;
   logic    [       NODE_W-1:0] retry_node_q;
   logic    [ReassignWidth-1:0] retry_reassigns_q;
+  logic                        kill;
   logic                        retry_gone;
   logic                        retry_live;
   logic                        retry_want_move;
@@ -378,7 +394,7 @@ module lrb_decide
   logic    [       NODE_W-1:0] target;
   logic                        move;
   logic                        force_accept;
-  logic                        write_entry;
+  logic                        write_own;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,107 +404,111 @@ module lrb_decide
     end
   end
 
-  // The read missed the writes of the two operations ahead: the one now
-  // writing and the one that wrote in the read cycle.
-  assign even_handle = {check_q.handle[HANDLE_W-1:1], 1'b0};
-  assign odd_handle  = {check_q.handle[HANDLE_W-1:1], 1'b1};
+  // The read missed the writes of the two operations ahead, in each bank:
+  // the one now writing and the one that wrote in the read cycle.
+  assign check_pair = pair_t'(check_q.handle >> 1);
 
   always_comb begin
-    if (write_valid_q && write_q.we && (write_q.handle == even_handle)) begin
-      even_entry = write_q.entry;
-    end else if (last_valid_q && (last_handle_q == even_handle)) begin
-      even_entry = last_entry_q;
+    if (write_valid_q && write_q.we[0] && (table_waddr == check_pair)) begin
+      even_entry = write_q.entry[0];
+    end else if (last_valid_q[0] && (last_pair_q[0] == check_pair)) begin
+      even_entry = last_entry_q[0];
     end else begin
       even_entry = entry_t'(even_rdata);
     end
 
-    if (write_valid_q && write_q.we && (write_q.handle == odd_handle)) begin
-      odd_entry = write_q.entry;
-    end else if (last_valid_q && (last_handle_q == odd_handle)) begin
-      odd_entry = last_entry_q;
+    if (write_valid_q && write_q.we[1] && (table_waddr == check_pair)) begin
+      odd_entry = write_q.entry[1];
+    end else if (last_valid_q[1] && (last_pair_q[1] == check_pair)) begin
+      odd_entry = last_entry_q[1];
     end else begin
       odd_entry = entry_t'(odd_rdata);
     end
   end
 
-  // Overdue test of both entries of a sweep read. The sweep acts on the
-  // first overdue entry, and every other operation on its own handle.
+  // Overdue test of both entries of a sweep read. An entry already due
+  // stays due whatever its age, so the age wrap cannot hide it.
   assign now = clock_q[ClockWidth-1:DEC_TIME_SHIFT];
   assign even_age = now - even_entry.stamp;
   assign odd_age = now - odd_entry.stamp;
-  assign even_due = check_q.banks[0] && even_entry.valid && (even_age >= cfg_i.overdue);
-  assign odd_due = check_q.banks[1] && odd_entry.valid && (odd_age >= cfg_i.overdue);
+  assign sweeping = check_valid_q && (check_q.kind == OP_SWEEP) && !check_q.retry;
+  assign even_mark = sweeping && check_q.banks[0] && even_entry.valid && !even_entry.queued &&
+      (even_entry.due || (even_age >= cfg_i.overdue));
+  assign odd_mark = sweeping && check_q.banks[1] && odd_entry.valid && !odd_entry.queued &&
+      (odd_entry.due || (odd_age >= cfg_i.overdue));
+  assign even_push = even_mark && (queue_free != '0);
+  assign odd_push = odd_mark && (queue_free > QueueCountWidth'(even_push));
 
-  // Decisions are judged on their own entry, selected by a flop, so that the
-  // overdue tests stay out of the decision checks.
-  assign sweeping = (check_q.kind == OP_SWEEP) && !check_q.retry;
-  assign act_odd = sweeping ? !even_due : check_q.handle[0];
-  assign act_handle = {check_q.handle[HANDLE_W-1:1], act_odd};
+  always_comb begin
+    even_marked        = even_entry;
+    even_marked.due    = 1'b1;
+    even_marked.queued = even_push;
+    odd_marked         = odd_entry;
+    odd_marked.due     = 1'b1;
+    odd_marked.queued  = odd_push;
+  end
 
-  // The handle after the acted one, with the pair increment formed ahead
-  assign restart_next = act_odd ? count_t'({check_q.handle[HANDLE_W-1:1], 1'b0}) + count_t'(2) :
-      count_t'(odd_handle);
-  assign own_entry = check_q.handle[0] ? odd_entry : even_entry;
-  assign current = sweeping ? (even_due ? even_entry : odd_entry) : own_entry;
+  assign current = check_q.handle[0] ? odd_entry : even_entry;
+  assign match_key = (current.l1id == check_q.l1id) && (current.gen == check_q.gen) &&
+      (current.epoch == check_q.epoch);
 
-  assign match_key = (own_entry.l1id == check_q.l1id) && (own_entry.gen == check_q.gen) &&
-      (own_entry.epoch == check_q.epoch);
-
-  assign overdue = (check_q.kind == OP_SWEEP) && !check_q.retry && !check_q.kill &&
-      (even_due || odd_due);
-  // Both halves are judged before the select, which comes late from the
-  // overdue tests
-  assign even_move = (cfg_i.mode == MODE_REASSIGN) && (even_entry.reassigns < cfg_i.max_reassign);
-  assign odd_move = (cfg_i.mode == MODE_REASSIGN) && (odd_entry.reassigns < cfg_i.max_reassign);
-  assign want_move = act_odd ? odd_move : even_move;
-  assign sweep_defer = overdue && want_move;
-
-  // A deferred entry keeps its node and reassignment count in flops, so the
-  // retry decides its move from flops and the dispatcher charges the new node
-  // in the same cycle as it is checked. Only a forwarded decision can change
-  // the entry while the retry waits, and that frees it.
-  assign retry_gone = table_we && (write_q.handle == retry_handle) && !write_q.entry.valid;
+  // The retry decides its move from flops only: the queue head taken at
+  // issue and a compare with the write stage. The dispatcher charges the
+  // new node in this same cycle, so the table read stays off that path.
+  assign retry_check = check_valid_q && check_q.retry;
+  assign kill = write_valid_q && (write_q.result == RES_FORWARD);
+  assign retry_gone = kill && (write_q.handle == retry_handle_q);
   assign retry_live = retry_live_q && !retry_gone;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_live_q      <= 1'b0;
+      retry_handle_q    <= '0;
       retry_node_q      <= '0;
       retry_reassigns_q <= '0;
-    end else if (check_valid_q && sweep_defer) begin
-      retry_live_q      <= 1'b1;
-      retry_node_q      <= current.node;
-      retry_reassigns_q <= current.reassigns;
+    end else if (retry_issue) begin
+      retry_live_q      <= !(kill && (write_q.handle == head_handle));
+      retry_handle_q    <= head_handle;
+      retry_node_q      <= head_data.node;
+      retry_reassigns_q <= head_data.reassigns;
     end else if (retry_gone) begin
       retry_live_q <= 1'b0;
     end
   end
 
-  // The lowest eligible node other than the entry's own. Only a retried
-  // entry may use the candidates, because only then are record picks held
-  // off and the view known to be fresh.
+  // The lowest eligible node other than the entry's own. Record picks are
+  // held off while the queue holds an entry, so the view is fresh.
   assign retry_want_move = (cfg_i.mode == MODE_REASSIGN) &&
       (retry_reassigns_q < cfg_i.max_reassign);
   assign best_other = reassign_best_valid_i && (reassign_best_i != retry_node_q);
   assign second_other = reassign_second_valid_i && (reassign_second_i != retry_node_q);
   assign target = best_other ? reassign_best_i : reassign_second_i;
 
-  assign move = check_q.retry && retry_live && retry_want_move && reassign_ready_i &&
-      (best_other || second_other);
-  assign defer = check_valid_q && (sweep_defer ||
-      (check_q.retry && retry_live && retry_want_move && !reassign_ready_i));
+  assign retry_redo = retry_check && retry_live && retry_want_move &&
+      !(reassign_ready_i && notice_room);
+  assign move = retry_check && retry_live && retry_want_move && reassign_ready_i &&
+      notice_room && (best_other || second_other);
+  assign force_accept = retry_check && retry_live && !move && !retry_redo;
+  assign retry_done = retry_check && !retry_redo;
 
-  // When both entries of a pair are overdue the even one is handled first
-  // and the sweep starts again at the odd one, cancelling its reads behind.
-  assign restart = defer || (check_valid_q && overdue && even_due && odd_due);
-  assign force_accept = (overdue && !want_move) ||
-      (check_q.retry && retry_live && !move && !(retry_want_move && !reassign_ready_i));
+  // The next retry waits until the candidates have seen this one's credits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (move || force_accept) begin
+      settle_q <= SettleWidth'(SettleCycles);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
 
   always_comb begin
     updated = current;
     result  = RES_NONE;
     if (check_q.kind == OP_ALLOC) begin
       updated.valid     = 1'b1;
+      updated.queued    = 1'b0;
+      updated.due       = 1'b0;
       updated.reassigns = '0;
       updated.stamp     = now;
       updated.epoch     = check_q.epoch;
@@ -498,35 +518,41 @@ module lrb_decide
     end else if (check_q.kind == OP_SWEEP) begin
       if (move) begin
         result            = RES_REASSIGN;
+        updated.queued    = 1'b0;
+        updated.due       = 1'b0;
         updated.reassigns = current.reassigns + 1'b1;
         updated.stamp     = now;
         updated.gen       = current.gen + 1'b1;
         updated.node      = target;
       end else if (force_accept) begin
-        result        = RES_FORCE;
-        updated.valid = 1'b0;
+        result         = RES_FORCE;
+        updated.valid  = 1'b0;
+        updated.queued = 1'b0;
+        updated.due    = 1'b0;
       end
     end else if (check_q.unknown) begin
       result = RES_UNKNOWN;
-    end else if (!own_entry.valid) begin
+    end else if (!current.valid) begin
       result = RES_DUPLICATE;
     end else if (!match_key) begin
       result = RES_STALE;
-    end else if (own_entry.node != check_q.node) begin
+    end else if (current.node != check_q.node) begin
       result = RES_WRONG_NODE;
     end else begin
-      result        = RES_FORWARD;
-      updated.valid = 1'b0;
+      result         = RES_FORWARD;
+      updated.valid  = 1'b0;
+      updated.queued = 1'b0;
+      updated.due    = 1'b0;
     end
   end
 
-  assign write_entry = (check_q.kind == OP_ALLOC) || (result == RES_FORWARD) ||
+  assign write_own = (check_q.kind == OP_ALLOC) || (result == RES_FORWARD) ||
       (result == RES_REASSIGN) || (result == RES_FORCE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
-      last_valid_q  <= 1'b0;
+      last_valid_q  <= '0;
     end else begin
       write_valid_q <= check_valid_q;
       last_valid_q  <= table_we;
@@ -537,19 +563,67 @@ module lrb_decide
     if (check_valid_q) begin
       write_q.kind      <= check_q.kind;
       write_q.result    <= result;
-      write_q.we        <= write_entry;
-      write_q.handle    <= act_handle;
-      write_q.entry     <= updated;
+      write_q.handle    <= check_q.handle;
       write_q.old_node  <= current.node;
       write_q.word_l1id <= check_q.l1id;
       write_q.word_node <= check_q.node;
       write_q.decision  <= (result == RES_FORCE) ? DECISION_W'(1) : check_q.decision;
+      if (sweeping) begin
+        write_q.we       <= {odd_mark, even_mark};
+        write_q.entry[0] <= even_marked;
+        write_q.entry[1] <= odd_marked;
+      end else begin
+        write_q.we       <= check_q.handle[0] ? {write_own, 1'b0} : {1'b0, write_own};
+        write_q.entry[0] <= updated;
+        write_q.entry[1] <= updated;
+      end
     end
-    if (table_we) begin
-      last_handle_q <= write_q.handle;
-      last_entry_q  <= write_q.entry;
+    for (int b = 0; b < 2; b++) begin
+      if (table_we[b]) begin
+        last_pair_q[b]  <= table_waddr;
+        last_entry_q[b] <= write_q.entry[b];
+      end
     end
   end
+
+  // ===========================================================================
+  // Overdue queue
+  // ===========================================================================
+
+  logic    [1:0] queue_push;
+  handle_t [1:0] queue_push_handle;
+  queued_t [1:0] queue_push_data;
+
+  assign queue_push           = {odd_push, even_push};
+  assign queue_push_handle[0] = {check_q.handle[HANDLE_W-1:1], 1'b0};
+  assign queue_push_handle[1] = {check_q.handle[HANDLE_W-1:1], 1'b1};
+  assign queue_push_data[0]   = '{node: even_entry.node, reassigns: even_entry.reassigns};
+  assign queue_push_data[1]   = '{node: odd_entry.node, reassigns: odd_entry.reassigns};
+
+  // A dead head leaves without a table cycle, unless its retry is in flight
+  assign head_pop             = retry_done || (head_valid && !head_live && !retry_busy);
+
+  lrb_decide_queue #(
+      .DEPTH (QueueDepth),
+      .data_t(queued_t)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (queue_push),
+      .push_handle_i(queue_push_handle),
+      .push_data_i  (queue_push_data),
+      .kill_i       (kill),
+      .kill_handle_i(write_q.handle),
+      .head_valid_o (head_valid),
+      .head_live_o  (head_live),
+      .head_handle_o(head_handle),
+      .head_data_o  (head_data),
+      .pop_i        (head_pop),
+      .free_o       (queue_free)
+  );
+
+  // Records wait while an entry may still be moved
+  assign reassign_req_o = head_live && (cfg_i.mode == MODE_REASSIGN);
 
   // ===========================================================================
   // Forward and free
@@ -564,6 +638,9 @@ module lrb_decide
   logic      out_pop_valid;
   dec_word_t out_head;
   logic      out_held_q;
+  entry_t    acted;
+
+  assign acted              = write_q.entry[write_q.handle[0]];
 
   assign forward            = write_valid_q && (write_q.result == RES_FORWARD);
   assign forced             = write_valid_q && (write_q.result == RES_FORCE);
@@ -582,12 +659,12 @@ module lrb_decide
   always_comb begin
     out_word          = '0;
     out_word.forced   = forced;
-    out_word.epoch    = write_q.entry.epoch;
+    out_word.epoch    = acted.epoch;
     out_word.decision = write_q.decision;
-    out_word.gen      = write_q.entry.gen;
-    out_word.node     = write_q.entry.node;
+    out_word.gen      = acted.gen;
+    out_word.node     = acted.node;
     out_word.handle   = write_q.handle;
-    out_word.l1id     = write_q.entry.l1id;
+    out_word.l1id     = acted.l1id;
   end
 
   assign out_push = forward || forced;
@@ -648,11 +725,11 @@ module lrb_decide
       rpt_o.l1id = write_q.word_l1id;
       rpt_o.node = write_q.word_node;
     end else begin
-      rpt_o.l1id = write_q.entry.l1id;
+      rpt_o.l1id = acted.l1id;
       rpt_o.node = write_q.old_node;
     end
     if (reassigned) begin
-      rpt_o.new_node = write_q.entry.node;
+      rpt_o.new_node = acted.node;
     end
   end
 
@@ -666,11 +743,11 @@ module lrb_decide
 
   always_comb begin
     notice_word        = '0;
-    notice_word.l1id   = write_q.entry.l1id;
+    notice_word.l1id   = acted.l1id;
     notice_word.handle = write_q.handle;
-    notice_word.gen    = write_q.entry.gen;
-    notice_word.epoch  = write_q.entry.epoch;
-    notice_word.node   = write_q.entry.node;
+    notice_word.gen    = acted.gen;
+    notice_word.epoch  = acted.epoch;
+    notice_word.node   = acted.node;
   end
 
   // Room is checked when the retry enters, and it is the only notice in flight.
@@ -698,7 +775,11 @@ module lrb_decide
 
   // Read only by the assertions, and the forced bit of an input word is ignored
   logic unused_checks;
-  assign unused_checks = out_push_ready ^ dec_in.forced ^ (^notice_count);
+  assign unused_checks = out_push_ready ^ dec_in.forced ^ (^notice_count) ^ pass_start;
+
+  // Outputs take the fields of the acted entry, not its flags or time
+  logic unused_acted;
+  assign unused_acted = ^{acted.valid, acted.queued, acted.due, acted.reassigns, acted.stamp};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -738,26 +819,22 @@ module lrb_decide
       rst_ni
   ) |-> ($past(
       move_valid_o
-  ) == evt_o.reassigned) && (!evt_o.reassigned || (write_q.entry.node == $past(
+  ) == evt_o.reassigned) && (!evt_o.reassigned || (acted.node == $past(
       move_node_o
   ))))
   else $error("lrb_decide: reassignment without its move, or to another node");
 
   a_move_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      move_valid_o |-> (move_node_o != current.node) && notice_push_ready)
+      move_valid_o |-> (move_node_o != retry_node_q) && notice_push_ready)
   else $error("lrb_decide: reassignment to its own node %0d or without notice room", move_node_o);
 
   a_retry_snapshot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_valid_q && check_q.retry && retry_live |-> current.valid &&
-      (current.node == retry_node_q) && (current.reassigns == retry_reassigns_q))
+      retry_check && retry_live |-> current.valid && current.queued && current.due &&
+      (check_q.handle == retry_handle_q) && (current.node == retry_node_q) &&
+      (current.reassigns == retry_reassigns_q))
   else $error("lrb_decide: retry of handle %0d found its entry changed", check_q.handle);
-
-  a_kill_sweep_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(defer && check_q.kill) && !(check_valid_q && check_q.retry && check_q.kill))
-  else $error("lrb_decide: cancelled read deferred or retried");
 
   // Shadow of the entries in use: every allocation is closed exactly once,
   // by a forwarded decision or a forced accept.
@@ -825,15 +902,64 @@ module lrb_decide
       (read_q.banks == (read_q.handle[0] ? 2'b10 : 2'b01)) || (read_q.kind == OP_ALLOC))
   else $error("lrb_decide: single read of handle %0d covers the wrong bank", read_q.handle);
 
-  a_sweep_acts_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_valid_q && overdue |-> check_q.banks[act_odd])
-  else $error("lrb_decide: sweep acted on handle %0d outside its read", act_handle);
-
   a_write_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_we |-> (count_t'(write_q.handle) < fresh_q))
-  else $error("lrb_decide: table write of handle %0d, never issued", write_q.handle);
+      (!table_we[0] || (count_t'({write_q.handle[HANDLE_W-1:1], 1'b0}) < fresh_q)) &&
+      (!table_we[1] || (count_t'({write_q.handle[HANDLE_W-1:1], 1'b1}) < fresh_q)))
+  else $error("lrb_decide: table write of pair %0d, never issued", write_q.handle >> 1);
+
+  a_sweep_marks_own_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (even_mark || odd_mark) |-> ((check_q.banks & {odd_mark, even_mark}) == {odd_mark, even_mark}))
+  else $error("lrb_decide: sweep marked pair %0d outside its read", check_pair);
+
+  // Shadow of the queued entries: each overdue entry is queued once and
+  // acted on once, and only a queued entry is reassigned or forced.
+  logic queued_q[Handles];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < int'(Handles); h++) begin
+        queued_q[h] <= 1'b0;
+      end
+    end else begin
+      if (forward || forced || reassigned) begin
+        queued_q[AddrWidth'(write_q.handle)] <= 1'b0;
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (queue_push[b]) begin
+          queued_q[AddrWidth'(queue_push_handle[b])] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // An entry moved in the write stage may be queued again at once
+  logic [1:0] queued_before;
+
+  for (genvar b = 0; b < 2; b++) begin : g_queued_before
+    assign queued_before[b] = queued_q[AddrWidth'(queue_push_handle[b])] &&
+        !((forward || forced || reassigned) && (write_q.handle == queue_push_handle[b]));
+  end
+
+  a_queue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_push & queued_before) == 2'b00)
+  else $error("lrb_decide: pair %0d queued while already queued", check_pair);
+
+  a_act_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (forced || reassigned) |-> queued_q[AddrWidth'(write_q.handle)])
+  else $error("lrb_decide: handle %0d forced or moved without being queued", write_q.handle);
+
+  a_retry_acts_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (move || force_accept) |-> queued_q[AddrWidth'(retry_handle_q)])
+  else $error("lrb_decide: retry of handle %0d, not queued", retry_handle_q);
+
+  a_redo_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retry_redo |-> !move && !force_accept && !head_pop)
+  else $error("lrb_decide: retry of handle %0d acted while redone", retry_handle_q);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ rtl/lrb_fifo.sv
 rtl/lrb_cost_table.sv
 rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
+rtl/lrb_decide_queue.sv
 rtl/lrb_decide_sweep.sv
 rtl/lrb_decide.sv
 dv/unit/decide/lrb_decide_tb.sv

@@ -41,6 +41,11 @@ module lrb_decide_sweep_tb
     bit [63:0] value;
   } plan_t;
 
+  typedef struct {
+    int at;
+    int value;
+  } setting_t;
+
   // ===========================================================================
   // Clock, reset and units
   // ===========================================================================
@@ -232,6 +237,8 @@ module lrb_decide_sweep_tb
   bit                  exact_pick = 1'b1;
   int                  last_config = 0;
   bit           [31:0] next_l1id = 32'h100;
+  setting_t            overdue_history     [      $];
+  int                  last_return = -1000;
 
   function automatic void model_reset();
     for (int h = 0; h < Handles; h++) begin
@@ -265,6 +272,12 @@ module lrb_decide_sweep_tb
     return (m_free.size() > 0) ? m_free[0] : -1;
   endfunction
 
+  // The candidates lag a forwarded decision's credit return by the
+  // selection latency, so a choice is judged only once it has settled.
+  function automatic bit settled();
+    return cycle - last_return > Latency + 3;
+  endfunction
+
   function automatic bit eligible(input int n);
     return node_cfg[n].enable && alive[n] && (outstanding[n] < int'(node_cfg[n].credit));
   endfunction
@@ -292,10 +305,28 @@ module lrb_decide_sweep_tb
     end
   endfunction
 
+  // Time units from reset, not wrapped, rounded down
+  function automatic longint unit_count(input longint at);
+    longint since;
+    since = at - reset_cycle;
+    return (since >= 0) ? since / Unit : -((-since + Unit - 1) / Unit);
+  endfunction
+
+  // An entry may be acted on once its age has reached the lowest OVERDUE in
+  // force since its dispatch, because a due entry stays due.
   function automatic bit overdue_by_now(input int h, input int at);
-    int age;
-    age = (coarse(at) - coarse(ent[h].stamp_cycle) + 4096) % 4096;
-    return age >= int'(cfg.overdue);
+    int lowest;
+    lowest = int'(cfg.overdue);
+    foreach (overdue_history[i]) begin
+      if ((overdue_history[i].at >= ent[h].stamp_cycle) ||
+          ((i + 1 < overdue_history.size()) &&
+           (overdue_history[i+1].at > ent[h].stamp_cycle))) begin
+        if (overdue_history[i].value < lowest) begin
+          lowest = overdue_history[i].value;
+        end
+      end
+    end
+    return unit_count(at) - unit_count(ent[h].stamp_cycle) >= longint'(lowest);
   endfunction
 
   function automatic void free_entry(input int h);
@@ -348,6 +379,7 @@ module lrb_decide_sweep_tb
       check(ret_valid && !ret_miss && (int'(ret_node) == ent[h].node),
             "credit return of a forwarded decision");
       misses[ent[h].node] = 0;
+      last_return = cycle;
       free_entry(h);
     end
   endtask
@@ -395,7 +427,7 @@ module lrb_decide_sweep_tb
       sweep_result[h]  = RES_REASSIGNED;
     end else begin
       if ((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)) &&
-          exact_pick && (cycle - last_config > 64)) begin
+          exact_pick && (cycle - last_config > 64) && settled()) begin
         check(target < 0, $sformatf(
               "handle %0d forced with node %0d eligible for a reassignment", h, target));
       end
@@ -480,7 +512,7 @@ module lrb_decide_sweep_tb
         int h;
         int old;
         int target;
-        h = int'(u_decide.retry_handle);
+        h = int'(u_decide.retry_handle_q);
         old = ent[h].node;
         target = lowest_other(old);
         check(ent[h].valid && (move_handle < 0), $sformatf("move of handle %0d, not in use", h));
@@ -493,7 +525,7 @@ module lrb_decide_sweep_tb
               outstanding[move_node],
               node_cfg[move_node].credit
               ));
-        if (exact_pick && (cycle - last_config > 64)) begin
+        if (exact_pick && (cycle - last_config > 64) && settled()) begin
           check(int'(move_node) == target, $sformatf(
                 "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
         end
@@ -680,8 +712,9 @@ module lrb_decide_sweep_tb
 
   task automatic set_config(input dec_mode_e mode, input int overdue, input int max_reassign,
                             input int dead_misses);
-    cfg.mode         <= mode;
-    cfg.overdue      <= 12'(overdue);
+    cfg.mode    <= mode;
+    cfg.overdue <= 12'(overdue);
+    overdue_history.push_back('{cycle + 1, overdue});
     cfg.max_reassign <= 4'(max_reassign);
     cfg.dead_misses  <= 8'(dead_misses);
     last_config = cycle;
@@ -875,8 +908,8 @@ module lrb_decide_sweep_tb
   // Reassignment, the old holder's decision stale and the new one's
   // forwarded, then the limit and a forced accept
   // Every entry falls overdue at once, so both entries of every pair are
-  // due. Each pair costs one read per entry plus the two reads cancelled
-  // behind the even one, two cycles per entry.
+  // due. One read marks both, and with nothing else waiting a forced accept
+  // follows every three cycles.
   task automatic test_pair();
     int kept  [$];
     int taken;
@@ -891,7 +924,7 @@ module lrb_decide_sweep_tb
     wait_boundary(0);
 
     // The sweep may stand anywhere in its pass at the boundary
-    limit = Handles / 2 + 2 * Handles + 16;
+    limit = Handles / 2 + 3 * Handles + 16;
     wait_results(kept, RES_FORCED, 4 * limit, taken);
     check(
         taken <= limit, $sformatf(
@@ -1158,6 +1191,7 @@ module lrb_decide_sweep_tb
     check(!in_ready, "decision input open with the output full");
     out_ready_pct = 30;
     wait_drained(4000);
+    wait_results_count(RES_FORCED, Handles / 2, 4000);
     check(m_used == 2, "entries left after the output resumed");
     check(count[RES_FORCED] == Handles / 2, "forced accepts");
   endtask
@@ -1178,7 +1212,7 @@ module lrb_decide_sweep_tb
           count[RES_REASSIGNED],
           reassign_req
           ));
-    pending = int'(u_decide.retry_handle);
+    pending = int'(u_decide.head_handle);
     check(ent[pending].valid, "pending entry not in use");
 
     // No other node left, and the output filled by forwarded decisions
@@ -1199,6 +1233,16 @@ module lrb_decide_sweep_tb
     wait_drained(1000);
     check(!ent[pending].valid && (handle_result[pending] == RES_FORCED),
           "pending entry not forced once the output had room");
+  endtask
+
+  // Waits until the sweep has reached a count of one result, up to a limit
+  task automatic wait_results_count(input int result, input int wanted, input int limit);
+    int start;
+    start = cycle;
+    while ((count[result] < wanted) && (cycle - start < limit)) begin
+      @(posedge clk);
+    end
+    wait_drained(limit);
   endtask
 
   // Waits until the sweep has closed or moved every listed handle, up to a
@@ -1231,6 +1275,8 @@ module lrb_decide_sweep_tb
     int limit;
     int taken;
     int records;
+    int flood_start;
+    int flood_cycles;
     records = (Handles / 2 < 64) ? Handles / 2 : 64;
     set_config(MODE_REASSIGN, 1, 2, 200);
     set_nodes('1, 8);
@@ -1244,6 +1290,7 @@ module lrb_decide_sweep_tb
       end
     end
     flood = 1'b1;
+    flood_start = cycle;
     wait_cycles(2 * 256 + 100);
     check(count[RES_FORWARD] == (records + 3) / 4, $sformatf(
           "%0d forwarded under the flood, expected %0d", count[RES_FORWARD], (records + 3) / 4));
@@ -1251,7 +1298,7 @@ module lrb_decide_sweep_tb
     // Every kept entry falls overdue at the boundary and moves
     wait_boundary(0);
     records_wanted += 4;
-    limit = 2 * m_fresh + 256 + 4 + 16 * kept.size() + 8;
+    limit = 3 * m_fresh / 4 + 257 + 4 + 16 * kept.size() + 8;
     wait_results(kept, RES_REASSIGNED, limit, taken);
     check(taken < limit, $sformatf(
           "%0d of %0d entries reassigned after %0d cycles of flood",
@@ -1273,7 +1320,7 @@ module lrb_decide_sweep_tb
         kept.push_back(h);
       end
     end
-    limit = 2 * m_fresh + 256 + 8;
+    limit = 3 * m_fresh / 4 + 257 + 16 * kept.size() + 8;
     wait_results(kept, RES_FORCED, limit, taken);
     check(
         taken < limit, $sformatf(
@@ -1281,15 +1328,17 @@ module lrb_decide_sweep_tb
         ));
     forced = taken;
 
-    flood  = 1'b0;
+    flood = 1'b0;
+    flood_cycles = cycle - flood_start;
     wait_drained(1000);
     check(m_used == 0, "entries left after the flood");
     check(
-        (flood_count > Unit) && (count[RES_UNKNOWN] > 0) && (count[RES_DUPLICATE] > 0) &&
+        (flood_count > flood_cycles / 6) && (count[RES_UNKNOWN] > 0) && (count[RES_DUPLICATE] > 0) &&
               (count[RES_STALE] > 0) && (count[RES_WRONG_NODE] > 0),
         $sformatf(
-        "flood of %0d words: %0d unknown, %0d duplicate, %0d stale, %0d wrong node",
+        "flood of %0d words in %0d cycles: %0d unknown, %0d duplicate, %0d stale, %0d wrong node",
         flood_count,
+        flood_cycles,
         count[RES_UNKNOWN],
         count[RES_DUPLICATE],
         count[RES_STALE],
@@ -1435,7 +1484,7 @@ module lrb_decide_sweep_tb
   bit rate_on = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && u_decide.sweep_issue && (u_decide.issue_handle == '0)) begin
+    if (rst_n && u_decide.pass_start) begin
       sweep_starts.push_back(cycle);
     end
   end
