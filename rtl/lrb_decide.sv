@@ -225,7 +225,6 @@ module lrb_decide
       .fresh_i         (fresh_q),
       .mode_force_i    (cfg_i.mode == MODE_FORCE),
       .reassign_ready_i(reassign_ready_i && (settle_q == '0)),
-      .notice_room_i   (notice_room),
       .head_live_i     (head_live),
       .head_handle_i   (head_handle),
       .retry_done_i    (retry_done || retry_redo),
@@ -484,8 +483,10 @@ module lrb_decide
   assign second_other = reassign_second_valid_i && (reassign_second_i != retry_node_q);
   assign target = best_other ? reassign_best_i : reassign_second_i;
 
+  // Stale candidates, or a move with no room for its notice, change
+  // nothing and the same entry is retried
   assign retry_redo = retry_check && retry_live && retry_want_move &&
-      !(reassign_ready_i && notice_room);
+      (!reassign_ready_i || ((best_other || second_other) && !notice_room));
   assign move = retry_check && retry_live && retry_want_move && reassign_ready_i &&
       notice_room && (best_other || second_other);
   assign force_accept = retry_check && retry_live && !move && !retry_redo;
@@ -955,6 +956,40 @@ module lrb_decide
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (move || force_accept) |-> queued_q[AddrWidth'(retry_handle_q)])
   else $error("lrb_decide: retry of handle %0d, not queued", retry_handle_q);
+
+  // A retry that makes no move and no forced accept leaves only an entry
+  // freed by a forwarded decision, never a stranded queued one
+  a_drop_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (retry_done && !move && !force_accept) |->
+      !queued_q[AddrWidth'(retry_handle_q)] || (kill && (write_q.handle == retry_handle_q)))
+  else $error("lrb_decide: retry of queued handle %0d dropped", retry_handle_q);
+
+  // Every queued entry has exactly one live queue entry. An acted entry
+  // leaves the queue in its check cycle and the shadow one cycle later.
+  int queued_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_count <= 0;
+    end else begin
+      queued_count <= queued_count + int'(queue_push[0]) + int'(queue_push[1]) -
+          int'((forward || forced || reassigned) && queued_q[AddrWidth'(write_q.handle)]);
+    end
+  end
+
+  a_queued_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queued_count == $countones(
+      u_queue.live_q
+  ) + int'(forced || reassigned))
+  else
+    $error(
+        "lrb_decide: %0d queued entries, %0d live in the queue",
+        queued_count,
+        $countones(
+            u_queue.live_q
+        )
+    );
 
   a_redo_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

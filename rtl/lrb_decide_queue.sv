@@ -83,6 +83,9 @@ module lrb_decide_queue
           live_q[s] <= 1'b0;
         end
       end
+      if (pop) begin
+        live_q[rd_ptr_q] <= 1'b0;
+      end
       if (push_i[0]) begin
         live_q[wr_ptr_q] <= 1'b1;
       end

@@ -18,7 +18,6 @@ module lrb_decide_sweep
     input  logic [  HANDLE_W:0] fresh_i,
     input  logic                mode_force_i,
     input  logic                reassign_ready_i,
-    input  logic                notice_room_i,
     input  logic                head_live_i,
     input  logic [HANDLE_W-1:0] head_handle_i,
     input  logic                retry_done_i,
@@ -54,8 +53,10 @@ module lrb_decide_sweep
   assign sweep_handle = (next_q < fresh_i) ? handle_t'(next_q) : '0;
   assign sweep_ready = !quiesce_i && (fresh_i != '0);
 
+  // Notice room is tested in the check cycle, so that a forced accept
+  // never waits for the record stream
   assign retry_ready = !quiesce_i && out_room_i && head_live_i && !retry_issued_q &&
-      (mode_force_i || (reassign_ready_i && notice_room_i));
+      (mode_force_i || reassign_ready_i);
 
   // ===========================================================================
   // Table cycle share
