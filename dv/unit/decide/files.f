@@ -14,3 +14,4 @@ dv/unit/decide/lrb_decide_sweep_tb.sv
 dv/unit/decide/lrb_decide_sweep_tb_small.sv
 dv/unit/decide/lrb_decide_sweep_tb_pass.sv
 dv/unit/decide/lrb_decide_sweep_tb_reduced.sv
+dv/unit/decide/lrb_decide_sweep_tb_full.sv

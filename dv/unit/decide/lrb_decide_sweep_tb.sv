@@ -33,7 +33,7 @@ module lrb_decide_sweep_tb
     bit [2:0]  gen;
     bit [1:0]  epoch;
     int        reassigns;
-    int        stamp_cycle;
+    longint    stamp_clock;
   } model_entry_t;
 
   typedef struct {
@@ -42,8 +42,8 @@ module lrb_decide_sweep_tb
   } plan_t;
 
   typedef struct {
-    int at;
-    int value;
+    longint at;
+    int     value;
   } setting_t;
 
   // ===========================================================================
@@ -52,8 +52,11 @@ module lrb_decide_sweep_tb
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   reset_cycle = 0;
+  int cycle = 0;
+  int reset_cycle = 0;
+
+  // Cycles the unit's decision clock was moved ahead of the cycle count
+  longint clock_offset = 0;
 
   always #5 clk = !clk;
 
@@ -205,8 +208,13 @@ module lrb_decide_sweep_tb
   endfunction
 
   // Coarse time of a cycle, counted from the release of reset
+  // The unit's decision clock in a cycle, counted from reset without wrap
+  function automatic longint clock_at(input int at);
+    return longint'(at - reset_cycle) + clock_offset;
+  endfunction
+
   function automatic int coarse(input int at);
-    return ((at - reset_cycle) / Unit) % 4096;
+    return int'((clock_at(at) / Unit) % 4096);
   endfunction
 
   // ===========================================================================
@@ -306,10 +314,8 @@ module lrb_decide_sweep_tb
   endfunction
 
   // Time units from reset, not wrapped, rounded down
-  function automatic longint unit_count(input longint at);
-    longint since;
-    since = at - reset_cycle;
-    return (since >= 0) ? since / Unit : -((-since + Unit - 1) / Unit);
+  function automatic longint unit_count(input longint clock);
+    return clock / Unit;
   endfunction
 
   // An entry may be acted on once its age has reached the lowest OVERDUE in
@@ -318,15 +324,15 @@ module lrb_decide_sweep_tb
     int lowest;
     lowest = int'(cfg.overdue);
     foreach (overdue_history[i]) begin
-      if ((overdue_history[i].at >= ent[h].stamp_cycle) ||
+      if ((overdue_history[i].at >= ent[h].stamp_clock) ||
           ((i + 1 < overdue_history.size()) &&
-           (overdue_history[i+1].at > ent[h].stamp_cycle))) begin
+           (overdue_history[i+1].at > ent[h].stamp_clock))) begin
         if (overdue_history[i].value < lowest) begin
           lowest = overdue_history[i].value;
         end
       end
     end
-    return unit_count(at) - unit_count(ent[h].stamp_cycle) >= longint'(lowest);
+    return unit_count(clock_at(at)) - unit_count(ent[h].stamp_clock) >= longint'(lowest);
   endfunction
 
   function automatic void free_entry(input int h);
@@ -380,6 +386,11 @@ module lrb_decide_sweep_tb
             "credit return of a forwarded decision");
       misses[ent[h].node] = 0;
       last_return = cycle;
+
+      // An overdue entry freed here may have left the queue ahead of others
+      if (overdue_by_now(h, cycle)) begin
+        actions_seen++;
+      end
       free_entry(h);
     end
   endtask
@@ -397,6 +408,7 @@ module lrb_decide_sweep_tb
     end
     old = ent[h].node;
     check(overdue_by_now(h, cycle), $sformatf("handle %0d closed by the sweep before overdue", h));
+    check_bound(h);
     check(ret_valid && ret_miss && (int'(ret_node) == old), $sformatf(
           "credit return of the sweep on node %0d, expected %0d", ret_node, old));
     check((rpt.l1id == ent[h].l1id) && (int'(rpt.node) == old) && (rpt.evt == evt), $sformatf(
@@ -420,7 +432,7 @@ module lrb_decide_sweep_tb
       ent[h].node = move_target;
       ent[h].gen  = ent[h].gen + 1'b1;
       ent[h].reassigns++;
-      ent[h].stamp_cycle = cycle;
+      ent[h].stamp_clock = clock_at(cycle);
       exp_notice.push_back(word(ent[h].l1id, h, ent[h].node, ent[h].gen, 4'd0, ent[h].epoch, 1'b0));
       count[RES_REASSIGNED]++;
       handle_result[h] = RES_REASSIGNED;
@@ -492,7 +504,15 @@ module lrb_decide_sweep_tb
           end else begin
             void'(m_free.pop_front());
           end
-          ent[h] = '{1'b1, alloc_req.l1id, int'(alloc_req.node), 3'd0, cfg.epoch, 0, cycle};
+          ent[h] = '{
+              1'b1,
+              alloc_req.l1id,
+              int'(alloc_req.node),
+              3'd0,
+              cfg.epoch,
+              0,
+              clock_at(cycle)
+          };
           handle_result[h] = -1;
           sweep_result[h] = -1;
           m_used++;
@@ -714,7 +734,7 @@ module lrb_decide_sweep_tb
                             input int dead_misses);
     cfg.mode    <= mode;
     cfg.overdue <= 12'(overdue);
-    overdue_history.push_back('{cycle + 1, overdue});
+    overdue_history.push_back('{clock_at(cycle + 1), overdue});
     cfg.max_reassign <= 4'(max_reassign);
     cfg.dead_misses  <= 8'(dead_misses);
     last_config = cycle;
@@ -786,10 +806,34 @@ module lrb_decide_sweep_tb
     check(waited < limit, "traffic did not drain");
   endtask
 
+  // Cycle of the next coarse time step
+  function automatic int next_boundary();
+    return reset_cycle + int'((unit_count(clock_at(cycle)) + 1) * Unit - clock_offset);
+  endfunction
+
+  // Moves the unit's decision clock on to the given value, to reach the age
+  // and wrap cases of OVERDUE without simulating 67 million cycles
+  task automatic set_clock(input longint value);
+    longint wanted;
+    @(negedge clk);
+    wanted = value;
+    while (wanted < clock_at(
+        cycle
+    )) begin
+      wanted += longint'(1) << (DEC_TIME_SHIFT + DEC_TIME_W);
+    end
+    u_decide.clock_q = (DEC_TIME_SHIFT + DEC_TIME_W)'(wanted);
+    clock_offset = wanted - longint'(cycle - reset_cycle);
+    @(posedge clk);
+    #1;
+    check(u_decide.clock_q == (DEC_TIME_SHIFT + DEC_TIME_W)'(clock_at(cycle)), $sformatf(
+          "decision clock %0d after the move, model %0d", u_decide.clock_q, clock_at(cycle)));
+  endtask
+
   // Waits until the given cycle offset from the next coarse time step
   task automatic wait_boundary(input int offset);
     int boundary;
-    boundary = reset_cycle + Unit * (((cycle - reset_cycle) / Unit) + 1);
+    boundary = next_boundary();
     while (cycle < boundary + offset) begin
       @(posedge clk);
     end
@@ -798,9 +842,9 @@ module lrb_decide_sweep_tb
   // Waits until the coarse time has moved on by the given units
   task automatic wait_units(input int count);
     int target;
-    target = coarse(cycle) + count;
-    while (coarse(
-        cycle
+    target = int'(unit_count(clock_at(cycle))) + count;
+    while (unit_count(
+        clock_at(cycle)
     ) < target) begin
       @(posedge clk);
     end
@@ -845,7 +889,8 @@ module lrb_decide_sweep_tb
     end
     wait_cycles(3);
     rst_n <= 1'b1;
-    reset_cycle = cycle + 1;
+    reset_cycle  = cycle + 1;
+    clock_offset = 0;
     @(posedge clk);
   endtask
 
@@ -1069,7 +1114,7 @@ module lrb_decide_sweep_tb
           end
         end
         check(h >= 0, "no entry");
-        boundary = reset_cycle + Unit * (((cycle - reset_cycle) / Unit) + 1);
+        boundary = next_boundary();
         while (cycle < boundary + offset - 1) begin
           @(posedge clk);
         end
@@ -1091,6 +1136,58 @@ module lrb_decide_sweep_tb
     $display("lrb_decide_sweep_tb: %0d rounds, %0d forced, %0d reassigned, %0d stale", rounds,
              count[RES_FORCED], count[RES_REASSIGNED], count[RES_STALE]);
   endtask
+
+  // Discarded decisions (stale and wrong node) meet an overdue entry at every
+  // cycle offset around its mark and its retry. They must leave the entry
+  // queued, so that it is still forced exactly once.
+  task automatic test_retry_discard();
+    int h;
+    int boundary;
+    int rounds = 0;
+    set_nodes('1, 8);
+    set_config(MODE_FORCE, 1, 2, 200);
+    for (int offset = -4; offset <= 40; offset++) begin
+      bit [63:0] value;
+      dispatch(1);
+      h = -1;
+      for (int k = 0; k < m_fresh; k++) begin
+        if (ent[k].valid) begin
+          h = k;
+        end
+      end
+      check(h >= 0, "no entry");
+      value = offset[0] ?
+          word(ent[h].l1id, h, ent[h].node, ent[h].gen + 3'd1, 4'd1, ent[h].epoch, 1'b0) :
+          word(ent[h].l1id, h, (ent[h].node + 1) % Nodes, ent[h].gen, 4'd1, ent[h].epoch, 1'b0);
+      boundary = next_boundary();
+      while (cycle < boundary + offset - 1) begin
+        @(posedge clk);
+      end
+      send(value);
+      wait_drained(500);
+      wait_cycles(100);
+      wait_drained(500);
+      check(!ent[h].valid && (sweep_result[h] == RES_FORCED), $sformatf(
+            "entry %0d not forced after a discarded decision at offset %0d", h, offset));
+      rounds++;
+    end
+    check(count[RES_FORCED] == rounds, $sformatf(
+          "%0d forced in %0d rounds", count[RES_FORCED], rounds));
+    check((count[RES_STALE] > 0) && (count[RES_WRONG_NODE] > 0), "discards missing");
+    check(discard_meets > 0, "no discarded decision met a retry in its check cycle");
+    $display("lrb_decide_sweep_tb: %0d rounds, %0d discards met a retry in its check cycle",
+             rounds, discard_meets);
+  endtask
+
+  // Discarded decisions in the write stage during a retry's check cycle
+  int discard_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_decide.retry_check && u_decide.write_valid_q &&
+        (u_decide.write_q.handle == u_decide.retry_handle_q) && (evt.stale || evt.wrong_node)) begin
+      discard_meets++;
+    end
+  end
 
   // From a table of valid-looking entries, the sweep touches only handles
   // issued since reset
@@ -1196,8 +1293,9 @@ module lrb_decide_sweep_tb
     check(count[RES_FORCED] == Handles / 2, "forced accepts");
   endtask
 
-  // A reassignment waiting for notice room, then for output room, ends in a
-  // forced accept once no other node is eligible
+  // A reassignment waiting for notice room goes on waiting while the output
+  // fills. Once no other node is eligible it ends in a forced accept as soon
+  // as the output has room, with the notices still held.
   task automatic test_retry_room();
     int pending;
     set_config(MODE_REASSIGN, 1, 3, 200);
@@ -1215,24 +1313,29 @@ module lrb_decide_sweep_tb
     pending = int'(u_decide.head_handle);
     check(ent[pending].valid, "pending entry not in use");
 
-    // No other node left, and the output filled by forwarded decisions
-    for (int n = 0; n < Nodes; n++) begin
-      set_node(n, n == ent[pending].node, 20);
-    end
+    // The output filled by forwarded decisions
     for (int h = 0; h < m_fresh; h++) begin
       if (ent[h].valid && (h != pending) && (handle_result[h] == -1)) begin
         send(current_word(h, 4'd4));
       end
     end
     wait_cycles(100);
-    check(!out_valid || !in_ready || (dec_queue.size() == 0), "output not filled");
-    notice_ready_pct = 100;
+    check(!in_ready && (exp_out.size() >= 8), $sformatf(
+          "output not filled: %0d outputs waiting", exp_out.size()));
+
+    // No other node left: forced once the output has room, notices held
+    for (int n = 0; n < Nodes; n++) begin
+      set_node(n, n == ent[pending].node, 20);
+    end
     wait_cycles(100);
     check(ent[pending].valid, "pending entry closed with the output full");
     out_ready_pct = 100;
-    wait_drained(1000);
+    wait_cycles(200);
     check(!ent[pending].valid && (handle_result[pending] == RES_FORCED),
           "pending entry not forced once the output had room");
+    check(notice_valid && (exp_notice.size() == 2), "notices not held meanwhile");
+    notice_ready_pct = 100;
+    wait_drained(1000);
   endtask
 
   // Waits until the sweep has reached a count of one result, up to a limit
@@ -1479,6 +1582,328 @@ module lrb_decide_sweep_tb
     wait_drained(2000);
   endtask
 
+  // ===========================================================================
+  // Full-size pass tests
+  // ===========================================================================
+
+  localparam int PassLimit = 16320;
+
+  int     full_starts      [$];
+  longint bound_from = -1;
+  int     actions_seen = 0;
+  int     held_cycles = 0;
+  int     worst_wait = 0;
+
+  // Passes are timed only once every handle has been issued
+  always @(posedge clk) begin
+    if (rst_n && u_decide.pass_start && (m_fresh == Handles)) begin
+      full_starts.push_back(cycle);
+    end
+    if (rst_n && (bound_from >= 0) && (!notice_ready || !out_ready)) begin
+      held_cycles++;
+    end
+  end
+
+  // Overdue-to-action bound of every sweep action counted since bound_from,
+  // with A the actions taken ahead of this one
+  function automatic void check_bound(input int h);
+    longint limit;
+    longint waited;
+    actions_seen++;
+    if (bound_from < 0) begin
+      return;
+    end
+    waited = longint'(cycle) - bound_from;
+    limit  = longint'(1 + (actions_seen - 1) / 32) * PassLimit + 512 + held_cycles;
+    check(waited <= limit, $sformatf(
+          "handle %0d acted on %0d cycles after it was overdue, bound %0d with %0d ahead",
+          h,
+          waited,
+          limit,
+          actions_seen - 1
+          ));
+    if (waited > worst_wait) begin
+      worst_wait = int'(waited);
+    end
+  endfunction
+
+  task automatic start_bound();
+    bound_from   = cycle + 1;
+    actions_seen = 0;
+    held_cycles  = 0;
+    worst_wait   = 0;
+  endtask
+
+  task automatic check_passes(input string what, input int wanted);
+    int longest = 0;
+    check(full_starts.size() > wanted, $sformatf(
+          "%s: %0d passes over %0d handles seen, %0d wanted",
+          what,
+          (full_starts.size() > 0) ? full_starts.size() - 1 : 0,
+          Handles,
+          wanted
+          ));
+    for (int i = 1; i < full_starts.size(); i++) begin
+      int pass;
+      pass = full_starts[i] - full_starts[i-1];
+      check(pass <= PassLimit, $sformatf(
+            "%s: pass %0d took %0d cycles, above %0d", what, i, pass, PassLimit));
+      if (pass > longest) begin
+        longest = pass;
+      end
+    end
+    $display("lrb_decide_sweep_tb: %s: %0d passes over %0d handles, longest %0d cycles (%0.2f us)",
+             what, (full_starts.size() > 0) ? full_starts.size() - 1 : 0, Handles, longest,
+             real'(longest) / 480.0);
+  endtask
+
+  task automatic fill(input int records);
+    int waited = 0;
+    records_wanted += records;
+    while (((records_wanted > 0) || (alloc_queue.size() > 0) || alloc_valid) &&
+           (waited < 40 * records + 1000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    check((records_wanted == 0) && (alloc_queue.size() == 0), $sformatf(
+          "%0d of %0d records not dispatched", records_wanted, records));
+  endtask
+
+  // Issues every handle once, deciding all entries but every keep-th
+  task automatic fill_decided(input int keep, output int kept[$]);
+    while (m_fresh < Handles) begin
+      int first;
+      first = m_fresh;
+      fill((Handles - m_fresh < 256) ? Handles - m_fresh : 256);
+      for (int h = first; h < m_fresh; h++) begin
+        if (h % keep == keep - 1) begin
+          kept.push_back(h);
+        end else begin
+          send(current_word(h, 4'd1));
+        end
+      end
+      wait_drained(4000);
+    end
+  endtask
+
+  task automatic wait_count(input int result, input int wanted, input int limit, output int taken);
+    int start;
+    start = cycle;
+    while ((count[result] < wanted) && (cycle - start < limit)) begin
+      @(posedge clk);
+    end
+    taken = cycle - start;
+  endtask
+
+  // The table full and every node at its credit limit, then every entry
+  // overdue at once. No node can take an event, each forced accept kills
+  // its node, and every entry is forced while the sweep keeps its pace.
+  task automatic test_all_overdue(input bit held);
+    int    taken;
+    string what;
+    what = held ? "every entry overdue, notices held" : "every entry overdue";
+    set_config(MODE_REASSIGN, 4000, 2, 1);
+    set_nodes('1, Handles / Nodes);
+    fill(Handles);
+    check((m_fresh == Handles) && (m_used == Handles), $sformatf(
+          "table holds %0d of %0d entries", m_used, Handles));
+    for (int n = 0; n < Nodes; n++) begin
+      check(!eligible(n), $sformatf("node %0d eligible with the table full", n));
+    end
+
+    wait_boundary(0);
+    if (held) begin
+      notice_ready_pct = 0;
+    end
+    full_starts.delete();
+    set_config(MODE_REASSIGN, 1, 2, 1);
+    start_bound();
+    wait_count(RES_FORCED, Handles, 12 * Handles + 4 * PassLimit, taken);
+    check(count[RES_FORCED] == Handles, $sformatf(
+          "%0d of %0d overdue entries forced", count[RES_FORCED], Handles));
+    check(count[RES_REASSIGNED] == 0, "reassignment with no node eligible");
+    for (int n = 0; n < Nodes; n++) begin
+      check(!alive[n], $sformatf("node %0d alive after its forced accepts", n));
+    end
+    check_passes(what, 2);
+    bound_from = -1;
+    notice_ready_pct = 100;
+    wait_drained(1000);
+    check(m_used == 0, "entries left after every entry was forced");
+    $display("lrb_decide_sweep_tb: %s: %0d forced in %0d cycles, longest wait %0d", what,
+             count[RES_FORCED], taken, worst_wait);
+  endtask
+
+  // Eight nodes of 64 credits die with their events overdue while the table
+  // is full. Every other node has four free credits, so all 512 events move.
+  task automatic test_dead_eight(input bit held);
+    bit    [Nodes-1:0] first_nodes;
+    int                freed       [Nodes];
+    int                taken;
+    int                overdue;
+    int                credit;
+    string             what;
+    what   = held ? "eight dead nodes, notices held" : "eight dead nodes";
+    credit = Handles / Nodes;
+    set_config(MODE_REASSIGN, 4000, 2, 4);
+    first_nodes = '0;
+    for (int n = 0; n < 8; n++) begin
+      first_nodes[n] = 1'b1;
+    end
+    set_nodes(first_nodes, credit);
+    fill(8 * credit);
+    repeat (8) wait_boundary(0);
+    set_nodes('1, credit);
+    fill(Handles - 8 * credit);
+    check(m_used == Handles, $sformatf("table holds %0d of %0d entries", m_used, Handles));
+
+    // Four credits freed on every other node
+    for (int n = 0; n < Nodes; n++) begin
+      freed[n] = 0;
+    end
+    for (int h = 0; h < Handles; h++) begin
+      if (ent[h].valid && (ent[h].node >= 8) && (freed[ent[h].node] < 4)) begin
+        freed[ent[h].node]++;
+        send(current_word(h, 4'd1));
+      end
+    end
+    wait_drained(8000);
+
+    // Only the first events are overdue, the others eight units later at least
+    wait_boundary(0);
+    overdue = int'(unit_count(clock_at(cycle)) - unit_count(ent[0].stamp_clock));
+    full_starts.delete();
+    set_config(MODE_REASSIGN, overdue, 2, 4);
+    start_bound();
+    if (held) begin
+      notice_ready_pct = 0;
+      wait_cycles(2 * PassLimit);
+      check(count[RES_REASSIGNED] <= 2, $sformatf(
+            "%0d reassigned with the notice stream held", count[RES_REASSIGNED]));
+      check_passes({what, ", held"}, 1);
+      full_starts.delete();
+      notice_ready_pct = 100;
+    end
+    wait_count(RES_REASSIGNED, 8 * credit, (1 + 8 * credit / 32) * PassLimit + 512, taken);
+    check(count[RES_REASSIGNED] == 8 * credit, $sformatf(
+          "%0d of %0d events of the dead nodes reassigned", count[RES_REASSIGNED], 8 * credit));
+    check(count[RES_FORCED] == 0, "forced accept with free credits elsewhere");
+    for (int n = 0; n < Nodes; n++) begin
+      check(alive[n] == (n >= 8), $sformatf("node %0d alive %0b", n, alive[n]));
+    end
+    if (!held) begin
+      check_passes(what, 0);
+      check(full_starts.size() >= 1, "no pass started during the reassignments");
+    end
+    bound_from = -1;
+    wait_drained(1000);
+    $display("lrb_decide_sweep_tb: %s: %0d moved in %0d cycles, longest wait %0d", what,
+             count[RES_REASSIGNED], taken, worst_wait);
+  endtask
+
+  // A decision input valid in every cycle over the full table, with one
+  // record every 480 cycles and 256 overdue entries to move
+  task automatic test_flood_full(input bit held);
+    int    kept  [$];
+    int    taken;
+    string what;
+    what = held ? "decision flood, notices held" : "decision flood";
+    set_config(MODE_REASSIGN, 4000, 2, 200);
+    set_nodes('1, Handles / Nodes);
+    fill_decided(64, kept);
+    wait_boundary(0);
+
+    flood   = 1'b1;
+    rate_on = 1'b1;
+    fork
+      while (rate_on) begin
+        wait_cycles(480);
+        records_wanted++;
+      end
+    join_none
+    if (held) begin
+      notice_ready_pct = 0;
+    end
+    full_starts.delete();
+    set_config(MODE_REASSIGN, 1, 2, 200);
+    start_bound();
+    wait_cycles(3 * PassLimit);
+    check_passes(what, 2);
+    notice_ready_pct = 100;
+    wait_results(kept, RES_REASSIGNED, 40 * kept.size() + PassLimit, taken);
+    check(
+        count[RES_REASSIGNED] >= kept.size(), $sformatf(
+        "%0d of %0d overdue entries reassigned under the flood", count[RES_REASSIGNED], kept.size()
+        ));
+    bound_from = -1;
+    rate_on = 1'b0;
+    flood = 1'b0;
+    check(flood_count > 3 * PassLimit / 6, $sformatf(
+          "%0d flood words in %0d cycles", flood_count, 3 * PassLimit));
+    wait_drained(2000);
+    $display("lrb_decide_sweep_tb: %s: %0d words, %0d moved, longest wait %0d", what, flood_count,
+             count[RES_REASSIGNED], worst_wait);
+  endtask
+
+  // Entries at age 4,094 with OVERDUE at 4,095 over the full table, then
+  // entries dispatched just before the clock wraps and overdue just after
+  task automatic test_overdue_max();
+    int     kept  [$];
+    int     fresh [$];
+    int     taken;
+    int     start;
+    longint unit;
+    set_config(MODE_FORCE, 4095, 0, 200);
+    set_nodes('1, Handles / Nodes);
+    fill_decided(Handles + 1, kept);
+    check((m_used == 0) && (kept.size() == 0), "entries left after the fill");
+
+    // Age 4,094 for most of a unit, then 4,095 from the boundary
+    wait_boundary(0);
+    unit = unit_count(clock_at(cycle));
+    fill(32);
+    for (int h = 0; h < Handles; h++) begin
+      if (ent[h].valid) begin
+        fresh.push_back(h);
+      end
+    end
+    set_clock((unit + 4094) * Unit + 2000);
+    wait_cycles(2 * PassLimit / 3);
+    check(count[RES_FORCED] == 0, "entry forced at age 4,094");
+    wait_boundary(0);
+    start = cycle;
+    full_starts.delete();
+    wait_results(fresh, RES_FORCED, PassLimit + 512, taken);
+    check(
+        count[RES_FORCED] == fresh.size(), $sformatf(
+        "%0d of %0d entries at OVERDUE 4,095 forced within a pass", count[RES_FORCED], fresh.size()
+        ));
+    $display("lrb_decide_sweep_tb: %0d entries at OVERDUE 4,095 forced %0d cycles after age 4,095",
+             fresh.size(), taken);
+
+    // Dispatched in the last unit before the wrap, overdue in the first
+    set_config(MODE_FORCE, 1, 0, 200);
+    set_clock(4095 * longint'(Unit) + 2000);
+    fresh.delete();
+    fill(32);
+    for (int h = 0; h < Handles; h++) begin
+      if (ent[h].valid) begin
+        fresh.push_back(h);
+      end
+    end
+    check(count[RES_FORCED] == 32, "entry forced before the wrap");
+    wait_boundary(0);
+    check(coarse(cycle) == 0, $sformatf("coarse time %0d after the wrap", coarse(cycle)));
+    wait_results(fresh, RES_FORCED, PassLimit + 512, taken);
+    check(count[RES_FORCED] == 64, $sformatf(
+          "%0d of 32 entries overdue across the wrap forced within a pass", count[RES_FORCED] - 32
+          ));
+    $display("lrb_decide_sweep_tb: 32 entries overdue across the clock wrap forced in %0d cycles",
+             taken);
+    wait_drained(1000);
+  endtask
+
   // Cycles in which the sweep starts a pass at handle zero
   int sweep_starts[$];
   bit rate_on = 1'b0;
@@ -1590,7 +2015,8 @@ module lrb_decide_sweep_tb
     scramble_table();
     wait_cycles(3);
     rst_n <= 1'b1;
-    reset_cycle = cycle + 1;
+    reset_cycle  = cycle + 1;
+    clock_offset = 0;
     @(posedge clk);
 
     case (test)
@@ -1600,13 +2026,23 @@ module lrb_decide_sweep_tb
       "decide_sweep_no_candidate": test_no_candidate();
       "decide_sweep_collide": test_collide();
       "decide_sweep_fresh": test_fresh();
+      "decide_sweep_retry_discard": test_retry_discard();
       "decide_sweep_throughput": test_throughput();
       "decide_sweep_backpressure": test_backpressure();
       "decide_sweep_retry_room": test_retry_room();
       "decide_sweep_flood", "decide_sweep_flood_reduced": test_flood();
       "decide_sweep_move_window": test_move_window();
       "decide_sweep_pass": test_pass();
-      "decide_sweep_random", "decide_sweep_random_formal": test_random(8);
+      "decide_sweep_all_overdue": test_all_overdue(1'b0);
+      "decide_sweep_all_overdue_held": test_all_overdue(1'b1);
+      "decide_sweep_dead_eight": test_dead_eight(1'b0);
+      "decide_sweep_dead_eight_held": test_dead_eight(1'b1);
+      "decide_sweep_flood_full": test_flood_full(1'b0);
+      "decide_sweep_flood_full_held": test_flood_full(1'b1);
+      "decide_sweep_overdue_max": test_overdue_max();
+      "decide_sweep_random": test_random(8);
+      // Two nodes and four entries draw fewer reassignments per step
+      "decide_sweep_random_formal": test_random(16);
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase
 

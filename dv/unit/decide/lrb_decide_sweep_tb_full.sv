@@ -1,0 +1,22 @@
+// =============================================================================
+// lrb_decide_sweep_tb_full.sv
+// Sweep tests with 256 nodes and 16,384 entries
+// =============================================================================
+
+module lrb_decide_sweep_tb_full;
+
+  localparam lrb_pkg::cfg_t Full = '{
+      links: 2,
+      slots: 4,
+      pages: 8,
+      fifo_words: 16,
+      nodes: 256,
+      handles: 16384,
+      roi_map_entries: 0,
+      rob_space: 0,
+      robreq: 1'b0
+  };
+
+  lrb_decide_sweep_tb #(.CFG(Full)) u_tb ();
+
+endmodule
