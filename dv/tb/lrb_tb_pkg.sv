@@ -462,6 +462,16 @@ package lrb_tb_pkg;
     longint unsigned targets_unchecked = 0;
     longint unsigned flood_slack = 0;
 
+    // Entries that left the sweep's overdue queue (forced, moved, or freed
+    // by a decision once they could be overdue), and the count when each
+    // entry could first be overdue. Each pass that an entry loses to a full
+    // queue costs 32 of them, interface.rst 8.4.
+    longint unsigned left_queue = 0;
+    longint unsigned left_mark[int unsigned];
+
+    // A write of OVERDUE makes older entries overdue from the write on
+    longint unsigned overdue_from = 0;
+
     // Monitor selector. The copy decision is taken before the record's
     // first beat, so the FIFO fill is bounded from both sides.
     int unsigned mon_ready_pct = 100;
@@ -559,6 +569,7 @@ package lrb_tb_pkg;
       first_beats.delete();
       blocked_at.delete();
       stamp_slack.delete();
+      left_mark.delete();
       views_dropped += view_pending.size();
       view_pending.delete();
       mon_count = 0;
@@ -775,6 +786,7 @@ package lrb_tb_pkg;
         note($sformatf("flush written at %0d", now));
       end
       regs[addr] = value;
+      if (addr == REG_DEC_CTRL) overdue_written(now);
       if (addr == REG_LINK_EN) begin
         asm_en_next    = MAX_LINKS'(value);
         asm_en_written = now;
@@ -1920,6 +1932,10 @@ package lrb_tb_pkg;
         dec_expect.push_back(out);
         if (outstanding[entries[h].node] > 0) outstanding[entries[h].node]--;
         node_misses[entries[h].node] = 0;
+        if (left_mark.exists(h)) begin
+          left_queue++;
+          left_mark.delete(h);
+        end
         entries.delete(h);
         block_count[BC_DEC_FORWARDED]++;
         note($sformatf("decision handle %0d forwarded", h));
@@ -1975,13 +1991,27 @@ package lrb_tb_pkg;
       return (overdue_units() > 0) ? (overdue_units() - 1) * DEC_UNIT : 0;
     endfunction
 
-    // Latest age by which the sweep must have acted on an overdue entry. A
-    // test that floods the decision input sets flood_slack, and the bound is
-    // then the pass time under a flood, interface.rst 8.3, plus that slack.
-    function longint unsigned overdue_max_age();
-      if (flood_slack > 0)
-        return overdue_units() * DEC_UNIT + 2 * longint'(issued) + 256 + flood_slack;
-      return overdue_units() * DEC_UNIT + 4 * longint'(issued) + 2048;
+    // Latest age by which the sweep must have acted on an overdue entry:
+    // the bound of interface.rst 8.4, with A counted from one unit before
+    // the entry could be overdue and 1,024 cycles for the tick of this
+    // check. A test that floods the decision input may add flood_slack.
+    function longint unsigned overdue_max_age(int unsigned h);
+      longint unsigned ahead;
+      longint unsigned from_write;
+      ahead = left_mark.exists(h) ? left_queue - left_mark[h] : 0;
+      from_write = (overdue_from > entries[h].t_assign) ? overdue_from - entries[h].t_assign : 0;
+      if (from_write < overdue_units() * DEC_UNIT) from_write = overdue_units() * DEC_UNIT;
+      return from_write + 1024 + (1 + ahead / 32) * 16320 + 512 + flood_slack;
+    endfunction
+
+    function void overdue_written(longint unsigned now);
+      overdue_from = now;
+      foreach (entries[h]) begin
+        if (entries[h].valid && !left_mark.exists(h) &&
+            now - entries[h].t_assign >= overdue_min_age()) begin
+          left_mark[h] = left_queue;
+        end
+      end
     endfunction
 
     // Enable and credit of the node a record or notice went to. With
@@ -2187,6 +2217,8 @@ package lrb_tb_pkg;
       blocked_at[h] = stream_blocked;
       stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
       entries[h].late_reported = 1'b0;
+      left_queue++;
+      left_mark.delete(h);
       info.l1id = entries[h].l1id;
       info.handle = h;
       info.old_node = old_node;
@@ -2246,6 +2278,8 @@ package lrb_tb_pkg;
       info.forced = 1'b1;
       info.cycle = now;
       overdue_log.push_back(info);
+      left_queue++;
+      left_mark.delete(h);
       entries.delete(h);
       note($sformatf("handle %0d L1ID 0x%08h force-accepted from node %0d", h, info.l1id, node));
     endfunction
@@ -2254,7 +2288,9 @@ package lrb_tb_pkg;
     function void overdue_tick(longint unsigned now);
       foreach (entries[h]) begin
         if (!entries[h].valid || entries[h].late_reported) continue;
-        if (now - entries[h].t_assign > overdue_max_age() + (stream_blocked - blocked_at[h])) begin
+        if (!left_mark.exists(h) && now - entries[h].t_assign >= overdue_min_age())
+          left_mark[h] = left_queue;
+        if (now - entries[h].t_assign > overdue_max_age(h) + (stream_blocked - blocked_at[h])) begin
           entries[h].late_reported = 1'b1;
           fail($sformatf(
                "handle %0d (L1ID 0x%08h, node %0d) still outstanding %0d cycles after its dispatch, overdue at %0d",

@@ -995,6 +995,7 @@ module lrb_tb_top;
   `include "lrb_tb_csr_tests.svh"
   `include "lrb_tb_hold_tests.svh"
   `include "lrb_tb_vote_tests.svh"
+  `include "lrb_tb_sweep_tests.svh"
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
@@ -1020,7 +1021,8 @@ module lrb_tb_top;
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);
 `else
-    if (is_csr_test(test_name)) run_csr_test(test_name);
+    if (is_sweep_test(test_name)) run_sweep_test(test_name);
+    else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else run_test(test_name);
