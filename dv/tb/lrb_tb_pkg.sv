@@ -2007,8 +2007,9 @@ package lrb_tb_pkg;
     function void overdue_written(longint unsigned now);
       overdue_from = now;
       foreach (entries[h]) begin
-        if (entries[h].valid && !left_mark.exists(h) &&
-            now - entries[h].t_assign >= overdue_min_age()) begin
+        if (entries[h].valid && !left_mark.exists(
+                h
+            ) && now - entries[h].t_assign >= overdue_min_age()) begin
           left_mark[h] = left_queue;
         end
       end
