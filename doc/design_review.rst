@@ -12,7 +12,9 @@ and vote rules, the split decision table, the error log and the per-node
 counters). Rows 29 to 36 come from the review of the vote with one
 candidate per link, and rows 37 to 40 from the review of the registered
 commit path between the page store and the link receivers, both made before
-their RTL. Each
+their RTL. Rows 41 to 49 come from the review of the decision sweep that marks
+overdue entries and leaves their actions to a queue, made on its
+specification. Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
 covers it. Tests marked "not built yet" do not exist yet. The status column
@@ -366,7 +368,7 @@ gives the result of the make target named in it, on the design as it stands.
      - low
      - None yet. The misses are listed.
      - ``decide_sweep_flood``, ``decide_sweep_pair``
-     - open, a known issue
+     - superseded by row 48
    * - 28
      - With ``OVERDUE`` at 4,095 and a pass longer than 16,384 cycles, an
        entry seen at age 4,094 is next seen at age 0 modulo 4,096 and
@@ -374,7 +376,7 @@ gives the result of the make target named in it, on the design as it stands.
      - low
      - Clamp ``OVERDUE`` a few units below its maximum and state the limit.
      - not built yet
-     - open, a known issue
+     - superseded by row 49
    * - 29
      - After a flush link k resumes at B + k, and the first fragment of link
        3 arrives first, damaged to B + 3 + 2^20. Each link holds its own
@@ -530,4 +532,122 @@ gives the result of the make target named in it, on the design as it stands.
      - ``page_buf_block`` (no fragment of another link stuck behind a blocked
        link), ``page_buf_latency`` (16 links ending together, one commit per
        cycle)
+     - passes (``make test``)
+   * - 41
+     - Force mode under a decision flood. Handles 3,936 to 4,000 fall
+       overdue at one tick T. The sweep queues 32 of them and marks handle
+       4,000 due with the queue full. The nodes of the queued entries answer,
+       so their queue entries are dropped, and only about 8 entries are
+       forced. Handle 4,000 is queued a pass later and forced about 25,100
+       cycles after T, above the bound of section 8.4 (16,832 cycles with A
+       = 8), which counted only reassigned and forced entries.
+     - medium
+     - A counts every entry that leaves the queue, reassigned, forced or
+       dropped. Each pass lost to a full queue still takes 32 entries off it.
+     - the bound of section 8.4 checked for every action in
+       ``decide_sweep_all_overdue``, ``decide_sweep_dead_eight`` and
+       ``decide_sweep_flood_full`` (forwarded overdue entries counted in A),
+       and by the reference model in every top-level test
+     - passes (``make test``)
+   * - 42
+     - Reassign mode with the record stream held and the notice buffer
+       full. Software writes MODE = 1, the retry of the head enters with no
+       room test, and MODE = 0 is written back before its check cycle. The
+       check cycle moves the entry and puts a third notice into the
+       two-entry buffer.
+     - medium
+     - Notice room is tested in the check cycle. A move chosen without room,
+       or with stale candidates, changes nothing and the entry is retried.
+     - assertion ``a_move_other`` (room for the notice at every move),
+       ``a_redo_changes_nothing``; ``decide_sweep_random`` changes the mode
+       under traffic. No test writes the mode twice within one retry.
+     - passes (``make test``)
+   * - 43
+     - A stale decision for the queue head, from a dead node, is in the write
+       stage in the check cycle of the head's retry. If the retry is dropped
+       on any decision to its handle, the head is popped while the entry
+       keeps its queued mark. The sweep skips queued entries, so the event
+       never gets a decision.
+     - high
+     - A retry in flight and a queue entry are dropped only by a forwarded
+       decision. Section 12 states that a discarded decision leaves a queued
+       entry and its retry unchanged.
+     - ``decide_sweep_retry_discard`` (stale and wrong-node decisions at
+       every offset around the mark and the retry, two meetings in the
+       check cycle); assertions ``a_queued_live`` (every queued entry has
+       exactly one live queue entry), ``a_drop_freed``, ``a_act_once``
+     - passes (``make test``)
+   * - 44
+     - Reassign mode, record stream held, two notices in the buffer, and
+       every other node dead or at its credit limit. Retries in reassign
+       mode waited for notice room, so no forced accept left while the
+       record stream was held, although forced accepts leave on the
+       decision stream.
+     - low
+     - A retry needs no notice room to enter. The room is tested only when a
+       move is chosen. A head that is forced leaves while the record stream
+       is held. A head that waits for room is retried every three cycles,
+       which costs the sweep its share of table cycles but stays within the
+       pass bound (12,288 cycles measured with the notices held).
+     - ``decide_sweep_retry_room`` (forced with the notices held),
+       ``decide_sweep_all_overdue_held``, ``decide_sweep_dead_eight_held``
+     - passes (``make test``)
+   * - 45
+     - Software rewrites ``NODE_CFG`` of all 256 nodes at one write every 3
+       cycles. Each write can make the candidates stale for the selection
+       latency, so retries in reassign mode wait about 770 cycles, with no
+       term for it in the bound.
+     - low
+     - Section 8.3 states what makes the candidates stale (a pick or move
+       within the selection latency, or a candidate no longer eligible), and
+       section 8.4 adds the cycles spent waiting for them beyond the
+       selection latency to the bound.
+     - none, a specification wording. No test writes ``NODE_CFG`` in a
+       burst during retries.
+     - closed by the wording
+   * - 46
+     - The bound of section 8.4 used 16,320 cycles per pass and a queue of
+       32 at every size, so at the formal size (4 entries, a pass of about
+       260 cycles) it gave 16,832 cycles and the liveness check of the
+       formal harness could not take its figure from the specification.
+     - low
+     - The bound uses P, the pass bound of the configuration from the table
+       of section 8.3, and P is 16,320 cycles at full size.
+     - none, a specification wording. ``fv_decide`` keeps its own bound
+       (longest wait 544 cycles)
+     - closed by the wording
+   * - 47
+     - Wording: with room for one only the even entry of a pair is queued;
+       records wait only while the head is live; the due mark is cleared by
+       freeing and allocation; a retry in flight counts against the output
+       FIFO for its own room test and for TREADY.
+     - low
+     - Sections 8.3 and 12 say so.
+     - assertion ``a_out_room`` (no output FIFO overflow),
+       ``decide_sweep_backpressure``
+     - passes (``make test``)
+   * - 48
+     - Replaces rows 27 and 28 and the pair restart. A deferred entry
+       stopped the sweep, each reassignment added 16 cycles to a pass and a
+       pair of overdue entries cost three more table cycles, so a pass took
+       about 68 us with every entry overdue, 34.2 us with eight dead nodes
+       and 34.7 us under a decision flood, against 34 us.
+     - high
+     - The sweep marks overdue entries due and queued and never waits for an
+       action. Retries from a 32-entry queue act on them. A lag rule gives
+       the sweep two table cycles in three, so a pass over 16,384 handles
+       takes at most 15,058 cycles (31.4 us) under any load.
+     - ``decide_sweep_all_overdue``, ``decide_sweep_dead_eight``,
+       ``decide_sweep_flood_full``, each also with the notices held, at
+       16,384 entries; ``top_sweep_all_overdue``,
+       ``top_sweep_dead_eight_held``
+     - passes (``make test``); longest pass 12,314 cycles
+   * - 49
+     - Replaces row 28. With ``OVERDUE`` at 4,095 an entry seen at age 4,094
+       was next seen at age 0 and escaped for a further 140 ms.
+     - low
+     - The due mark is kept until the entry is acted on or freed, and a pass
+       is shorter than one time unit, so every age is read.
+     - ``decide_sweep_overdue_max`` (age 4,094 then 4,095 over the full
+       table, and entries overdue across the wrap of the clock)
      - passes (``make test``)

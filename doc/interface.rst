@@ -964,33 +964,37 @@ entry of the next run.
 
 The table is held in two banks by handle parity. The sweep reads the even and
 the odd entry of one handle pair in a single table cycle and visits the pairs
-in handle order, covering only handles already issued. After the last issued
-pair it starts again at pair 0. An entry is overdue when
-``(now - dispatch time) mod 4096`` reaches ``OVERDUE`` (1,464 at reset, about
-50 ms), with times in units of 16,384 cycles counted from the datapath
-reset.
+in handle order, covering only handles already issued when the read enters
+the table pipeline. After the last issued pair it starts again at pair 0. An
+entry is overdue when ``(now - dispatch time) mod 4096`` reaches ``OVERDUE``
+(1,464 at reset, about 50 ms), with times in units of 16,384 cycles counted
+from the datapath reset.
 
 The sweep never waits for an action. When it reads a valid entry that is not
 queued and is either overdue or already marked due, it writes the entry back
 marked due. If the overdue queue has room, the entry is also marked queued
 and its handle enters the queue. Both entries of a pair can be marked and
-queued by one read, the even one first. An entry marked due stays due, so
-the wrap of the age modulo 4096 never hides it. A due entry that finds the
-queue full is queued by a later read of the sweep.
+queued by one read, the even one first. With room for one, only the even one
+is queued and the odd one is left due. An entry marked due stays due until it
+is reassigned or freed, so the wrap of the age modulo 4096 never hides it. A
+due entry that finds the queue full is queued by a later read of the sweep.
+An allocation, a forwarded decision, a reassignment and a forced accept clear
+both marks.
 
 The overdue queue holds 32 entries, each with the handle, node and
 reassignment count of its entry. A forwarded decision on a queued entry
 frees the entry as usual, and its queue entry is dropped without a table
-cycle when it reaches the head. The head of the queue is acted on by a
-retry, which reads the entry again in a table cycle of its own. One retry is
-in flight at a time, so a retry enters at most once every three cycles, and
-in force mode with no decision waiting it enters every three cycles. In
-reassign mode a retry also waits, after the check cycle of the previous one,
-for one cycle less than the selection latency of section 7 (four cycles at
-full size), so that the credits returned by that retry have reached the
-dispatcher's candidates. The
-entry is acted on as it stands in the retry's check cycle, even if
-``OVERDUE``, ``MAX_REASSIGN`` or the mode changed after it was queued.
+cycle when it reaches the head. A decision that is discarded (section 8.2)
+leaves the entry and its queue entry as they were. The head of the queue is
+acted on by a retry, which reads the entry again in a table cycle of its own.
+One retry is in flight at a time, so a retry enters at most once every three
+cycles, and in force mode with no decision waiting it enters every three
+cycles. In reassign mode a retry also waits, after the check cycle of the
+previous one, for one cycle less than the selection latency of section 7
+(four cycles at full size), so that the credits returned by that retry have
+reached the dispatcher's candidates. The entry is acted on as it stands in
+the retry's check cycle, with the mode, ``MAX_REASSIGN`` and candidates of
+that cycle, even if ``OVERDUE`` or the mode changed after it was queued.
 
 The table pipeline takes one operation per cycle. An allocation always goes
 first. The sweep keeps a lag count, which rises by two in each cycle in which
@@ -1003,23 +1007,27 @@ decision, TREADY on the decision input is low. The sweep is ready when a
 handle has been issued and no flush is under way. A retry is ready when the
 head of the queue holds a live entry, no retry is in flight, no flush is
 under way and the output FIFO has room. In reassign mode it also needs the
-dispatcher's candidates fresh and room for a notice.
+dispatcher's candidates fresh. The candidates are not fresh for the
+selection latency after a record pick or a reassignment, or while a
+candidate is no longer eligible. A retry in the table pipeline counts against
+the room of the output FIFO as a decision does, both for the retry's own
+room test and for TREADY.
 
-Records wait while the queue holds an entry in reassign mode. In the retry's
-check cycle the new node is chosen, the eligible node of lowest load other
-than the entry's own, ties to the lowest number, and that node is charged its
-credit in the same cycle. A node disabled, dead or at its credit limit in
-that cycle is never chosen. The candidates come from the selection pipeline
-of section 7, so a node that became eligible within the selection latency
-before the check cycle is not yet seen, and the entry can then be forced
-although that node is eligible. The old node's credit is returned, with a
-miss, one cycle later, so for one cycle the event holds a credit on both
-nodes. The entry's generation is incremented, its dispatch time restarts,
-its due and queued marks are cleared, the reassignment counts against
-``MAX_REASSIGN`` and a reassignment notice for the new node enters a
-two-entry buffer in the cycle after the charge. If the candidates are no
-longer fresh in the check cycle, nothing is changed and the same entry is
-retried.
+Records wait while the head of the queue holds a live entry in reassign
+mode. In the retry's check cycle the new node is chosen, the eligible node of
+lowest load other than the entry's own, ties to the lowest number, and that
+node is charged its credit in the same cycle. A node disabled, dead or at its
+credit limit in that cycle is never chosen. The candidates come from the
+selection pipeline of section 7, so a node that became eligible, or a load
+that changed by a forwarded decision, within the selection latency before the
+check cycle is not yet seen, and the entry can then be forced although that
+node is eligible. The old node's credit is returned, with a miss, one cycle
+later, so for one cycle the event holds a credit on both nodes. The entry's
+generation is incremented, its dispatch time restarts, its marks are cleared,
+the reassignment counts against ``MAX_REASSIGN`` and a reassignment notice for
+the new node enters a two-entry buffer in the cycle after the charge. If the
+candidates are not fresh in the check cycle, or a move is chosen while the
+notice buffer is full, nothing is changed and the same entry is retried.
 
 If no other node is eligible at the retry, or after ``MAX_REASSIGN``
 reassignments (2 at reset), or in force-accept mode, a forced accept is
@@ -1035,9 +1043,11 @@ a revival clears it too.
 The new node and the test for another eligible node use the dispatcher's
 state in the retry's check cycle. That state counts records already picked
 but not yet presented and notices not yet presented. A notice waits in its
-buffer while the record stream is held, and the retries in reassign mode wait
-with it because they need room for a notice. The sweep goes on meanwhile. A
-forced accept leaves on the decision stream, which a held record stream does
+buffer while the record stream is held. A retry whose entry is to be moved
+then finds no room and is retried, and the entries behind it in the queue
+wait. The sweep goes on meanwhile. A forced accept needs no room for a
+notice, so an entry at the head that is forced leaves while the record stream
+is held. It leaves on the decision stream, which a held record stream does
 not stop. It is therefore not ordered against the notices and records around
 it, and it can declare a node dead before a record picked for that node is
 presented (section 7).
@@ -1061,10 +1071,10 @@ timed from one read of pair 0 by the sweep to the next.
        N = 16,384 with allocations at most once every six cycles (section
        7) this is 15,058 cycles or 31.4 us
 
-The requirement is a pass of at most 16,320 cycles (34 us). Because a pass
-is shorter than one time unit, the sweep reads every entry at every age, so
-an entry at ``OVERDUE`` 4,095 is marked due in the first pass after its age
-reaches 4,095.
+The requirement is a pass of at most 16,320 cycles (34 us). The same bound
+holds between any two reads of one entry, and it is shorter than one time
+unit, so the sweep reads every entry at every age. An entry at ``OVERDUE``
+4,095 is therefore marked due in the first pass after its age reaches 4,095.
 
 8.4 Bounds
 ----------
@@ -1074,17 +1084,21 @@ the nodes' credit limits. The reset default of three credits allows 768.
 Software raises the credits to use the table: 16,384 outstanding at 1 MHz
 needs 64 per node.
 
-An overdue entry is marked due at most one pass after its age reaches
-``OVERDUE``. With the decision output and the notice buffer taking beats, a
-retry enters within 16 cycles of the previous one, so a full queue empties
-within 512 cycles, far less than a pass. A due entry that finds the queue
-full therefore waits one more pass for each 32 actions taken ahead of it. An
-overdue entry is acted on within ``(1 + floor(A / 32)) x 16,320 + 512``
+An overdue entry is marked due at most one pass (P cycles, the pass bound of
+the configuration from the table above) after its age reaches ``OVERDUE``.
+With the decision output taking beats and the candidates fresh, a
+retry enters within 16 cycles of the previous one, so the 32 entries of a
+full queue leave it within 512 cycles. A due entry that finds the queue full
+therefore waits one more pass for each 32 entries that leave the queue ahead
+of it. An overdue entry is acted on within ``(1 + floor(A / 32)) x P + 512``
 cycles after its age reaches ``OVERDUE``, where A is the number of other
-entries reassigned or forced in that time. Every cycle in which the retries
-wait for room in the output FIFO or the notice buffer, or for a flush, adds
-one cycle to the bound. An overdue entry is acted on once. It can meet a
-decision at any point, and section 12 gives the outcome.
+entries that left the queue in that time, reassigned, forced or dropped. At
+full size P is 16,320 cycles, the requirement, which the pass bound of
+15,058 cycles meets. Every cycle in which the retries wait for room in the
+output FIFO or the notice buffer, for fresh candidates beyond the selection
+latency after the previous retry, or for a flush, adds one cycle to the
+bound. An overdue entry is acted on once. It can meet a decision at any
+point, and section 12 gives the outcome.
 
 9 Request stream
 ================
@@ -1387,8 +1401,9 @@ below.
      - The order is free. Either order is judged by the rules of section 5.3
        (section 4.5)
    * - A decision and the sweep or a retry on one entry
-     - Applied in pipeline order. If the decision is first it is forwarded,
-       the sweep finds the entry free and a queue entry of it is dropped. The
+     - Applied in pipeline order. If the decision is first and forwarded,
+       the sweep finds the entry free and a queue entry of it is dropped. A
+       discarded decision leaves the entry queued and its retry goes on. The
        sweep's marks never change a decision's outcome. If a retry reassigns
        first the decision is stale, and if it forces first the decision is a
        duplicate
@@ -1397,8 +1412,8 @@ below.
      - Applied in pipeline order. Each sees the entry as left by the
        operations ahead of it
    * - Both entries of a pair overdue in one sweep read
-     - Both are marked in that read and queued, the even one first (section
-       8.3)
+     - Both are marked in that read and queued, the even one first. With
+       room in the queue for one, the odd one is left due (section 8.3)
    * - A decision and an allocation of one entry
      - The allocation is first only if the entry was free, so the decision
        is a duplicate or stale

@@ -643,3 +643,62 @@ runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
 The 36 Verilator builds took 99.9 minutes in all, the longest being the
 RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
 minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
+
+3 Decision sweep pass time
+==========================
+
+The pass time of the decision sweep is measured at 16,384 entries against the
+requirement of 16,320 cycles (34 us). A pass is timed between two pulses of
+``pass_start`` in ``lrb_decide`` (``u_decide.pass_start``), which marks the
+read of handle pair 0, and only once every handle has been issued. Every pass
+timed in a test must stay at or below 16,320 cycles, and a test that times
+fewer passes than it needs fails. The unit tests run the decision table with
+the dispatcher at 256 nodes and check every output against the unit
+testbench's own model. Each also checks the bound of section 8.4 of the
+interface specification for every reassignment and forced accept, counting
+the decisions forwarded on overdue entries as entries that left the queue.
+The top-level tests check records, notices and forced accepts against the
+reference model.
+
+The loads and the longest pass measured by ``make test`` are listed below.
+
+.. list-table:: Sweep pass time at 16,384 entries
+   :header-rows: 1
+
+   * - Test
+     - Load
+     - Longest pass (cycles)
+   * - ``decide_sweep_all_overdue``
+     - Table full, every node at its credit limit, every entry overdue at
+       once, each forced accept kills its node
+     - 9,558
+   * - ``decide_sweep_all_overdue_held``
+     - The same with notice room held off
+     - 9,558
+   * - ``decide_sweep_dead_eight``
+     - Eight nodes of 64 credits die, their 512 events move
+     - 8,261
+   * - ``decide_sweep_dead_eight_held``
+     - The same with notice room held off for two passes
+     - 12,288
+   * - ``decide_sweep_flood_full``
+     - Decision input valid in every cycle, one record per 480 cycles, 256
+       overdue entries
+     - 12,314
+   * - ``decide_sweep_flood_full_held``
+     - The same with notice room held off
+     - 12,288
+   * - ``top_sweep_all_overdue``
+     - 16,384 events of two one-word fragments, table full, every node
+       silent, every entry overdue at once
+     - 9,558
+   * - ``top_sweep_dead_eight_held``
+     - Eight silent nodes of 64 credits, record stream held for two passes
+     - 12,288
+
+``decide_sweep_overdue_max`` moves the decision clock of the unit (the flop
+``clock_q``) ahead, so that entries reach age 4,094 with ``OVERDUE`` at 4,095
+and, in a second step, fall overdue across the wrap of the clock. Every such
+entry must be forced within one pass and 512 cycles of its age reaching
+``OVERDUE``. Both top-level tests take about one minute each in the default
+simulator. Their run time in Verilator was not measured.
