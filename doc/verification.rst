@@ -700,5 +700,6 @@ The loads and the longest pass measured by ``make test`` are listed below.
 ``clock_q``) ahead, so that entries reach age 4,094 with ``OVERDUE`` at 4,095
 and, in a second step, fall overdue across the wrap of the clock. Every such
 entry must be forced within one pass and 512 cycles of its age reaching
-``OVERDUE``. Both top-level tests take about one minute each in the default
-simulator. Their run time in Verilator was not measured.
+``OVERDUE``. Both top-level tests took about one minute each in the default simulator
+and about 4.3 minutes each in Verilator, its build included
+(``make test SIM=verilator``), on a shared machine.
