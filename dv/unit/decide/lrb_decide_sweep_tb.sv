@@ -1606,7 +1606,7 @@ module lrb_decide_sweep_tb
 
   // Overdue-to-action bound of every sweep action counted since bound_from,
   // with A the actions taken ahead of this one
-  function automatic void check_bound(input int h);
+  task automatic check_bound(input int h);
     longint limit;
     longint waited;
     actions_seen++;
@@ -1625,7 +1625,7 @@ module lrb_decide_sweep_tb
     if (waited > worst_wait) begin
       worst_wait = int'(waited);
     end
-  endfunction
+  endtask
 
   task automatic start_bound();
     bound_from   = cycle + 1;
@@ -1973,6 +1973,12 @@ module lrb_decide_sweep_tb
     wait_drained(Unit * 2);
     out_ready_pct = 100;
     notice_ready_pct = 100;
+    wait_drained(Unit);
+
+    // Retries still queued leave no expected output behind them
+    for (int waited = 0; (m_used > 0) && (waited < Unit); waited++) begin
+      @(posedge clk);
+    end
     wait_drained(Unit);
     check(m_used == 0, "entries left at overdue zero");
     for (int r = 0; r < 7; r++) begin
