@@ -989,10 +989,10 @@ leaves the entry and its queue entry as they were. The head of the queue is
 acted on by a retry, which reads the entry again in a table cycle of its own.
 One retry is in flight at a time, so a retry enters at most once every three
 cycles, and in force mode with no decision waiting it enters every three
-cycles. In reassign mode a retry also waits, after the check cycle of the
-previous one, for one cycle less than the selection latency of section 7
-(four cycles at full size), so that the credits returned by that retry have
-reached the dispatcher's candidates. The entry is acted on as it stands in
+cycles. In reassign mode a retry also waits, after the check cycle of a
+retry that reassigned or forced its entry, for one cycle less than the
+selection latency of section 7 (four cycles at full size), so that the
+credits returned by that retry have reached the dispatcher's candidates. The entry is acted on as it stands in
 the retry's check cycle, with the mode, ``MAX_REASSIGN`` and candidates of
 that cycle, even if ``OVERDUE`` or the mode changed after it was queued.
 
