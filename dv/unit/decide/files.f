@@ -4,6 +4,7 @@ rtl/lrb_fifo.sv
 rtl/lrb_cost_table.sv
 rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
+rtl/lrb_decide_queue.sv
 rtl/lrb_decide_sweep.sv
 rtl/lrb_decide.sv
 dv/unit/decide/lrb_decide_tb.sv
@@ -13,3 +14,4 @@ dv/unit/decide/lrb_decide_sweep_tb.sv
 dv/unit/decide/lrb_decide_sweep_tb_small.sv
 dv/unit/decide/lrb_decide_sweep_tb_pass.sv
 dv/unit/decide/lrb_decide_sweep_tb_reduced.sv
+dv/unit/decide/lrb_decide_sweep_tb_full.sv
