@@ -1826,8 +1826,8 @@ in the table are zero.
      -
    * - 0x19
      - ``DOFL``
-     - Fragment placed with DOFL but neither ``OVERSIZE`` nor ``FIFO_OVF``:
-       refused a page (section 10.3), or DOFL in its own first status word
+     - Fragment refused a page (section 10.3) and placed with DOFL, with
+       neither ``OVERSIZE`` nor ``FIFO_OVF``
      - k, fragment
      -
    * - 0x1A
@@ -1849,6 +1849,12 @@ in the table are zero.
    * - 0x1D
      - ``WINDOW``
      - Fragment dropped outside the window (section 5.3)
+     - k, fragment
+     -
+   * - 0x1E
+     - ``DOFL_STATUS``
+     - Fragment placed with DOFL in its own first status word, with neither
+       ``OVERSIZE`` nor ``FIFO_OVF``
      - k, fragment
      -
    * - 0x20
@@ -1901,11 +1907,13 @@ in the table are zero.
 The last header of link k is the L1ID word of the most recent fragment on
 that link that stored its L1ID word, and is zero after a reset or a flush.
 The fragment L1ID is the fragment's own L1ID as received, also for a fragment
-placed elsewhere with EVMM. The entries with link k of codes 0x10 to 0x1D are
+placed elsewhere with EVMM. The entries with link k of codes 0x10 to 0x1E are
 written for every fragment that leaves the slot pipeline, whether it is
-placed or dropped. ``DOFL`` and ``EVMM`` entries are written only for placed
-fragments. Each code is written once per fragment or record, so a fragment
-with a wrong marker and a wrong version gives one ``MARKER`` and one
+placed or dropped. ``DOFL``, ``DOFL_STATUS`` and ``EVMM`` entries are
+written only for placed fragments. A fragment refused a page has lost its
+status words (section 10.3), so it never gives both ``DOFL`` and
+``DOFL_STATUS``. Each code is written once per fragment or record, so a
+fragment with a wrong marker and a wrong version gives one ``MARKER`` and one
 ``VERSION`` entry.
 
 14.3 Order and loss

@@ -720,14 +720,23 @@ module lrb_assemble
     end
   end
 
+  // A fragment cut for want of a page arrives with a zero status count, and
+  // one that kept its status words has DOFL from them only with a non-zero
+  // count, so the count tells the two apart where no receive check set DOFL.
+  logic page_refused;
+
+  assign page_refused = wb_q.evt.dofl && !wb_q.check.oversize && !wb_q.check.fifo_ovf &&
+      (wb_q.desc.status_count == '0);
+
   // Outcome of a commit for the error log and the link counters
   always_comb begin
-    rpt_o       = '0;
-    rpt_o.valid = wb_q.valid && (wb_q.evt != '0);
-    rpt_o.link  = LINK_W'(wb_q.link);
-    rpt_o.l1id  = wb_q.own;
-    rpt_o.check = wb_q.check;
-    rpt_o.evt   = wb_q.evt;
+    rpt_o              = '0;
+    rpt_o.valid        = wb_q.valid && (wb_q.evt != '0);
+    rpt_o.link         = LINK_W'(wb_q.link);
+    rpt_o.l1id         = wb_q.own;
+    rpt_o.check        = wb_q.check;
+    rpt_o.evt          = wb_q.evt;
+    rpt_o.page_refused = page_refused;
   end
 
   // Fields that this release does not use

@@ -38,7 +38,7 @@ module lrb_errlog
   localparam int unsigned SrcDead = MAX_LINKS + 3;
   localparam int unsigned Sources = MAX_LINKS + 4;
   localparam int unsigned SrcW = $clog2(Sources);
-  localparam int unsigned CodeBits = 14;
+  localparam int unsigned CodeBits = 15;
   localparam int unsigned CodeW = 8;
   localparam int unsigned DetailW = 16;
   localparam int unsigned TimeW = 32;
@@ -58,6 +58,7 @@ module lrb_errlog
   localparam int unsigned ASM_DUP = ASM_DOFL + 2;
   localparam int unsigned ASM_LATE = ASM_DOFL + 3;
   localparam int unsigned ASM_WINDOW = ASM_DOFL + 4;
+  localparam int unsigned ASM_DOFL_STATUS = ASM_DOFL + 5;
 
   // Register word index
   localparam logic [2:0] L_STATUS = 3'd0;
@@ -161,12 +162,13 @@ module lrb_errlog
 
       if (asm_rpt_i.valid) begin
         in_q[SrcAsm].codes[$bits(rx_check_t)-1:0] <= asm_rpt_i.check;
-        in_q[SrcAsm].codes[ASM_DOFL] <= asm_rpt_i.evt.dofl && !asm_rpt_i.check.oversize &&
-            !asm_rpt_i.check.fifo_ovf;
+        in_q[SrcAsm].codes[ASM_DOFL] <= asm_rpt_i.page_refused;
         in_q[SrcAsm].codes[ASM_EVMM] <= asm_rpt_i.evt.evmm;
         in_q[SrcAsm].codes[ASM_DUP] <= asm_rpt_i.evt.dup;
         in_q[SrcAsm].codes[ASM_LATE] <= asm_rpt_i.evt.late;
         in_q[SrcAsm].codes[ASM_WINDOW] <= asm_rpt_i.evt.window_drop;
+        in_q[SrcAsm].codes[ASM_DOFL_STATUS] <= asm_rpt_i.evt.dofl && !asm_rpt_i.check.oversize &&
+            !asm_rpt_i.check.fifo_ovf && !asm_rpt_i.page_refused;
       end
       in_q[SrcAsm].l1id <= asm_rpt_i.l1id;
       in_q[SrcAsm].link <= asm_rpt_i.link;

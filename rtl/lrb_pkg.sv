@@ -564,6 +564,7 @@ package lrb_pkg;
     logic [L1ID_W-1:0] l1id;
     rx_check_t         check;
     asm_evt_t          evt;
+    logic              page_refused;
   } asm_rpt_t;
 
   // Record builder: one per record started on the record stream

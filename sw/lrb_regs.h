@@ -246,6 +246,7 @@
 #define LRB_LOG_DUPLICATE            0x1Bu
 #define LRB_LOG_LATE                 0x1Cu
 #define LRB_LOG_WINDOW               0x1Du
+#define LRB_LOG_DOFL_STATUS          0x1Eu
 #define LRB_LOG_TOUT                 0x20u
 #define LRB_LOG_BCMM                 0x21u
 #define LRB_LOG_DEC_UNKNOWN          0x30u

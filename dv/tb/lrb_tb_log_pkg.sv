@@ -49,6 +49,7 @@ package lrb_tb_log_pkg;
     ERR_DUPLICATE      = 'h1B,
     ERR_LATE           = 'h1C,
     ERR_WINDOW         = 'h1D,
+    ERR_DOFL_STATUS    = 'h1E,
     ERR_TOUT           = 'h20,
     ERR_BCMM           = 'h21,
     ERR_DEC_UNKNOWN    = 'h30,
@@ -247,16 +248,26 @@ package lrb_tb_log_pkg;
     endfunction
 
     // A placed fragment also reports DOFL and EVMM as its error summary
-    // carries them, whether the block found them or the first status word
+    // carries them. At placement a DOFL that no receive check explains can
+    // only come from the first status word, because a page cut is seen later.
     function void fragment_placed(int unsigned link, logic [L1ID_W-1:0] l1id, rx_check_t check,
                                   bit dofl, bit evmm, longint unsigned now);
       fragment_checks(link, l1id, check, now);
-      if (dofl && !check.oversize && !check.fifo_ovf) add(ERR_DOFL, link, l1id, '0, now);
+      if (dofl && !check.oversize && !check.fifo_ovf) add(ERR_DOFL_STATUS, link, l1id, '0, now);
       if (evmm) add(ERR_EVMM, link, l1id, '0, now);
     endfunction
 
-    // Fragment found cut by the page store once its record is out
+    // Fragment found cut by the page store once its record is out. The cut
+    // took its status words, so a status DOFL predicted at placement is gone.
     function void page_cut(int unsigned link, logic [L1ID_W-1:0] l1id, longint unsigned now);
+      foreach (expected[i]) begin
+        if (expected[i].code == ERR_DOFL_STATUS && expected[i].link == link &&
+            expected[i].l1id == l1id) begin
+          expected.delete(i);
+          predicted--;
+          break;
+        end
+      end
       add(ERR_DOFL, link, l1id, '0, now);
     endfunction
 

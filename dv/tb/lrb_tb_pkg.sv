@@ -1718,7 +1718,7 @@ package lrb_tb_pkg;
         kept = counts[8*k+:8];
         if (kept >= f.words.size() || kept % PAGE_WORDS != 0) continue;
         count_placed(f, -1);
-        if (ev.present[k] && !f.oversize && !f.status0[ES_DOFL]) log.page_cut(k, f.l1id, f.t_end);
+        if (ev.present[k] && !f.oversize) log.page_cut(k, f.l1id, f.t_end);
         while (f.words.size() > kept) void'(f.words.pop_back());
         f.page_cut     = 1'b1;
         f.status0      = '0;

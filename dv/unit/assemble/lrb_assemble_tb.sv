@@ -154,8 +154,10 @@ module lrb_assemble_tb
   endfunction
 
   // The report carries the fragment's own L1ID and receive checks whenever
-  // the link's events are set
-  function automatic void check_rpt(int link, logic [31:0] own, rx_check_t rx, asm_evt_t want);
+  // the link's events are set. A placed DOFL fragment that no receive check
+  // explains was refused a page when it has no status words left.
+  function automatic void check_rpt(int link, logic [31:0] own, rx_check_t rx, asm_evt_t want,
+                                    bit no_status = 1'b0);
     asm_rpt_t exp;
     exp = '0;
     if (want != '0) begin
@@ -165,6 +167,7 @@ module lrb_assemble_tb
       exp.check = rx;
       exp.evt   = want;
     end
+    exp.page_refused = want.dofl && !rx.oversize && !rx.fifo_ovf && no_status;
     check(rpt.valid == exp.valid && (!exp.valid || rpt == exp), $sformatf(
           "report %p, model %p", rpt, exp));
   endfunction
@@ -861,7 +864,7 @@ module lrb_assemble_tb
     want.late = (r == R_LATE);
     check(got == want, $sformatf(
           "link %0d L1ID %08h: events %b, model %s wants %b", k, op.l1id, got, r.name(), want));
-    check_rpt(k, op.own, op.check, want);
+    check_rpt(k, op.own, op.check, want, op.desc.status_count == '0);
     n_result[r]++;
     if ($test$plusargs("seqdebug"))
       $display("place cycle %0d link %0d %08h %s", cycle, k, op.l1id, r.name());

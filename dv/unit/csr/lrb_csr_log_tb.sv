@@ -258,15 +258,17 @@ module lrb_csr_log_tb
       asm_rpt_i.check = rx_check_t'(rnd() & rnd() & rnd());
       asm_rpt_i.evt   = asm_evt_t'(rnd() & rnd());
     end
-    rec_rpt_i.l1id     = rnd();
-    rec_rpt_i.node     = draw_node();
-    rec_rpt_i.tout     = chance(300);
-    rec_rpt_i.missing  = chance(200) ? '0 : MAX_LINKS'(rnd());
-    rec_rpt_i.bcmm     = chance(500) ? '0 : MAX_LINKS'(rnd());
-    rec_rpt_i.valid    = chance(rate_rec);
-    dec_rpt_i.l1id     = rnd();
-    dec_rpt_i.node     = draw_node();
-    dec_rpt_i.new_node = NODE_W'(rnd());
+    asm_rpt_i.page_refused = asm_rpt_i.evt.dofl && chance(500);
+
+    rec_rpt_i.l1id         = rnd();
+    rec_rpt_i.node         = draw_node();
+    rec_rpt_i.tout         = chance(300);
+    rec_rpt_i.missing      = chance(200) ? '0 : MAX_LINKS'(rnd());
+    rec_rpt_i.bcmm         = chance(500) ? '0 : MAX_LINKS'(rnd());
+    rec_rpt_i.valid        = chance(rate_rec);
+    dec_rpt_i.l1id         = rnd();
+    dec_rpt_i.node         = draw_node();
+    dec_rpt_i.new_node     = NODE_W'(rnd());
     if (chance(rate_dec)) begin
       // Mostly one result, as the write stage makes, sometimes several
       dec_rpt_i.evt = chance(900) ? dec_evt_t'(8'h1 << pick(0, 6)) : dec_evt_t'(rnd());
@@ -367,7 +369,7 @@ module lrb_csr_log_tb
       for (int b = 0; b < 9; b++) begin
         if (chk[b]) in_stage[16].push_back(make('h10 + b, asm_rpt_i.link, asm_rpt_i.l1id, 0));
       end
-      if (asm_rpt_i.evt.dofl && !asm_rpt_i.check.oversize && !asm_rpt_i.check.fifo_ovf) begin
+      if (asm_rpt_i.page_refused) begin
         in_stage[16].push_back(make('h19, asm_rpt_i.link, asm_rpt_i.l1id, 0));
       end
       if (asm_rpt_i.evt.evmm) in_stage[16].push_back(make('h1A, asm_rpt_i.link, asm_rpt_i.l1id, 0));
@@ -375,6 +377,10 @@ module lrb_csr_log_tb
       if (asm_rpt_i.evt.late) in_stage[16].push_back(make('h1C, asm_rpt_i.link, asm_rpt_i.l1id, 0));
       if (asm_rpt_i.evt.window_drop) begin
         in_stage[16].push_back(make('h1D, asm_rpt_i.link, asm_rpt_i.l1id, 0));
+      end
+      if (asm_rpt_i.evt.dofl && !asm_rpt_i.check.oversize && !asm_rpt_i.check.fifo_ovf &&
+          !asm_rpt_i.page_refused) begin
+        in_stage[16].push_back(make('h1E, asm_rpt_i.link, asm_rpt_i.l1id, 0));
       end
     end
     if (rec_rpt_i.valid) begin
