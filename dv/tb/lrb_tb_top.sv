@@ -995,6 +995,7 @@ module lrb_tb_top;
   `include "lrb_tb_csr_tests.svh"
   `include "lrb_tb_hold_tests.svh"
   `include "lrb_tb_vote_tests.svh"
+  `include "lrb_tb_logcode_tests.svh"
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
@@ -1023,6 +1024,7 @@ module lrb_tb_top;
     if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
+    else if (is_logcode_test(test_name)) run_logcode_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
