@@ -651,4 +651,194 @@ module lrb_top
 
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The rules are those of AMBA AXI4-Stream and AMBA APB4. The datapath is
+  // in reset while STATUS bit 1 reads one (dp_active_q low), which covers the
+  // pin reset and the datapath reset of a flush. The pin reset is also checked
+  // by its own cycles: the registers and the datapath leave it two cycles after
+  // rst_ni rises. Reset checks start one edge into the reset, because a
+  // simulation from random state sees the reset first at an edge.
+`ifndef SYNTHESIS
+  logic quiet;
+  logic apb_access;
+  logic apb_done;
+  logic rec_open_q;
+  logic mon_open_q;
+  logic req_open_q;
+
+  assign quiet = !rec_tvalid_o && !mon_tvalid_o && !req_tvalid_o && !dec_out_tvalid_o &&
+      !dec_in_tready_o && (link_xoff_o == '1) && busy_o;
+  assign apb_access = psel_i && penable_i;
+  assign apb_done = apb_access && pready_o;
+
+  // Packets open on each output, cut only by the pin reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_open_q <= 1'b0;
+      mon_open_q <= 1'b0;
+      req_open_q <= 1'b0;
+    end else begin
+      if (rec_tvalid_o && rec_tready_i) rec_open_q <= !rec_tlast_o;
+      if (mon_tvalid_o && mon_tready_i) mon_open_q <= !mon_tlast_o;
+      if (req_tvalid_o && req_tready_i) req_open_q <= !req_tlast_o;
+    end
+  end
+
+  // Reset
+  a_pin_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |=> quiet ##1 quiet)
+  else $error("lrb_top: port active in the pin reset or the two cycles after it");
+
+  a_dp_reset_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_active_q || quiet)
+  else $error("lrb_top: port active while the datapath is in reset");
+
+  a_flush_packets_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      dp_active_q
+  ) |-> !(rec_open_q || mon_open_q || req_open_q))
+  else $error("lrb_top: datapath reset with a packet open");
+
+  // Known outputs
+  a_xoff_busy_known :
+  assert property (@(posedge clk_i) !rst_ni |=> !$isunknown({link_xoff_o, busy_o}))
+  else $error("lrb_top: XOFF or BUSY unknown in reset");
+
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {link_xoff_o, busy_o, rec_tvalid_o, mon_tvalid_o, req_tvalid_o,
+      dec_out_tvalid_o, dec_in_tready_o, pready_o, pslverr_o}
+  ) && (!rec_tvalid_o || !$isunknown(
+      {rec_tlast_o, rec_tkeep_o, rec_tdest_o}
+  )) && (!mon_tvalid_o || !$isunknown(
+      {mon_tlast_o, mon_tkeep_o}
+  )) && (!req_tvalid_o || !$isunknown(
+      {req_tlast_o, req_tdest_o}
+  )) && (!dec_out_tvalid_o || !$isunknown(
+      dec_out_tdata_o
+  )))
+  else $error("lrb_top: control output unknown");
+
+  // Record stream
+  a_rec_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rec_tvalid_o && !rec_tready_i) |=> rec_tvalid_o)
+  else $error("lrb_top: record TVALID dropped before TREADY");
+
+  a_rec_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rec_tvalid_o && !rec_tready_i) |=> $stable(
+      {rec_tdata_o, rec_tkeep_o, rec_tlast_o, rec_tdest_o}
+  ))
+  else $error("lrb_top: record payload changed while stalled");
+
+  // Monitor stream
+  a_mon_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mon_tvalid_o && !mon_tready_i) |=> mon_tvalid_o)
+  else $error("lrb_top: monitor TVALID dropped before TREADY");
+
+  a_mon_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mon_tvalid_o && !mon_tready_i) |=> $stable(
+      {mon_tdata_o, mon_tkeep_o, mon_tlast_o}
+  ))
+  else $error("lrb_top: monitor payload changed while stalled");
+
+  // Request stream
+  a_req_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_tvalid_o && !req_tready_i) |=> req_tvalid_o)
+  else $error("lrb_top: request TVALID dropped before TREADY");
+
+  a_req_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_tvalid_o && !req_tready_i) |=> $stable(
+      {req_tdata_o, req_tlast_o, req_tdest_o}
+  ))
+  else $error("lrb_top: request payload changed while stalled");
+
+  // Decision output
+  a_dec_out_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_out_tvalid_o && !dec_out_tready_i) |=> dec_out_tvalid_o)
+  else $error("lrb_top: decision TVALID dropped before TREADY");
+
+  a_dec_out_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_out_tvalid_o && !dec_out_tready_i) |=> $stable(
+      dec_out_tdata_o
+  ))
+  else $error("lrb_top: decision payload changed while stalled");
+
+  // Decision input, driven by the nodes. These check the testbench, and the
+  // ready side is in a_dp_reset_quiet.
+  a_dec_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !dec_in_tvalid_i)
+  else $error("lrb_top: decision input TVALID high in the pin reset");
+
+  a_dec_in_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_in_tvalid_i && !dec_in_tready_o) |=> dec_in_tvalid_i)
+  else $error("lrb_top: decision input TVALID dropped before TREADY");
+
+  a_dec_in_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_in_tvalid_i && !dec_in_tready_o) |=> $stable(
+      dec_in_tdata_i
+  ))
+  else $error("lrb_top: decision input payload changed while stalled");
+
+  // APB slave side
+  a_apb_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pready_o || apb_access)
+  else $error("lrb_top: PREADY outside an access phase");
+
+  a_apb_error_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pslverr_o || apb_done)
+  else $error("lrb_top: PSLVERR without PREADY");
+
+  a_apb_read_data_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(apb_done && !pwrite_i && !pslverr_o) || !$isunknown(
+      prdata_o
+  ))
+  else $error("lrb_top: read completed with unknown PRDATA");
+
+  // APB master side, checks of the testbench
+  a_apb_enable_in_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !penable_i || psel_i)
+  else $error("lrb_top: PENABLE without PSEL");
+
+  a_apb_setup_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$rose(psel_i) || !penable_i)
+  else $error("lrb_top: transfer started without a setup phase");
+
+  a_apb_access_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (psel_i && !apb_done) |=> (psel_i && penable_i))
+  else $error("lrb_top: transfer left before PREADY");
+
+  a_apb_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (psel_i && !apb_done) |=> $stable(
+      {paddr_i, pwrite_i, pwdata_i, pstrb_i, pprot_i}
+  ))
+  else $error("lrb_top: APB request changed before PREADY");
+
+  a_apb_enable_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_done |=> !penable_i)
+  else $error("lrb_top: PENABLE held after the transfer ended");
+
+  a_apb_request_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {psel_i, penable_i}
+  ) && (!psel_i || !$isunknown(
+      {paddr_i, pwrite_i}
+  )))
+  else $error("lrb_top: APB control unknown");
+`endif
+
 endmodule
