@@ -249,6 +249,8 @@ module lrb_assemble
       .entry_t (entry_t),
       .op_t    (op_t)
   ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .active_i       (active_q),
       .free_room_i    (free_room),
       .hold_ahead_i   (hold_ahead),
@@ -438,6 +440,8 @@ module lrb_assemble
       .op_t(op_t),
       .wb_t(wb_t)
   ) u_rules (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
       .link_en_i        (link_en_q),
       .valid_i          (d_valid_q),
       .op_i             (d_q),

@@ -15,6 +15,9 @@ module lrb_assemble_issue
     localparam int unsigned SlotBits = $clog2(CFG.slots),
     localparam int unsigned LinkBits = (CFG.links > 1) ? $clog2(CFG.links) : 1
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     input logic active_i,
     input logic free_room_i,
     input logic hold_ahead_i,
@@ -121,5 +124,160 @@ module lrb_assemble_issue
   logic unused;
   assign unused = ^{commit_i.link, tclose_i.slot, release_slot_i};
   /* verilator lint_on UNUSED */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The checks are read by simulation and by the formal front end, which
+  // defines SYNTHESIS as well as FORMAL. Each property is one expression, in
+  // the form that front end takes. A reset check starts one edge into the
+  // reset in simulation, because a run from random state sees the reset first
+  // at an edge.
+`ifdef FORMAL
+  `define LRB_CHECKS
+`elsif SYNTHESIS
+`else
+  `define LRB_CHECKS
+`endif
+
+`ifdef LRB_CHECKS
+  logic take_close;
+  logic take_fragment;
+  logic [4:0] taken;
+  link_t fragment_link;
+  logic [L1ID_W-1:0] fragment_l1id;
+  logic ok_reset_quiet;
+  logic ok_inactive;
+  logic ok_one_source;
+  logic ok_close_first;
+  logic ok_release_next;
+  logic ok_waiting_first;
+  logic ok_retry_first;
+  logic ok_free_room;
+  logic ok_taken_valid;
+  logic ok_fragment_op;
+  logic ok_commit_source;
+  logic ok_close_op;
+
+  assign take_close = tclose_valid_i && tclose_ready_o;
+  assign taken = {take_close, take_release, take_retry_o, take_held_o, take_commit_o};
+  assign take_fragment = take_retry_o || take_held_o || take_commit_o;
+  assign fragment_link = take_commit_o ? link_t'(commit_i.link) : back_link;
+  assign fragment_l1id = take_commit_o ? commit_i.l1id : back.l1id;
+
+  assign ok_reset_quiet = !(s0_valid_o || take_close || take_release || take_fragment);
+  assign ok_inactive = active_i || !(tclose_ready_o || release_ready_o || commit_ready_o ||
+      take_fragment || s0_valid_o);
+  assign ok_one_source = ((taken & (taken - 1'b1)) == '0);
+  assign ok_close_first = !(tclose_valid_i && active_i) || (take_close && !take_release &&
+      !take_fragment);
+  assign ok_release_next = !(release_valid_i && active_i && !tclose_valid_i) || (take_release &&
+      !take_fragment);
+  assign ok_waiting_first = !take_commit_o || (!retry_valid_i && !held_valid_i);
+  assign ok_retry_first = !take_held_o || !retry_valid_i;
+  assign ok_free_room = !take_fragment || free_room_i;
+  assign ok_taken_valid = (!take_retry_o || retry_valid_i) && (!take_held_o || held_valid_i) &&
+      (!take_commit_o || commit_valid_i);
+  assign ok_fragment_op = !take_fragment || (s0_valid_o && (s0_o.kind == OP_COMMIT) &&
+      (s0_o.link == fragment_link) && (s0_o.l1id == fragment_l1id) &&
+      (s0_o.slot == slot_t'(fragment_l1id)));
+  assign ok_commit_source = !(s0_valid_o && (s0_o.kind == OP_COMMIT)) || take_fragment;
+  assign ok_close_op = !(s0_valid_o && (s0_o.kind inside {OP_CLOSE, OP_AGED})) || (take_close &&
+      (s0_o.slot == slot_t'(tclose_i.slot)));
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  f_issue_reset_quiet :
+  assert property (@(posedge clk_i) init_q || rst_ni || ok_reset_quiet);
+
+  f_issue_inactive :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_inactive);
+
+  f_issue_one_source :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_one_source);
+
+  f_issue_close_first :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_close_first);
+
+  f_issue_release_next :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_release_next);
+
+  f_issue_waiting_first :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_waiting_first);
+
+  f_issue_retry_first :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_retry_first);
+
+  f_issue_free_room :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_free_room);
+
+  f_issue_taken_valid :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_taken_valid);
+
+  f_issue_fragment_op :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_fragment_op);
+
+  f_issue_commit_source :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_commit_source);
+
+  f_issue_close_op :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_close_op);
+`else
+  a_issue_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |=> ok_reset_quiet)
+  else $error("lrb_assemble_issue: request taken in reset");
+
+  a_issue_inactive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_inactive)
+  else $error("lrb_assemble_issue: request taken while inactive");
+
+  a_issue_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_one_source)
+  else $error("lrb_assemble_issue: two requests taken in one cycle");
+
+  a_issue_close_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_close_first)
+  else $error("lrb_assemble_issue: close request passed over");
+
+  a_issue_release_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_release_next)
+  else $error("lrb_assemble_issue: release passed over");
+
+  a_issue_waiting_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_waiting_first)
+  else $error("lrb_assemble_issue: new commit taken ahead of a waiting fragment");
+
+  a_issue_retry_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_retry_first)
+  else $error("lrb_assemble_issue: held fragment taken ahead of a parked commit");
+
+  a_issue_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_free_room)
+  else $error("lrb_assemble_issue: fragment issued without room in the free queue");
+
+  a_issue_taken_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_taken_valid)
+  else $error("lrb_assemble_issue: request taken with no valid");
+
+  a_issue_fragment_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_fragment_op)
+  else $error("lrb_assemble_issue: fragment issued with the wrong link, L1ID or slot");
+
+  a_issue_commit_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_commit_source)
+  else $error("lrb_assemble_issue: commit issued from no source");
+
+  a_issue_close_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_close_op)
+  else $error("lrb_assemble_issue: close issued without a close request");
+`endif
+  `undef LRB_CHECKS
+`endif
 
 endmodule

@@ -11,6 +11,9 @@ module lrb_assemble_rules
     parameter type  op_t = logic,
     parameter type  wb_t = logic
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     input logic [CFG.links-1:0] link_en_i,
 
     // Operation at the decision stage and what was read for it
@@ -199,5 +202,147 @@ module lrb_assemble_rules
   logic unused;
   assign unused = ^{op_i.seq, op_i.novote, op_i.drop, op_i.refcand, op_i.lapsed};
   /* verilator lint_on UNUSED */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The checks are read by simulation and by the formal front end, which
+  // defines SYNTHESIS as well as FORMAL. Each property is one expression, in
+  // the form that front end takes. A reset check starts one edge into the
+  // reset in simulation, because a run from random state sees the reset first
+  // at an edge.
+`ifdef FORMAL
+  `define LRB_CHECKS
+`elsif SYNTHESIS
+`else
+  `define LRB_CHECKS
+`endif
+
+`ifdef LRB_CHECKS
+  logic dropped;
+  logic [3:0] outcomes;
+  logic ok_reset_quiet;
+  logic ok_one_outcome;
+  logic ok_other_acts;
+  logic ok_open_free;
+  logic ok_join_match;
+  logic ok_dup_present;
+  logic ok_late_closed;
+  logic ok_placed_flags;
+  logic ok_pages_freed;
+  logic ok_close;
+  logic ok_close_state;
+
+  assign dropped = wb_d.evt.dup || wb_d.evt.late || wb_d.evt.window_drop;
+  assign outcomes = {placed_o, wb_d.evt.dup, wb_d.evt.late, wait_o};
+
+  assign ok_reset_quiet = !(wr_valid_o || wb_d.valid || placed_o || is_close_o || is_release_o ||
+      wb_d.close_push || wb_d.free_push);
+  assign ok_one_outcome = !is_place || ((outcomes != '0) && ((outcomes & (outcomes - 1'b1)) == '0));
+  assign ok_other_acts = !(is_commit_o && (act_i != ACT_SLOT)) || (!placed_o && !wb_d.evt.late &&
+      !wr_valid_o && (wb_d.evt.dup == (act_i == ACT_DUP)) &&
+      (wb_d.evt.window_drop == (act_i == ACT_DROP)));
+  assign ok_open_free = !opened_o || (((state == SLOT_FREE) || ((state == SLOT_RELEASED) &&
+      tag_newer)) && (new_expected == link_en_i) && (new_present == link_bit));
+  assign ok_join_match = !(placed_o && !opened_o) || ((state_i == SLOT_OPEN) && tag_eq &&
+      !present_i[op_i.link]);
+  assign ok_dup_present = !(is_place && wb_d.evt.dup) || ((state_i == SLOT_OPEN) && tag_eq &&
+      present_i[op_i.link]);
+  assign ok_late_closed = !(is_place && tag_eq && (state inside {SLOT_QUEUED, SLOT_RELEASED})) ||
+      wb_d.evt.late;
+  assign ok_placed_flags = (wb_d.evt.frag == placed_o) && (placed_o || !(wb_d.evt.idte ||
+      wb_d.evt.dofl || wb_d.evt.evmm)) && !(placed_o && dropped);
+  assign ok_pages_freed = wb_d.free_push == (dropped && (op_i.desc.pages != '0));
+  assign ok_close = wb_d.close_push == (is_close_o || (placed_o && (missing == '0)));
+  assign ok_close_state = (!is_close_o || (state_i == SLOT_OPEN)) && (!is_release_o ||
+      (state_i == SLOT_QUEUED));
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  f_rules_reset_quiet :
+  assert property (@(posedge clk_i) init_q || rst_ni || ok_reset_quiet);
+
+  f_rules_one_outcome :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_one_outcome);
+
+  f_rules_other_acts :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_other_acts);
+
+  f_rules_open_free :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_open_free);
+
+  f_rules_join_match :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_join_match);
+
+  f_rules_dup_present :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_dup_present);
+
+  f_rules_late_closed :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_late_closed);
+
+  f_rules_placed_flags :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_placed_flags);
+
+  f_rules_pages_freed :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_pages_freed);
+
+  f_rules_close :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_close);
+
+  f_rules_close_state :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_close_state);
+`else
+  a_rules_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |=> ok_reset_quiet)
+  else $error("lrb_assemble_rules: slot written in reset");
+
+  a_rules_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_one_outcome)
+  else $error("lrb_assemble_rules: slot rules gave no outcome or several");
+
+  a_rules_other_acts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_other_acts)
+  else $error("lrb_assemble_rules: fragment left to the sequence rules was placed");
+
+  a_rules_open_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_open_free)
+  else $error("lrb_assemble_rules: slot opened while in use");
+
+  a_rules_join_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_join_match)
+  else $error("lrb_assemble_rules: fragment joined a slot without its L1ID");
+
+  a_rules_dup_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_dup_present)
+  else $error("lrb_assemble_rules: duplicate without the link present");
+
+  a_rules_late_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_late_closed)
+  else $error("lrb_assemble_rules: fragment for a closed event not dropped as late");
+
+  a_rules_placed_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_placed_flags)
+  else $error("lrb_assemble_rules: error flags of a fragment that was not placed");
+
+  a_rules_pages_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_pages_freed)
+  else $error("lrb_assemble_rules: pages of a dropped fragment kept or of a placed one freed");
+
+  a_rules_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_close)
+  else $error("lrb_assemble_rules: close does not match the present links");
+
+  a_rules_close_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_close_state)
+  else $error("lrb_assemble_rules: slot closed or released from the wrong state");
+`endif
+  `undef LRB_CHECKS
+`endif
 
 endmodule

@@ -155,6 +155,8 @@ module lrb_assemble_seq
   lrb_assemble_seq_cmp #(
       .CFG(CFG)
   ) u_cmp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .l1id_i      (cmp_l1id_i),
       .tag_i       (cmp_tag_i),
       .last_i      (sel_last_q),

@@ -11,6 +11,9 @@ module lrb_assemble_seq_cmp
     localparam int unsigned SlotBits = $clog2(CFG.slots),
     localparam int unsigned BlockBits = L1ID_W - SlotBits
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     // Incoming L1ID and the tag of its slot
     input logic [L1ID_W-1:0] l1id_i,
     input logic [L1ID_W-1:0] tag_i,
@@ -99,5 +102,108 @@ module lrb_assemble_seq_cmp
     rel_o.tag_window_voted = in_window(tag_i, voted_i, voted_up_i, voted_down_i);
     rel_o.step = step_i;
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The window is checked against plain subtraction both ways, wherever the
+  // stepped blocks of its reference are up to date. Operands not yet written
+  // after reset are skipped. These checks run in simulation only.
+`ifndef SYNTHESIS
+  localparam l1id_t Slots = l1id_t'(CFG.slots);
+  localparam l1id_t Half = l1id_t'(1) << (L1ID_W - 1);
+
+  function automatic logic near(l1id_t a, l1id_t b);
+    return ((a - b) < Slots) || ((b - a) < Slots);
+  endfunction
+
+  function automatic logic newer(l1id_t a, l1id_t b);
+    return (a != b) && ((a - b) < Half);
+  endfunction
+
+  function automatic logic blocks_ok(block_t b, block_t b_up, block_t b_down);
+    return (b_up == b + 1'b1) && (b_down == b - 1'b1);
+  endfunction
+
+  logic       known;
+  logic       ref_blocks_ok;
+  logic       prev_blocks_ok;
+  logic       want_ahead;
+  logic [2:0] want_order;
+  logic [3:0] want_window;
+  logic [3:0] got_window;
+  logic [1:0] want_window_prev;
+  logic [1:0] got_window_prev;
+  logic       want_ecr_start;
+  logic       ok_one_distance;
+  logic       ok_step;
+  logic       ok_ahead;
+  logic       ok_held;
+  logic       ok_order;
+  logic       ok_window;
+  logic       ok_window_prev;
+  logic       ok_ecr_start;
+
+  assign known = !$isunknown(
+      {l1id_i, tag_i, last_i, step_i, held_next_i, held_i, ref_i, ref_up_i, ref_down_i, prev_i}
+  );
+  assign ref_blocks_ok = blocks_ok(ref_i[L1ID_W-1:SlotBits], ref_up_i, ref_down_i);
+  assign prev_blocks_ok = blocks_ok(prev_i[L1ID_W-1:SlotBits], prev_up_i, prev_down_i);
+  assign want_ahead = newer(l1id_i, last_i) && ((l1id_i - last_i) > 1);
+  assign want_order = {newer(l1id_i, ref_i), newer(ref_i, l1id_i), newer(l1id_i, prev_i)};
+  assign want_window = {
+    near(l1id_i, ref_i), near(step_i, ref_i), near(last_i, ref_i), near(tag_i, ref_i)
+  };
+  assign got_window = {rel_o.in_window, rel_o.step_window, rel_o.last_window, rel_o.tag_window};
+  assign want_window_prev = {near(l1id_i, prev_i), near(tag_i, prev_i)};
+  assign got_window_prev = {rel_o.in_window_prev, rel_o.tag_window_prev};
+  assign want_ecr_start = (l1id_i[L1ID_W-1-:8] == ref_i[L1ID_W-1-:8] + 8'd1) &&
+      (l1id_i[L1ID_W-9:0] < (L1ID_W - 8)'(CFG.slots));
+
+  assign ok_one_distance = !known || (!(rel_o.same && rel_o.next) && !(rel_o.ahead && (rel_o.same ||
+      rel_o.next)) && (!rel_o.skip2 || rel_o.ahead) && (rel_o.same == (l1id_i == last_i)));
+  assign ok_step = !known || (step_i != last_i + 1'b1) || (rel_o.next == (l1id_i == step_i));
+  assign ok_ahead = !known || (rel_o.ahead == want_ahead);
+  assign ok_held = !known || (held_next_i != held_i + 1'b1) || !(rel_o.held_same &&
+      rel_o.held_next);
+  assign ok_order = !known || ((rel_o.ref_newer == want_order[2]) && !(rel_o.ref_newer &&
+      want_order[1]) && (rel_o.ref_newer_prev == want_order[0]));
+  assign ok_window = !known || !ref_blocks_ok || (got_window == want_window);
+  assign ok_window_prev = !known || !prev_blocks_ok || (got_window_prev == want_window_prev);
+  assign ok_ecr_start = !known || (rel_o.ecr_start == want_ecr_start);
+
+  a_cmp_one_distance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_one_distance)
+  else $error("lrb_assemble_seq_cmp: L1ID judged at two distances from L");
+
+  a_cmp_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_step)
+  else $error("lrb_assemble_seq_cmp: L1ID after L misjudged");
+
+  a_cmp_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_ahead)
+  else $error("lrb_assemble_seq_cmp: L1ID ahead of L misjudged");
+
+  a_cmp_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_held)
+  else $error("lrb_assemble_seq_cmp: L1ID both equal to and after the held one");
+
+  a_cmp_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_order)
+  else $error("lrb_assemble_seq_cmp: L1ID ordered wrongly against the reference");
+
+  a_cmp_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_window)
+  else $error("lrb_assemble_seq_cmp: window of the reference misjudged");
+
+  a_cmp_window_prev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_window_prev)
+  else $error("lrb_assemble_seq_cmp: window of the previous decision misjudged");
+
+  a_cmp_ecr_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_ecr_start)
+  else $error("lrb_assemble_seq_cmp: start after an ECR misjudged");
+`endif
 
 endmodule
