@@ -643,3 +643,99 @@ runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
 The 36 Verilator builds took 99.9 minutes in all, the longest being the
 RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
 minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
+
+3 Assertions
+============
+
+3.1 Top-level interface
+-----------------------
+
+The interface rules of the block are asserted at the end of ``lrb_top`` and
+run in every top-level test of ``make test``, in both simulators. The stream
+and bus rules are those of AMBA AXI4-Stream and AMBA APB4. The datapath is
+taken to be in reset while ``STATUS`` bit 1 reads one. Rules on inputs check
+the testbench, and a failure of one of them is a fault of the testbench.
+Every top-level test starts ``lrb_top`` from random two-state values except
+``top_log_dofl_codes``, which runs it in four states, so that the checks of
+known outputs can see an unknown value. The assertions are listed below.
+
+.. list-table:: Top-level assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_pin_reset_quiet``
+     - In the pin reset and the two cycles after ``rst_ni`` rises, every
+       output TVALID and the decision input TREADY are low, XOFF is high on
+       every link and BUSY is high
+   * - ``a_dp_reset_quiet``
+     - The same while the datapath is in reset, after a flush included
+   * - ``a_flush_packets_closed``
+     - The datapath enters the reset of a flush with no record, copy or
+       request packet open
+   * - ``a_xoff_busy_known``, ``a_controls_known``
+     - XOFF and BUSY are known in reset, and every valid, ready, PREADY and
+       PSLVERR is known after it, as are TLAST, TKEEP, TDEST and the
+       decision word with their TVALID
+   * - ``a_rec_*``, ``a_mon_*``, ``a_req_*``, ``a_dec_out_*``
+     - Once TVALID is high it stays high until TREADY, and the payload with
+       TKEEP, TLAST and TDEST stays stable
+   * - ``a_dec_in_*``
+     - The nodes hold TVALID and the decision word until TREADY and keep
+       TVALID low in the pin reset
+   * - ``a_apb_ready_in_access``, ``a_apb_error_with_ready``,
+       ``a_apb_read_data_known``
+     - PREADY only in an access phase, PSLVERR only with PREADY, and known
+       PRDATA on every read completed without PSLVERR
+   * - ``a_apb_enable_in_transfer``, ``a_apb_setup_first``,
+       ``a_apb_access_follows``, ``a_apb_request_stable``,
+       ``a_apb_enable_drops``, ``a_apb_request_known``
+     - The testbench starts each transfer with a setup phase, holds the
+       access phase and its address, direction, data, strobes and protection
+       until PREADY, and drops PENABLE after it
+
+3.2 Assembler stages
+--------------------
+
+The issue, slot-rule and L1ID compare stages of ``lrb_assemble`` assert their
+own contracts. Each property of the issue and slot-rule stages is written
+once as a boolean and asserted twice, as a clocked ``assert property`` of
+that one expression under ``FORMAL`` and as a concurrent assertion
+otherwise, so ``slots_bmc`` and ``close_assembler`` also prove them. The
+checks of the compare stage run in simulation only. The contracts are listed
+below.
+
+.. list-table:: Assembler assertions
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Stage
+     - Contract
+   * - ``lrb_assemble_issue``
+     - At most one request is taken per cycle, in the order close, release,
+       parked commit, held fragment, new commit. A fragment is issued only
+       with room in the free queue, as one commit of its own link, L1ID and
+       slot. Nothing is taken while the unit is inactive or in reset
+   * - ``lrb_assemble_rules``
+     - A fragment judged by the slot rules is placed, dropped as a duplicate
+       or late, or waits, and exactly one of these. A slot opens only when
+       free or released with an older tag, a fragment joins only an open slot
+       of its own L1ID, and a fragment for a closed event is late. Error
+       flags come only with a placement, pages are freed exactly for a
+       dropped fragment that holds some, and a slot closes exactly when it is
+       complete or closed by its timeout. Nothing is written in reset
+   * - ``lrb_assemble_seq_cmp``
+     - At most one of same, next and ahead holds against L. The window tests
+       agree with plain subtraction in both directions, so each is
+       symmetric, and newer is an order that never holds both ways
+
+3.3 Error log codes
+-------------------
+
+``top_log_dofl_codes`` makes a fragment refused a page, by setting the
+reserve to the whole store and one event and sending a link two events
+ahead of the others, and fragments with DOFL in their own first status word,
+with data first and with status first. Each log entry's code, link and L1ID
+is compared with the reference model, which predicts ``DOFL`` (0x19) for the
+refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
