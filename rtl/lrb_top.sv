@@ -668,19 +668,52 @@ module lrb_top
   logic rec_open_q;
   logic mon_open_q;
   logic req_open_q;
+  logic dp_was_active_q;
+  logic [7:0] controls;
+  logic [KEEP_W+NODE_W:0] rec_fields;
+  logic [KEEP_W:0] mon_fields;
+  logic [SERVER_W:0] req_fields;
+  logic controls_known;
+  logic rec_known;
+  logic mon_known;
+  logic req_known;
+  logic dec_known;
 
   assign quiet = !rec_tvalid_o && !mon_tvalid_o && !req_tvalid_o && !dec_out_tvalid_o &&
       !dec_in_tready_o && (link_xoff_o == '1) && busy_o;
   assign apb_access = psel_i && penable_i;
   assign apb_done = apb_access && pready_o;
 
-  // Packets open on each output, cut only by the pin reset
+  // Control outputs, and the fields that come with each TVALID
+  assign controls = {
+    busy_o,
+    rec_tvalid_o,
+    mon_tvalid_o,
+    req_tvalid_o,
+    dec_out_tvalid_o,
+    dec_in_tready_o,
+    pready_o,
+    pslverr_o
+  };
+  assign rec_fields = {rec_tlast_o, rec_tkeep_o, rec_tdest_o};
+  assign mon_fields = {mon_tlast_o, mon_tkeep_o};
+  assign req_fields = {req_tlast_o, req_tdest_o};
+  assign controls_known = !$isunknown(controls) && !$isunknown(link_xoff_o);
+  assign rec_known = !rec_tvalid_o || !$isunknown(rec_fields);
+  assign mon_known = !mon_tvalid_o || !$isunknown(mon_fields);
+  assign req_known = !req_tvalid_o || !$isunknown(req_fields);
+  assign dec_known = !dec_out_tvalid_o || !$isunknown(dec_out_tdata_o);
+
+  // Packets open on each output, cut only by the pin reset, and the datapath
+  // state of the cycle before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_open_q <= 1'b0;
-      mon_open_q <= 1'b0;
-      req_open_q <= 1'b0;
+      rec_open_q      <= 1'b0;
+      mon_open_q      <= 1'b0;
+      req_open_q      <= 1'b0;
+      dp_was_active_q <= 1'b0;
     end else begin
+      dp_was_active_q <= dp_active_q;
       if (rec_tvalid_o && rec_tready_i) rec_open_q <= !rec_tlast_o;
       if (mon_tvalid_o && mon_tready_i) mon_open_q <= !mon_tlast_o;
       if (req_tvalid_o && req_tready_i) req_open_q <= !req_tlast_o;
@@ -697,9 +730,8 @@ module lrb_top
   else $error("lrb_top: port active while the datapath is in reset");
 
   a_flush_packets_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
-      dp_active_q
-  ) |-> !(rec_open_q || mon_open_q || req_open_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dp_was_active_q && !dp_active_q) || !(rec_open_q || mon_open_q || req_open_q))
   else $error("lrb_top: datapath reset with a packet open");
 
   // Known outputs
@@ -708,18 +740,8 @@ module lrb_top
   else $error("lrb_top: XOFF or BUSY unknown in reset");
 
   a_controls_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {link_xoff_o, busy_o, rec_tvalid_o, mon_tvalid_o, req_tvalid_o,
-      dec_out_tvalid_o, dec_in_tready_o, pready_o, pslverr_o}
-  ) && (!rec_tvalid_o || !$isunknown(
-      {rec_tlast_o, rec_tkeep_o, rec_tdest_o}
-  )) && (!mon_tvalid_o || !$isunknown(
-      {mon_tlast_o, mon_tkeep_o}
-  )) && (!req_tvalid_o || !$isunknown(
-      {req_tlast_o, req_tdest_o}
-  )) && (!dec_out_tvalid_o || !$isunknown(
-      dec_out_tdata_o
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      controls_known && rec_known && mon_known && req_known && dec_known)
   else $error("lrb_top: control output unknown");
 
   // Record stream
