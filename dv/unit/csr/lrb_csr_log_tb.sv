@@ -258,17 +258,20 @@ module lrb_csr_log_tb
       asm_rpt_i.check = rx_check_t'(rnd() & rnd() & rnd());
       asm_rpt_i.evt   = asm_evt_t'(rnd() & rnd());
     end
-    asm_rpt_i.page_refused = asm_rpt_i.evt.dofl && chance(500);
-
-    rec_rpt_i.l1id         = rnd();
-    rec_rpt_i.node         = draw_node();
-    rec_rpt_i.tout         = chance(300);
-    rec_rpt_i.missing      = chance(200) ? '0 : MAX_LINKS'(rnd());
-    rec_rpt_i.bcmm         = chance(500) ? '0 : MAX_LINKS'(rnd());
-    rec_rpt_i.valid        = chance(rate_rec);
-    dec_rpt_i.l1id         = rnd();
-    dec_rpt_i.node         = draw_node();
-    dec_rpt_i.new_node     = NODE_W'(rnd());
+    if (asm_rpt_i.evt.dofl) begin
+      asm_rpt_i.page_refused = chance(500);
+    end else begin
+      asm_rpt_i.page_refused = 1'b0;
+    end
+    rec_rpt_i.l1id     = rnd();
+    rec_rpt_i.node     = draw_node();
+    rec_rpt_i.tout     = chance(300);
+    rec_rpt_i.missing  = chance(200) ? '0 : MAX_LINKS'(rnd());
+    rec_rpt_i.bcmm     = chance(500) ? '0 : MAX_LINKS'(rnd());
+    rec_rpt_i.valid    = chance(rate_rec);
+    dec_rpt_i.l1id     = rnd();
+    dec_rpt_i.node     = draw_node();
+    dec_rpt_i.new_node = NODE_W'(rnd());
     if (chance(rate_dec)) begin
       // Mostly one result, as the write stage makes, sometimes several
       dec_rpt_i.evt = chance(900) ? dec_evt_t'(8'h1 << pick(0, 6)) : dec_evt_t'(rnd());
