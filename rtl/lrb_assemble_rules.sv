@@ -243,8 +243,8 @@ module lrb_assemble_rules
   assign ok_other_acts = !(is_commit_o && (act_i != ACT_SLOT)) || (!placed_o && !wb_d.evt.late &&
       !wr_valid_o && (wb_d.evt.dup == (act_i == ACT_DUP)) &&
       (wb_d.evt.window_drop == (act_i == ACT_DROP)));
-  assign ok_open_free = !opened_o || (((state == SLOT_FREE) || ((state == SLOT_RELEASED) &&
-      tag_newer)) && (new_expected == link_en_i) && (new_present == link_bit));
+  assign ok_open_free = !opened_o || (((state_i == SLOT_FREE) || ((state_i == SLOT_RELEASED) &&
+      (tag_newer || stale))) && (new_expected == link_en_i) && (new_present == link_bit));
   assign ok_join_match = !(placed_o && !opened_o) || ((state_i == SLOT_OPEN) && tag_eq &&
       !present_i[op_i.link]);
   assign ok_dup_present = !(is_place && wb_d.evt.dup) || ((state_i == SLOT_OPEN) && tag_eq &&
