@@ -1370,6 +1370,14 @@ same cycle, and an ``EPOCH`` write in the cycle the flush ends wins over the
 increment. XOFF and the other quiesce conditions hold until the datapath
 reset ends.
 
+The link receivers and the assembler keep running until the datapath reset.
+Words that a link sends within its skid margin after XOFF are received, and a
+fragment that the assembler decides before the reset is counted in the link
+counters like any other, even when its end word arrived after the
+``CTRL.FLUSH`` write. Its event is then discarded by the reset and leaves no
+record. A fragment not yet decided when the datapath reset starts is lost
+and is counted nowhere.
+
 While the datapath is in reset every link sees XOFF, the decision input holds
 TREADY low, the output streams hold TVALID low, BUSY is asserted, and APB
 accesses to registers that read datapath state complete with PSLVERR. No port

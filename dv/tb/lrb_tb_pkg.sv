@@ -147,6 +147,11 @@ package lrb_tb_pkg;
   localparam longint unsigned RELEASE_MARGIN = 0;
   localparam longint unsigned ORDER_MARGIN = 96;
 
+  // A fragment that the model places this close to the end of a flush may
+  // have been placed before the datapath reset or lost in it, so its link
+  // counters are predicted as a range.
+  localparam longint unsigned FLUSH_MARGIN = 96;
+
   // A held record or request stream hides picks and credit charges from the
   // model, so the choice made at a retry is judged only when neither stream
   // nor the decisions moved for this long before and after it.
@@ -414,6 +419,9 @@ package lrb_tb_pkg;
 
     // Counters
     longint unsigned link_count[MAX_LINKS][LINK_COUNTERS];
+    longint unsigned link_slack[MAX_LINKS][LINK_COUNTERS];
+    tb_frag recent_placed[$];
+    longint unsigned recent_placed_at[$];
     longint unsigned block_count[BLOCK_COUNTERS];
 
     // Decision table
@@ -570,6 +578,8 @@ package lrb_tb_pkg;
       blocked_at.delete();
       stamp_slack.delete();
       left_mark.delete();
+      recent_placed.delete();
+      recent_placed_at.delete();
       views_dropped += view_pending.size();
       view_pending.delete();
       mon_count = 0;
@@ -604,6 +614,7 @@ package lrb_tb_pkg;
         regs[REG_NODE_CFG+16'(4*n)] = (32'(RST_WEIGHT) << 8) | 32'(RST_CREDIT);
       end
       foreach (link_count[k, c]) link_count[k][c] = 0;
+      foreach (link_slack[k, c]) link_slack[k][c] = 0;
       foreach (block_count[c]) block_count[c] = 0;
       foreach (node_cfg_written[n]) node_cfg_written[n] = 0;
       regs[REG_MON_SEL] = '0;
@@ -629,11 +640,12 @@ package lrb_tb_pkg;
     endfunction
 
     // Datapath reset of a flush: registers and counters stay
-    function void flush_done();
+    function void flush_done(longint unsigned now);
       flush_pending = 1'b0;
       regs[REG_EPOCH] = (regs[REG_EPOCH] + 1) & 32'h3;
       regs[REG_CTRL][CTRL_FLUSH] = 1'b0;
       if (events.size() > 0) note($sformatf("flush drops %0d events", events.size()));
+      flush_edge(now);
 
       // Copies not yet started are lost with the monitor FIFO
       foreach (mon_cands[i]) if (mon_cands[i].copy == COPY_MUST) mon_cands[i].copy = COPY_MAY;
@@ -844,10 +856,12 @@ package lrb_tb_pkg;
       garbage_pending[k] = 1'b0;
     endfunction
 
+    // Words keep arriving within the skid margin after a flush is written,
+    // and the receivers take them until the datapath reset.
     function void link_word(int k, logic [WORD_W-1:0] data, bit ctrl, longint unsigned now);
       bit is_start;
       bit is_end;
-      if (in_reset || flush_pending) return;
+      if (in_reset) return;
       is_start = ctrl && data == regs[REG_START_WORD];
       is_end   = ctrl && data == regs[REG_END_WORD];
       if (!in_frag[k]) begin
@@ -1271,13 +1285,58 @@ package lrb_tb_pkg;
     endfunction
 
     // Placed fragments, counted with the error bits of their summary
+    function bit [LINK_COUNTERS-1:0] placed_counters(tb_frag frag);
+      bit [LINK_COUNTERS-1:0] counters;
+      counters = '0;
+      counters[LC_FRAGS] = 1'b1;
+      counters[LC_IDTE] = frag.idte() || frag.status0[ES_IDTE];
+      counters[LC_DOFL] = frag.dofl() || frag.status0[ES_DOFL];
+      counters[LC_EVMM] = frag.evmm || frag.status0[ES_EVMM];
+      return counters;
+    endfunction
+
     function void count_placed(tb_frag frag, int delta);
-      int k;
-      k = frag.link;
-      link_count[k][LC_FRAGS] += delta;
-      if (frag.idte() || frag.status0[ES_IDTE]) link_count[k][LC_IDTE] += delta;
-      if (frag.dofl() || frag.status0[ES_DOFL]) link_count[k][LC_DOFL] += delta;
-      if (frag.evmm || frag.status0[ES_EVMM]) link_count[k][LC_EVMM] += delta;
+      bit [LINK_COUNTERS-1:0] counters;
+      counters = placed_counters(frag);
+      for (int c = 0; c < LINK_COUNTERS; c++) begin
+        if (counters[c]) link_count[frag.link][c] += delta;
+      end
+    endfunction
+
+    // Placements of the last FLUSH_MARGIN cycles
+    function void note_placed(tb_frag frag, longint unsigned now);
+      while (recent_placed_at.size() > 0 && recent_placed_at[0] + FLUSH_MARGIN <= now) begin
+        void'(recent_placed.pop_front());
+        void'(recent_placed_at.pop_front());
+      end
+      recent_placed.push_back(frag);
+      recent_placed_at.push_back(now);
+    endfunction
+
+    // Counts of the fragments placed near the end of a flush move to the
+    // slack, because the block may lose them in the datapath reset
+    function void flush_edge(longint unsigned now);
+      foreach (recent_placed[i]) begin
+        bit [LINK_COUNTERS-1:0] counters;
+        if (recent_placed_at[i] + FLUSH_MARGIN <= now) continue;
+        counters = placed_counters(recent_placed[i]);
+        for (int c = 0; c < LINK_COUNTERS; c++) begin
+          if (!counters[c]) continue;
+          link_count[recent_placed[i].link][c]--;
+          link_slack[recent_placed[i].link][c]++;
+        end
+        note($sformatf(
+             "link %0d fragment 0x%08h placed %0d cycles before the flush ended",
+             recent_placed[i].link,
+             recent_placed[i].l1id,
+             now - recent_placed_at[i]
+             ));
+      end
+    endfunction
+
+    function longint unsigned counter_slack(logic [15:0] addr);
+      if (addr < REG_LINK_CNT || addr >= REG_LINK_CNT + 16'(64 * links)) return 0;
+      return link_slack[(addr-REG_LINK_CNT)/64][((addr-REG_LINK_CNT)%64)/4];
     endfunction
 
     function void place(tb_frag frag, logic [L1ID_W-1:0] x, bit evmm, longint unsigned now,
@@ -1298,6 +1357,7 @@ package lrb_tb_pkg;
         end
         ev.frag[k] = frag;
         count_placed(frag, 1);
+        note_placed(frag, now);
         ev.held_join |= from_hold;
         if (now < ev.t_open + timeout() - EARLY_MARGIN) begin
           ev.present[k] = 1'b1;
@@ -1326,6 +1386,7 @@ package lrb_tb_pkg;
       ev.present[k] = 1'b1;
       ev.held_join  = from_hold;
       count_placed(frag, 1);
+      note_placed(frag, now);
       log_placed(frag, now);
       events[x]    = ev;
       slot_used[s]  = 1'b1;

@@ -417,7 +417,7 @@ module lrb_tb_top;
       end else if (xoff_all(1'b0)) begin
         flush_active = 1'b0;
         flush_release_cycle = cycle;
-        model.flush_done();
+        model.flush_done(cycle);
         ->flush_released;
       end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE) begin
         model.fail("decision input TREADY high during a flush");
@@ -924,6 +924,8 @@ module lrb_tb_top;
   task automatic check_quiet_registers(bit all_nodes = 1'b1);
     logic [31:0] value;
     logic [31:0] want;
+    logic [31:0] slack;
+    string text;
     if (u_mon_sink.ready_pct > 0) begin
       while (mon_tvalid === 1'b1) @(posedge clk);
       model.mon_resolve(1'b1);
@@ -935,8 +937,11 @@ module lrb_tb_top;
         if (skip_counter[k][c]) continue;
         apb_read(addr, value);
         void'(model.predict_quiet(addr, want));
-        tb_check(value === want, $sformatf(
-                 "link %0d counter %s reads %0d, model %0d", k, link_counter_name(c), value, want));
+        slack = 32'(model.counter_slack(addr));
+        text = $sformatf("link %0d counter %s reads %0d, model %0d", k, link_counter_name(c), value,
+                         want);
+        if (slack > 0) text = {text, $sformatf(" to %0d", want + slack)};
+        tb_check(value >= want && value - want <= slack, text);
       end
     end
     for (int c = 0; c < BLOCK_COUNTERS; c++) begin
