@@ -678,6 +678,102 @@ task automatic test_flush_mid_record();
 endtask
 
 // ============================================================================
+// top_flush_frag_end
+// ============================================================================
+
+// A fragment whose end word arrives two cycles after CTRL.FLUSH is written,
+// inside the skid margin, is placed during the quiesce and counted in FRAGS.
+// A second flush meets a fragment still on its way to the assembler.
+task automatic test_flush_frag_end();
+  int unsigned link;
+  lrb_frag frag;
+  logic [31:0] value;
+  logic [31:0] frags;
+  bit err;
+  int unsigned words;
+  longint unsigned end_cycle;
+  link = 5 % LINKS;
+  reset_block();
+  enable_nodes(4);
+  u_farm.latency_mean = 100;
+
+  // A stalled record holds the quiesce open
+  for (int i = 0; i < 3; i++) send_event(32'h0000_0700 + i, fixed_opts(48, 2, 1));
+  while (rec_beats < 40) @(posedge clk);
+  u_rec_sink.ready_pct = 0;
+  u_farm.hold = 1'b1;
+  wait_links();
+  while (dec_in_tvalid === 1'b1 || u_farm.out_q.size() > 0) @(posedge clk);
+  repeat (100) @(posedge clk);
+  tb_check(rec_in_packet, "no record in progress at the flush");
+
+  // Flush write completes two cycles before the end word
+  frag  = new_frag(link, 32'h0000_0703, '0, '0, 4, 1, 1);
+  words = frag.build().size();
+  @(negedge clk);
+  fork
+    begin
+      direct_event(32'h0000_0703, fixed_opts(4, 1, 1), LINKS'(1) << link);
+      end_cycle = cycle - 1;
+    end
+    begin
+      repeat (words - 4) @(negedge clk);
+      direct_access(1'b1, REG_CTRL, 32'h1, value, err);
+      tb_check(!err, "CTRL.FLUSH write failed");
+    end
+  join
+  tb_check(flush_active && end_cycle == flush_write_cycle + 2, $sformatf(
+           "end word at cycle %0d, flush written at %0d", end_cycle, flush_write_cycle));
+  repeat (200) @(posedge clk);
+  tb_check(flush_active, "flush ended with a record stalled");
+  u_rec_sink.ready_pct = 100;
+  wait_datapath_out();
+  farm_forget();
+  u_farm.hold = 1'b0;
+
+  // Counters survive the flush and hold the fragment
+  apb_read(REG_LINK_CNT + 16'(64 * link), frags);
+  tb_check(frags == 32'd4, $sformatf("link %0d FRAGS reads %0d after the flush, sent 4", link, frags
+           ));
+  apb_read(REG_LINK_CNT + 16'(64 * ((link + 1) % LINKS)), frags);
+  tb_check(frags == 32'd3, $sformatf(
+           "link %0d FRAGS reads %0d after the flush, sent 3", (link + 1) % LINKS, frags));
+
+  for (int i = 0; i < 5; i++) send_event(32'h0000_0800 + i, default_opts());
+  drain();
+  check_quiet_registers();
+
+  // With the outputs idle the datapath reset follows within a few cycles, so
+  // a fragment that ended two cycles before the write may be placed or lost
+  frag  = new_frag(link, 32'h0000_0805, '0, '0, 4, 1, 1);
+  words = frag.build().size();
+  @(negedge clk);
+  fork
+    begin
+      direct_event(32'h0000_0805, fixed_opts(4, 1, 1), LINKS'(1) << link);
+      end_cycle = cycle - 1;
+    end
+    begin
+      repeat (words) @(negedge clk);
+      direct_access(1'b1, REG_CTRL, 32'h1, value, err);
+      tb_check(!err, "CTRL.FLUSH write failed");
+    end
+  join
+  tb_check(end_cycle + 2 == flush_write_cycle, $sformatf(
+           "end word at cycle %0d, flush written at %0d", end_cycle, flush_write_cycle));
+  wait_datapath_out();
+  apb_read(REG_LINK_CNT + 16'(64 * link), frags);
+  tb_check(model.link_slack[link][LC_FRAGS] == 1, "fragment not taken as placed at the flush edge");
+  tb_check(
+      frags == 32'd9 || frags == 32'd10, $sformatf(
+      "link %0d FRAGS reads %0d after the second flush, sent 9 and one at the edge", link, frags));
+
+  for (int i = 0; i < 5; i++) send_event(32'h0000_0900 + i, default_opts());
+  drain();
+  check_quiet_registers();
+endtask
+
+// ============================================================================
 // top_ecr_stale_tags
 // ============================================================================
 
@@ -811,6 +907,7 @@ task automatic run_test(string name);
     "top_random_r":          test_random();
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_flush_mid_record":  test_flush_mid_record();
+    "top_flush_frag_end":    test_flush_frag_end();
     "top_ecr_stale_tags":    test_ecr_stale_tags();
     "top_seq_double_ecr":    test_seq_double_ecr();
     "top_seq_hold_lowrate":  test_seq_hold_lowrate();
