@@ -30,6 +30,7 @@ rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
 rtl/lrb_decide_sweep.sv
 rtl/lrb_decide.sv
+rtl/lrb_skid.sv
 rtl/lrb_throttle.sv
 rtl/lrb_csr_counters.sv
 rtl/lrb_errlog.sv

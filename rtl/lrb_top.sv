@@ -470,16 +470,18 @@ module lrb_top
   // Dispatch and decisions
   // ==========================================================================
 
-  logic              reassign_req;
-  logic              reassign_ready;
-  logic              reassign_best_valid;
-  logic [NODE_W-1:0] reassign_best;
-  logic              reassign_second_valid;
-  logic [NODE_W-1:0] reassign_second;
-  logic              move_valid;
-  logic [NODE_W-1:0] move_node;
-  logic              dec_in_tready;
-  logic              dec_out_tvalid;
+  logic                  reassign_req;
+  logic                  reassign_ready;
+  logic                  reassign_best_valid;
+  logic [    NODE_W-1:0] reassign_best;
+  logic                  reassign_second_valid;
+  logic [    NODE_W-1:0] reassign_second;
+  logic                  move_valid;
+  logic [    NODE_W-1:0] move_node;
+  logic                  dec_in_valid;
+  logic                  dec_in_ready;
+  logic [DEC_DATA_W-1:0] dec_in_data;
+  logic                  dec_out_tvalid;
 
   lrb_dispatch #(
       .CFG        (CFG),
@@ -513,6 +515,22 @@ module lrb_top
       .dead_o                 (node_dead)
   );
 
+  // Decisions enter through a registered stage, so TREADY leaves a flop and
+  // gives the sender the whole cycle.
+  lrb_skid #(
+      .data_t(logic [DEC_DATA_W-1:0])
+  ) u_dec_in_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (dp_rst_n),
+      .hold_i     (quiesce),
+      .in_valid_i (dec_in_tvalid_i),
+      .in_ready_o (dec_in_tready_o),
+      .in_data_i  (dec_in_tdata_i),
+      .out_valid_o(dec_in_valid),
+      .out_ready_i(dec_in_ready),
+      .out_data_o (dec_in_data)
+  );
+
   lrb_decide #(
       .CFG        (CFG),
       .alloc_req_t(alloc_req_t),
@@ -527,9 +545,9 @@ module lrb_top
       .alloc_ready_o          (alloc_ready),
       .alloc_req_i            (alloc_req),
       .alloc_rsp_o            (alloc_rsp),
-      .dec_in_tvalid_i        (dec_in_tvalid_i & dp_active_q),
-      .dec_in_tready_o        (dec_in_tready),
-      .dec_in_tdata_i         (dec_in_tdata_i),
+      .dec_in_tvalid_i        (dec_in_valid),
+      .dec_in_tready_o        (dec_in_ready),
+      .dec_in_tdata_i         (dec_in_data),
       .dec_out_tvalid_o       (dec_out_tvalid),
       .dec_out_tready_i       (dec_out_tready_i),
       .dec_out_tdata_o        (dec_out_tdata_o),
@@ -554,7 +572,6 @@ module lrb_top
       .rpt_o                  (dec_rpt)
   );
 
-  assign dec_in_tready_o  = dec_in_tready & dp_active_q;
   assign dec_out_tvalid_o = dec_out_tvalid & dp_active_q;
 
   // ==========================================================================
