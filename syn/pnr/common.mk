@@ -38,16 +38,34 @@ LRB_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32
 LRB_MACRO_DIR              = $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# Every signal pin of a register file lies on its left edge, on M4, so a
+# narrow channel there leaves the router no room to reach them. The halo is
+# wide across the pin edge and tight above and below.
+export MACRO_PLACE_HALO    = 6 2
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION    = 40
-export PLACE_DENSITY       = 0.55
+export CORE_UTILIZATION    = 32
+export PLACE_DENSITY       = 0.50
 export CORE_MARGIN         = 2
+
+# -----------------------------------------------------------------------------
+# Repair and routing
+# -----------------------------------------------------------------------------
+
+# Repair works on the worst 5 % of failing endpoints only, to keep the run
+# time of 300,000 cells within a shift
+export TNS_END_PERCENT     = 5
+
+# The router stops after ten passes and the layout goes on with what is left.
+# The violations left are counted in 5_route_drc.rpt and judged by
+# syn/pnr/check_reports, so an unfinished route never passes.
+export DETAILED_ROUTE_END_ITERATION = 10
+export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
 # -----------------------------------------------------------------------------
 # Hooks
