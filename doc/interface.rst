@@ -952,8 +952,18 @@ ignored.
 One decision is accepted per cycle, except in the cycles that section 8.3
 gives to the sweep and to a retry. Decisions leave in the order they were
 accepted, with forced accepts merged between them. The decision output has an
-eight-entry FIFO, and TREADY on the decision input falls when the FIFO and the
-decisions still in the table pipeline would exceed it.
+eight-entry FIFO, and the table pipeline takes no decision while the FIFO and
+the decisions still in the table pipeline would exceed it.
+
+Decisions enter through a two-entry input stage, which adds one cycle ahead
+of the table pipeline. TREADY on the decision input is a register of that
+stage, gated only by the flush, so it depends on no input of the current
+cycle. It is high while the second entry is free and no flush is under way.
+When the table pipeline takes no decision, the waiting decision stays in the
+first entry, the next one fills the second entry, and TREADY falls in the
+cycle after that. It rises again in the cycle after the table pipeline takes
+a decision from the stage. Decisions in the stage are checked in the order
+they were accepted on the port.
 
 The epoch is the ``EPOCH`` register when the record is dispatched. Each flush
 increments it, so a decision from a run that ended in a flush never matches an
@@ -980,9 +990,9 @@ To keep the sweep moving under a flood of decisions it keeps a lag count,
 which rises by one in each cycle in which the sweep was ready but a decision
 entered, and falls by one, not below zero, in each cycle in which the sweep
 entered. While the lag is 256 the sweep goes ahead of a decision. In every
-cycle that a retry or the sweep takes ahead of a decision, TREADY on the
-decision input is low. The sweep is ready when a handle has been issued, no
-reassignment is pending, no flush is under way and the output FIFO has room. A retry is ready under the same conditions,
+cycle that a retry or the sweep takes ahead of a decision, the table pipeline
+takes no decision from the input stage (section 8.2). The sweep is ready
+when a handle has been issued, no reassignment is pending, no flush is under way and the output FIFO has room. A retry is ready under the same conditions,
 with the dispatcher's candidates fresh and room for a notice.
 
 The pass times that follow from these rules are listed below.
@@ -1309,7 +1319,9 @@ as below.
 2. Every packet already started on an output runs to TLAST. Decisions queued
    but not yet presented are discarded. On the monitor stream no new copy is
    presented, a copy whose first beat has been presented runs to TLAST, and
-   copies still queued are discarded by the datapath reset.
+   copies still queued are discarded by the datapath reset. Decisions held in
+   the decision input stage (at most two, section 8.2) are also discarded by
+   the datapath reset, unchecked and not counted in ``DEC_IN``.
 3. The datapath is reset for four cycles and leaves reset.
 4. ``STATUS.FLUSH_DONE`` is set, ``CTRL.FLUSH`` reads zero again and
    ``EPOCH`` is incremented.
