@@ -64,11 +64,11 @@ export CORE_MARGIN         = 2
 export TNS_END_PERCENT              = 5
 export SKIP_INCREMENTAL_REPAIR      = 1
 
-# The router stops after five passes and the layout goes on with what is left.
-# About 9,000 of the violations sit at the M4 pins of the register files and
-# did not fall over later passes. The count left is judged by
+# The router stops after three passes and the layout goes on with what is
+# left. About 9,000 of the violations sit at the M4 pins of the register files
+# and did not fall over six passes. The count left is judged by
 # syn/pnr/check_reports, so an unfinished route never passes.
-export DETAILED_ROUTE_END_ITERATION = 5
+export DETAILED_ROUTE_END_ITERATION = 3
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
 # -----------------------------------------------------------------------------
