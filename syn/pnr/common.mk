@@ -57,18 +57,17 @@ export CORE_MARGIN         = 2
 # Repair and routing
 # -----------------------------------------------------------------------------
 
-# Repair after placement and clock tree synthesis works on the worst 5 % of
-# failing endpoints only, and none is run after global route. Each of these
-# took 15 to 20 minutes on 300,000 cells, and hold is repaired at the clock
-# tree already.
+# Setup repair after placement and clock tree synthesis works on the worst
+# 5 % of failing endpoints only. With all of them it took 15 to 20 minutes on
+# 300,000 cells.
 export TNS_END_PERCENT              = 5
-export SKIP_INCREMENTAL_REPAIR      = 1
 
-# The router stops after three passes and the layout goes on with what is
-# left. About 9,000 of the violations sit at the M4 pins of the register files
-# and did not fall over six passes. The count left is judged by
-# syn/pnr/check_reports, so an unfinished route never passes.
-export DETAILED_ROUTE_END_ITERATION = 3
+# The router stops after ten passes and the layout goes on with what is left.
+# About 9,000 of the violations sit at the M4 pins of the register files and
+# did not fall over six passes. Three passes left one net open, which stops
+# the flow. The count left is judged by syn/pnr/check_reports, so an
+# unfinished route never passes.
+export DETAILED_ROUTE_END_ITERATION = 10
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
 # -----------------------------------------------------------------------------
