@@ -128,6 +128,13 @@ module lrb_assemble_seq
   // released in the cycle before is here already, with its L still on the
   // way to last_q.
   l1id_t                    pre_last;
+  l1id_t                    held_next_all         [Links];
+
+  // Every link's held L1ID is stepped ahead of the select, to keep the
+  // incrementer off the path from the link number
+  always_comb begin
+    for (int k = 0; k < Links; k++) held_next_all[k] = l1id_next(hold_q[k].l1id);
+  end
 
   assign pre_last = (release_write_q && (release_write_link_q == pre_link_i)) ?
       release_write_value_q : last_q[pre_link_i];
@@ -136,7 +143,7 @@ module lrb_assemble_seq
     sel_last_q      <= pre_last;
     sel_step_q      <= l1id_next(pre_last);
     sel_ecr_q       <= {pre_last[L1ID_W-1-:8] + 8'd1, 24'd0};
-    sel_held_next_q <= l1id_next(hold_q[pre_link_i].l1id);
+    sel_held_next_q <= held_next_all[pre_link_i];
     sel_held_q      <= hold_q[pre_link_i].l1id;
     sel_held_ecr_q  <= {hold_q[pre_link_i].l1id[L1ID_W-1-:8] + 8'd1, 24'd0};
     sel_voting_q    <= (hold_kind_q[pre_link_i] == HOLD_VOTE);
