@@ -13,6 +13,10 @@ module lrb_fv_slots
     // Prove the guarantees that the closure bound takes from the assembler
     // instead of the slot life cycle. The simulation checks the whole bound.
     parameter bit CloseBound = 1'b0,
+    // Replace the timeout sweep by close requests of any kind, for any slot,
+    // at any time. The slot life cycle then holds for every close sequence,
+    // the sweep's included.
+    parameter bit FreeClose = 1'b0,
     localparam int unsigned StimWidth = 256
 ) (
     input  logic                 clk_i,
@@ -211,23 +215,42 @@ module lrb_fv_slots
       .rpt_o          (rpt)
   );
 
-  lrb_timeout #(
-      .CFG(CFG)
-  ) u_timeout (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timeout_i     (timeout_q),
-      .open_valid_i  (open_valid),
-      .open_slot_i   (open_slot),
-      .slot_open_i   (slot_open),
-      .slot_cover_i  (slot_cover),
-      .oldest_valid_i(oldest_valid),
-      .oldest_slot_i (oldest_slot),
-      .oldest_l1id_i (oldest_l1id),
-      .tclose_valid_o(tclose_valid),
-      .tclose_ready_i(tclose_ready),
-      .tclose_o      (tclose)
-  );
+  if (FreeClose) begin : g_free_close
+    logic    request_valid_q;
+    tclose_t request_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_valid_q <= 1'b0;
+        request_q       <= '0;
+      end else if (!request_valid_q || tclose_ready) begin
+        request_valid_q <= stim_i[40];
+        request_q.slot  <= SLOT_W'(stim_i[41+:SlotBits]);
+        request_q.kind  <= close_kind_e'(stim_i[50:49]);
+      end
+    end
+
+    assign tclose_valid = request_valid_q;
+    assign tclose       = request_q;
+  end else begin : g_sweep
+    lrb_timeout #(
+        .CFG(CFG)
+    ) u_timeout (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .timeout_i     (timeout_q),
+        .open_valid_i  (open_valid),
+        .open_slot_i   (open_slot),
+        .slot_open_i   (slot_open),
+        .slot_cover_i  (slot_cover),
+        .oldest_valid_i(oldest_valid),
+        .oldest_slot_i (oldest_slot),
+        .oldest_l1id_i (oldest_l1id),
+        .tclose_valid_o(tclose_valid),
+        .tclose_ready_i(tclose_ready),
+        .tclose_o      (tclose)
+    );
+  end
 
   // ===========================================================================
   // Slot life from the port traffic
@@ -238,10 +261,19 @@ module lrb_fv_slots
   slot_t             opened;
   slot_t             closed;
   slot_t             released;
+  logic              one_pass;
+  slot_t             pushed;
 
-  assign opened   = slot_t'(open_slot);
-  assign closed   = slot_t'(close.slot);
+  assign opened = slot_t'(open_slot);
+  assign closed = slot_t'(close.slot);
   assign released = release_slot_q;
+
+  // A slot whose first fragment completes it opens and closes in one pass
+  // without open_valid_o. Such an opening is taken from the close queue's
+  // push of a placed fragment on a slot that is free in the port view.
+  assign pushed = slot_t'(u_assemble.wb_q.slot);
+  assign one_pass = u_assemble.wb_q.close_push && u_assemble.wb_q.placed &&
+      (life_q[pushed] == S_FREE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,6 +291,9 @@ module lrb_fv_slots
       if (open_valid) begin
         life_q[opened]      <= S_OPEN;
         seen_open_q[opened] <= slot_open[opened];
+      end
+      if (one_pass) begin
+        life_q[pushed] <= S_QUEUED;
       end
       if (close_take) begin
         life_q[closed] <= S_CLOSED;
@@ -298,7 +333,7 @@ module lrb_fv_slots
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
       stamp_agrees[s] = !stamped_q[s] ||
-          (STAMP_W'(u_timeout.now_q - u_timeout.u_stamp.g_flops.mem_q[s]) ==
+          (STAMP_W'(g_sweep.u_timeout.now_q - g_sweep.u_timeout.u_stamp.g_flops.mem_q[s]) ==
            open_age_q[s] + 1'b1);
     end
   end
@@ -370,6 +405,151 @@ module lrb_fv_slots
   assign oldest_named = !oldest_valid || (slot_t'(oldest_l1id) == slot_t'(oldest_slot));
 
   // ===========================================================================
+  // Slot state of the assembler
+  // ===========================================================================
+
+  // These tie the port view to the slot table, the close queue, the release
+  // path and the slot tags, so that the slot properties are inductive. They
+  // are asserted like the properties.
+  localparam int unsigned CloseDepth = Slots;
+
+  typedef lrb_assemble_pkg::slot_state_e table_state_e;
+
+  table_state_e [     Slots-1:0] table_state;
+  logic         [     Slots-1:0] table_free;
+  logic         [     Slots-1:0] pushing;
+  logic         [     Slots-1:0] stamping;
+  logic         [     Slots-1:0] was_open_q;
+  int unsigned                   queued_count       [Slots];
+  int unsigned                   held_count         [Slots];
+  int unsigned                   release_count      [Slots];
+  logic         [     Slots-1:0] life_agrees;
+  logic         [     Slots-1:0] queue_agrees;
+  logic         [     Slots-1:0] held_agrees;
+  logic         [     Slots-1:0] release_agrees;
+  logic         [     Slots-1:0] tag_agrees;
+  logic                          close_queue_agrees;
+  logic                          push_agrees;
+
+  // Close queue records from the oldest on
+  int unsigned                   close_count;
+  close_t       [CloseDepth-1:0] close_entry;
+
+  always_comb begin
+    close_count = int'(u_assemble.u_queue.u_close.count_q);
+    for (int i = 0; i < int'(CloseDepth); i++) begin
+      close_entry[i] = u_assemble.u_queue.u_close.g_flops.mem_q[
+          slot_t'(u_assemble.u_queue.u_close.g_flops.rd_ptr_q + i)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_open_q <= '0;
+    end else begin
+      was_open_q <= slot_open;
+    end
+  end
+
+  // Close records queued, slots held by the record builder and releases on
+  // their way through the slot pipeline, counted for each slot
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      table_state[s] = u_assemble.u_table.state[s];
+      table_free[s]  = (table_state[s] inside {lrb_assemble_pkg::SLOT_FREE,
+                                               lrb_assemble_pkg::SLOT_RELEASED});
+      pushing[s] = u_assemble.wb_q.close_push && (pushed == slot_t'(s));
+      stamping[s] = open_valid && (opened == slot_t'(s));
+
+      queued_count[s] = 0;
+      for (int i = 0; i < int'(CloseDepth); i++) begin
+        if ((i < close_count) && (close_entry[i].slot == SLOT_W'(s))) begin
+          queued_count[s]++;
+        end
+      end
+
+      held_count[s] = (release_valid_q && (release_slot_q == slot_t'(s))) ? 1 : 0;
+      for (int i = 0; i < int'(Slots); i++) begin
+        if ((i < int'(order_count_q)) && (order_q[i] == slot_t'(s))) begin
+          held_count[s]++;
+        end
+      end
+
+      release_count[s] = 0;
+      if (u_assemble.s1_valid_q && (u_assemble.s1_q.kind == lrb_assemble_pkg::OP_RELEASE) &&
+          (u_assemble.s1_q.slot == slot_t'(s))) begin
+        release_count[s]++;
+      end
+      if (u_assemble.s2_valid_q && (u_assemble.s2_q.kind == lrb_assemble_pkg::OP_RELEASE) &&
+          (u_assemble.s2_q.slot == slot_t'(s))) begin
+        release_count[s]++;
+      end
+      if (u_assemble.d_valid_q && (u_assemble.d_q.kind == lrb_assemble_pkg::OP_RELEASE) &&
+          (u_assemble.d_q.slot == slot_t'(s))) begin
+        release_count[s]++;
+      end
+    end
+  end
+
+  // Slot life against the table, with the close record and the release
+  // that each state of the port view expects
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      case (life_q[s])
+        S_FREE: begin
+          life_agrees[s] =
+              (stamping[s] && slot_open[s] && (release_count[s] == 0) && (queued_count[s] == 0)) ||
+              (table_state[s] == lrb_assemble_pkg::SLOT_QUEUED && pushing[s] &&
+               u_assemble.wb_q.placed && (release_count[s] == 0) && (queued_count[s] == 0)) ||
+              (table_state[s] == lrb_assemble_pkg::SLOT_QUEUED && !pushing[s] &&
+               (release_count[s] == 1) && (queued_count[s] == 0)) ||
+              (table_free[s] && !pushing[s] && (release_count[s] == 0) && (queued_count[s] == 0));
+        end
+        S_OPEN: begin
+          life_agrees[s] = seen_open_q[s] && !stamping[s] && (release_count[s] == 0) &&
+              (queued_count[s] == 0) &&
+              ((slot_open[s] && !pushing[s]) ||
+               ((table_state[s] == lrb_assemble_pkg::SLOT_QUEUED) && pushing[s] && was_open_q[s]));
+        end
+        S_QUEUED: begin
+          life_agrees[s] = (table_state[s] == lrb_assemble_pkg::SLOT_QUEUED) && !pushing[s] &&
+              !stamping[s] && (release_count[s] == 0) && (queued_count[s] == 1);
+        end
+        default: begin
+          life_agrees[s] = (table_state[s] == lrb_assemble_pkg::SLOT_QUEUED) && !pushing[s] &&
+              !stamping[s] && (release_count[s] == 0) && (queued_count[s] == 0);
+        end
+      endcase
+      held_agrees[s] = (held_count[s] == ((life_q[s] == S_CLOSED) ? 1 : 0));
+      release_agrees[s] = (release_count[s] <= 1);
+      queue_agrees[s] = (queued_count[s] <= 1);
+
+      // Every tag written to a slot is an L1ID of that slot
+      tag_agrees[s] = table_free[s] || (slot_t'(u_assemble.u_tag.g_flops.mem_q[s]) == slot_t'(s)) ||
+          (u_assemble.wb_q.tag_write && (pushed == slot_t'(s)));
+    end
+  end
+
+  // Close records carry an L1ID of their own slot
+  always_comb begin
+    close_queue_agrees = (close_count <= CloseDepth) &&
+        (slot_t'(u_assemble.u_queue.u_close.g_flops.rd_ptr_q + close_count) ==
+         slot_t'(u_assemble.u_queue.u_close.g_flops.wr_ptr_q));
+    for (int i = 0; i < int'(CloseDepth); i++) begin
+      if ((i < close_count) && ((slot_t'(close_entry[i].l1id) != slot_t'(close_entry[i].slot)) ||
+                                (32'(close_entry[i].slot) >= Slots))) begin
+        close_queue_agrees = 1'b0;
+      end
+    end
+  end
+
+  assign push_agrees = (!u_assemble.wb_q.close_push ||
+      ((slot_t'(u_assemble.wb_q.close.l1id) == pushed) &&
+       (u_assemble.wb_q.close.slot == SLOT_W'(pushed)))) &&
+      (!u_assemble.wb_q.tag_write || (slot_t'(u_assemble.wb_q.l1id) == pushed)) &&
+      (32'(order_count_q) <= Slots);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -380,11 +560,7 @@ module lrb_fv_slots
   logic        open_state_known;
   logic        within_bound;
 
-  // A slot whose first fragment completes it opens and closes in one pass
-  // without open_valid_o. Such a close is let through on a free slot only
-  // while slots_used_o counts a slot that the port view does not hold.
   int unsigned in_use;
-  logic        unseen_open;
 
   always_comb begin
     in_use = 0;
@@ -393,12 +569,9 @@ module lrb_fv_slots
     end
   end
 
-  assign unseen_open = (32'(slots_used) > in_use);
-
   // A slot opens only when free or released, and closes once per opening
   assign open_from_free = (life_q[opened] == S_FREE);
-  assign close_once     = (life_q[closed] == S_OPEN) || (life_q[closed] == S_QUEUED) ||
-      ((life_q[closed] == S_FREE) && unseen_open);
+  assign close_once     = (life_q[closed] == S_OPEN) || (life_q[closed] == S_QUEUED);
   assign close_slot_tag = (slot_t'(close.l1id) == closed) && (32'(close.slot) < Slots);
   assign release_closed = (life_q[released] == S_CLOSED);
 
@@ -423,10 +596,11 @@ module lrb_fv_slots
 
   assign check_o = rst_ni && (CloseBound ? (|slot_open) : (open_valid || close_take));
 
-  // Reach of the bounded proof: a slot opened again after its release, and
-  // every slot in use at once
+  // Reached cases: every slot in use at once, a slot opened and completed in
+  // one pass, and a released slot opened and closed again
   logic [Slots-1:0] released_once_q;
   logic             reopened;
+  logic             reclosed;
   logic             all_in_use;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,6 +612,7 @@ module lrb_fv_slots
   end
 
   assign reopened   = open_valid && released_once_q[opened];
+  assign reclosed   = close_take && released_once_q[closed];
   assign all_in_use = (in_use == Slots);
 
 `ifdef FORMAL
@@ -461,11 +636,27 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || !release_take || release_closed);
     f_open_state_known :
     assert property (@(posedge clk_i) init_q || !rst_ni || open_state_known);
+    f_life_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&life_agrees));
+    f_held_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&held_agrees));
+    f_release_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&release_agrees));
+    f_queue_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || ((&queue_agrees) && close_queue_agrees));
+    f_tag_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (&tag_agrees));
+    f_push_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || push_agrees);
 
     c_reopened :
     cover property (@(posedge clk_i) !init_q && rst_ni && reopened);
     c_all_in_use :
     cover property (@(posedge clk_i) !init_q && rst_ni && all_in_use);
+    c_one_pass :
+    cover property (@(posedge clk_i) !init_q && rst_ni && one_pass);
+    c_reclosed :
+    cover property (@(posedge clk_i) !init_q && rst_ni && reclosed);
   end else begin : g_bound
     f_timeout_range :
     assume property (@(posedge clk_i) (timeout_q >= STAMP_W'(Slots)) && (timeout_q <= MAX_TIMEOUT));
@@ -501,6 +692,30 @@ module lrb_fv_slots
     a_open_state_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_state_known)
     else $error("lrb_fv_slots: slot shown open without an opening");
+
+    a_life_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &life_agrees)
+    else $error("lrb_fv_slots: slot table disagrees with the slot life, slots %b", ~life_agrees);
+
+    a_held_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &held_agrees)
+    else $error("lrb_fv_slots: closed slots %b not held once", ~held_agrees);
+
+    a_release_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &release_agrees)
+    else $error("lrb_fv_slots: two releases in flight for slots %b", ~release_agrees);
+
+    a_queue_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (&queue_agrees) && close_queue_agrees)
+    else $error("lrb_fv_slots: close queue holds a slot twice or a record of another slot");
+
+    a_tag_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &tag_agrees)
+    else $error("lrb_fv_slots: tag of slots %b is not an L1ID of the slot", ~tag_agrees);
+
+    a_push_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_agrees)
+    else $error("lrb_fv_slots: close record pushed with an L1ID of another slot");
   end else begin : g_bound
     a_close_taken :
     assert property (@(posedge clk_i) disable iff (!rst_ni) close_taken)

@@ -1,19 +1,20 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 17
+prove: mode prove
+prove: depth 10
 cover: mode cover
-cover: depth 17
+cover: depth 20
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_slots.sv --top lrb_fv_slots -G CloseBound=0
+read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_slots.sv --top lrb_fv_slots -G CloseBound=0 -G FreeClose=1
 prep -top lrb_fv_slots
 
 [files]
