@@ -6,12 +6,12 @@ cover
 prove: mode prove
 prove: depth 10
 cover: mode cover
-cover: depth 20
+cover: depth 17
 vcd_sim on
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -f rtl/lrb_d.f lrb_fv_slots.sv --top lrb_fv_slots -G CloseBound=0 -G FreeClose=1
