@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 9
 cover: mode cover
 cover: depth 17
 vcd_sim on

@@ -120,15 +120,17 @@ module lrb_fv_decide
       view_node_q   <= '0;
       view_gen_q    <= '0;
     end else begin
+      // A late notice of the handle's last allocation must not spoil the
+      // view of a new allocation in the same cycle
+      if (notice_take && (notice.l1id == view_l1id_q[notice.handle[HandleBits-1:0]])) begin
+        view_node_q[notice.handle[HandleBits-1:0]] <= notice.node;
+        view_gen_q[notice.handle[HandleBits-1:0]]  <= notice.gen;
+      end
       if (alloc_take) begin
         alloc_count_q                                 <= alloc_count_q + 1'b1;
         view_l1id_q[alloc_rsp.handle[HandleBits-1:0]] <= alloc_req.l1id;
         view_node_q[alloc_rsp.handle[HandleBits-1:0]] <= alloc_req.node;
         view_gen_q[alloc_rsp.handle[HandleBits-1:0]]  <= '0;
-      end
-      if (notice_take && (notice.l1id == view_l1id_q[notice.handle[HandleBits-1:0]])) begin
-        view_node_q[notice.handle[HandleBits-1:0]] <= notice.node;
-        view_gen_q[notice.handle[HandleBits-1:0]]  <= notice.gen;
       end
     end
   end
@@ -154,7 +156,15 @@ module lrb_fv_decide
     offer.handle = handle_t'(pick);
     offer.l1id = stim_i[20] ? view_l1id_q[pick] : view_l1id_q[pick] ^ l1id_t'(stim_i[22:21]);
     offer.node = stim_i[23] ? view_node_q[pick] : node_t'(stim_i[24+:NodeBits]);
-    offer.gen = stim_i[26] ? view_gen_q[pick] : view_gen_q[pick] - gen_t'(stim_i[28:27]) - 1'b1;
+    // A spoiled L1ID of an allocation still to come carries an old
+    // generation, so that it never guesses one not yet announced
+    if (!stim_i[20] && (offer.l1id >= alloc_count_q)) begin
+      offer.gen = view_gen_q[pick] | gen_t'(4);
+    end else if (stim_i[26]) begin
+      offer.gen = view_gen_q[pick];
+    end else begin
+      offer.gen = view_gen_q[pick] - gen_t'(stim_i[28:27]) - 1'b1;
+    end
     offer.epoch = stim_i[29] ? epoch_q : epoch_q + 1'b1;
     offer.decision = stim_i[33:30];
     offer.forced = stim_i[34];
@@ -284,7 +294,8 @@ module lrb_fv_decide
   assign out_tracked = out_take && (out_word.l1id == track_q);
   assign track_alloc = alloc_take && (alloc_req.l1id == track_q);
   assign track_notice = notice_take && (notice.l1id == track_q);
-  assign rearm = done_q && stim_i[37];
+  // A later allocation is taken up only while its L1ID cannot wrap
+  assign rearm = done_q && stim_i[37] && (alloc_count_q < l1id_t'(-8));
 
   // A decision matches when every field equals the tracked entry as last
   // announced for that generation
@@ -380,6 +391,421 @@ module lrb_fv_decide
   assign check_o = rst_ni && out_tracked;
 
   // ===========================================================================
+  // Decision table state
+  // ===========================================================================
+
+  // These tie the tracked allocation to the table, the allocations in the
+  // pipeline, the output and notice FIFOs and the retry, so that the
+  // properties are inductive. They are asserted like the properties.
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned NoticeDepth = 2;
+
+  // Layout of an entry of the decision table
+  typedef struct packed {
+    logic                  valid;
+    logic [3:0]            reassigns;
+    logic [DEC_TIME_W-1:0] stamp;
+    logic [EPOCH_W-1:0]    epoch;
+    gen_t                  gen;
+    node_t                 node;
+    l1id_t                 l1id;
+  } entry_t;
+
+  entry_t      [    Handles-1:0] entry;
+  logic        [    Handles-1:0] allocating;
+  logic        [    Handles-1:0] in_use;
+  int unsigned                   out_count;
+  int unsigned                   notice_count;
+  dec_word_t   [   OutDepth-1:0] out_fifo;
+  notice_t     [NoticeDepth-1:0] notice_fifo;
+
+  // Entries with the write of this cycle, and handles whose allocation is
+  // still in the read or check stage
+  always_comb begin
+    allocating = '0;
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd0)) begin
+      allocating[u_dut.read_q.handle[HandleBits-1:0]] = 1'b1;
+    end
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd0)) begin
+      allocating[u_dut.check_q.handle[HandleBits-1:0]] = 1'b1;
+    end
+    for (int h = 0; h < int'(Handles); h++) begin
+      if (u_dut.table_we && (u_dut.write_q.handle == handle_t'(h))) begin
+        entry[h] = entry_t'(u_dut.write_q.entry);
+      end else if (h % 2 == 1) begin
+        entry[h] = entry_t'(u_dut.u_table_odd.g_flops.mem_q[h/2]);
+      end else begin
+        entry[h] = entry_t'(u_dut.u_table_even.g_flops.mem_q[h/2]);
+      end
+      in_use[h] = (32'(h) < 32'(u_dut.fresh_q)) && !allocating[h] && entry[h].valid;
+    end
+
+    out_count = int'(u_dut.u_out.count_q);
+    for (int i = 0; i < int'(OutDepth); i++) begin
+      out_fifo[i] = u_dut.u_out.g_flops.mem_q[3'(u_dut.u_out.g_flops.rd_ptr_q+i)];
+    end
+    notice_count = int'(u_dut.u_notice.count_q);
+    for (int i = 0; i < int'(NoticeDepth); i++) begin
+      notice_fifo[i] = u_dut.u_notice.g_flops.mem_q[1'(u_dut.u_notice.g_flops.rd_ptr_q+i)];
+    end
+  end
+
+  // Places that hold the tracked allocation, and notices of it still to come
+  int unsigned track_places;
+  int unsigned track_entries;
+  int unsigned track_notices;
+  logic        places_known;
+  logic        notices_ordered;
+  gen_t        notice_gen;
+  node_t       notice_node;
+  int unsigned announced_top;
+
+  always_comb begin
+    track_places  = 0;
+    track_entries = 0;
+    places_known  = 1'b1;
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd0)) begin
+      track_places += int'(u_dut.read_q.l1id == track_q);
+      places_known &= (u_dut.read_q.l1id < alloc_count_q);
+    end
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd0)) begin
+      track_places += int'(u_dut.check_q.l1id == track_q);
+      places_known &= (u_dut.check_q.l1id < alloc_count_q);
+    end
+    for (int h = 0; h < int'(Handles); h++) begin
+      if (in_use[h]) begin
+        track_entries += int'(entry[h].l1id == track_q);
+        places_known &= (entry[h].l1id < alloc_count_q) &&
+            (entry[h].reassigns <= dec_cfg.max_reassign) && (entry[h].reassigns == 4'(entry[h].gen));
+      end
+    end
+    track_places += track_entries;
+    for (int i = 0; i < int'(OutDepth); i++) begin
+      if (i < out_count) begin
+        track_places += int'(out_fifo[i].l1id == track_q);
+        places_known &= (out_fifo[i].l1id < alloc_count_q);
+      end
+    end
+    if (u_dut.out_push) begin
+      track_places += int'(u_dut.out_word.l1id == track_q);
+      places_known &= (u_dut.out_word.l1id < alloc_count_q);
+    end
+
+    // Announced generations form a prefix, and the notices still to come
+    // carry the generations that follow it, in order
+    announced_top = 0;
+    for (int g = 0; g < int'(Gens); g++) begin
+      if (announced_q[g]) begin
+        announced_top = g;
+      end
+    end
+    track_notices   = 0;
+    notices_ordered = (announced_q == Gens'((2 ** (announced_top + 1)) - 1)) || !issued_q;
+    notice_gen      = gen_t'(announced_top + 1);
+    notice_node     = '0;
+    for (int i = 0; i < int'(NoticeDepth); i++) begin
+      if (i < notice_count) begin
+        places_known &= (notice_fifo[i].l1id < alloc_count_q) &&
+            (notice_fifo[i].gen <= gen_t'(dec_cfg.max_reassign));
+      end
+      if ((i < notice_count) && (notice_fifo[i].l1id == track_q)) begin
+        notices_ordered &= issued_q && (notice_fifo[i].gen == notice_gen) &&
+            (notice_fifo[i].handle == handle_q);
+        notice_gen  = notice_gen + 1'b1;
+        notice_node = notice_fifo[i].node;
+        track_notices++;
+      end
+    end
+    if (u_dut.reassigned) begin
+      places_known &= (u_dut.notice_word.l1id < alloc_count_q) &&
+          (u_dut.notice_word.gen <= gen_t'(dec_cfg.max_reassign));
+    end
+    if (u_dut.reassigned && (u_dut.notice_word.l1id == track_q)) begin
+      notices_ordered &= issued_q && (u_dut.notice_word.gen == notice_gen) &&
+          (u_dut.notice_word.handle == handle_q);
+      notice_node = u_dut.notice_word.node;
+      track_notices++;
+    end
+  end
+
+  // The tracked allocation is held in exactly one place from its allocation
+  // to its output, and in none before or after
+  logic track_held;
+  logic track_single;
+  logic entry_agrees;
+  logic words_agree;
+  logic retry_agrees;
+  logic queues_agree;
+  entry_t tracked;
+  int unsigned latest_gen;
+  logic gens_limited;
+
+  assign track_held = issued_q && !done_q;
+  assign track_single = (track_places == (track_held ? 1 : 0)) &&
+      ((track_entries == 0) || (in_use[handle_q[HandleBits-1:0]] &&
+                                (entry[handle_q[HandleBits-1:0]].l1id == track_q))) &&
+      (issued_q == (track_q < alloc_count_q)) &&
+      (issued_q || (!done_q && (moves_q == '0) && (announced_q == '0) && (matched_q == '0)));
+  assign tracked = entry[handle_q[HandleBits-1:0]];
+  assign latest_gen = announced_top + track_notices;
+  assign gens_limited = !issued_q ||
+      ((latest_gen <= 32'(dec_cfg.max_reassign)) && (32'(handle_q) < 32'(u_dut.fresh_q)));
+
+  // The tracked entry matches the harness view of its generations
+  assign entry_agrees = (track_entries == 0) ||
+      ((tracked.epoch == epoch_q) && (32'(tracked.gen) == latest_gen) &&
+       (tracked.reassigns == 4'(tracked.gen)) && (tracked.reassigns <= dec_cfg.max_reassign) &&
+       (moves_q + 4'(track_move) == tracked.reassigns) &&
+       (tracked.node == ((track_notices != 0) ? notice_node : gen_node_q[tracked.gen])));
+
+  // Output words of the tracked allocation carry its handle and epoch, and
+  // a forwarded word one of its latest generation that was matched
+  always_comb begin
+    words_agree = 1'b1;
+    for (int i = 0; i < int'(OutDepth); i++) begin
+      if ((i < out_count) && (out_fifo[i].l1id == track_q)) begin
+        words_agree &= (out_fifo[i].handle == handle_q) && (out_fifo[i].epoch == epoch_q) &&
+            (out_fifo[i].forced ? (out_fifo[i].decision == 4'b0001) :
+             (matched_q[out_fifo[i].gen] && (track_notices == 0) &&
+              (32'(out_fifo[i].gen) == announced_top) &&
+              (out_fifo[i].node == gen_node_q[out_fifo[i].gen])));
+      end
+    end
+  end
+
+  // A pending retry keeps the node and reassignment count of its entry
+  logic [HandleBits-1:0] retry_handle;
+
+  assign retry_handle = u_dut.u_sweep.retry_handle_q[HandleBits-1:0];
+  assign retry_agrees = !u_dut.u_sweep.retry_q ||
+      ((32'(u_dut.u_sweep.retry_handle_q) < 32'(u_dut.fresh_q)) &&
+       (!u_dut.retry_live ||
+        (in_use[retry_handle] && (entry[retry_handle].node == u_dut.retry_node_q) &&
+         (entry[retry_handle].reassigns == u_dut.retry_reassigns_q))));
+
+  function automatic logic read_banks_agree(logic [1:0] kind, logic retry, logic kill,
+                                            logic unknown, logic [1:0] banks, handle_t handle,
+                                            logic [HANDLE_W:0] fresh);
+    logic [HANDLE_W:0] odd;
+
+    odd = {1'b0, handle[HANDLE_W-1:1], 1'b1};
+    case (kind)
+      2'd0: return (banks == 2'b00) && !retry && !kill && !unknown;
+      2'd1: return !retry && !kill && (unknown || (banks == (handle[0] ? 2'b10 : 2'b01)));
+      2'd2:
+      return !unknown && (retry ? (!kill && (banks == (handle[0] ? 2'b10 : 2'b01))) :
+                          ((banks[0] == !handle[0]) && (!banks[1] || (odd < fresh))));
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A retry in flight reads the pending entry, and no sweep read but a
+  // cancelled one is in flight while a retry is pending
+  logic        pipe_agrees;
+  int unsigned retry_reads;
+
+  always_comb begin
+    retry_reads = 0;
+    pipe_agrees = !u_dut.u_sweep.retry_issued_q || u_dut.u_sweep.retry_q;
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd2)) begin
+      if (u_dut.read_q.retry) begin
+        retry_reads++;
+        pipe_agrees &= (u_dut.read_q.handle == u_dut.u_sweep.retry_handle_q);
+      end else begin
+        pipe_agrees &= !u_dut.u_sweep.retry_q || u_dut.read_q.kill;
+      end
+    end
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd2)) begin
+      if (u_dut.check_q.retry) begin
+        retry_reads++;
+        pipe_agrees &= (u_dut.check_q.handle == u_dut.u_sweep.retry_handle_q);
+      end else begin
+        pipe_agrees &= !u_dut.u_sweep.retry_q || u_dut.check_q.kill;
+      end
+    end
+    pipe_agrees &= (retry_reads == (u_dut.u_sweep.retry_issued_q ? 1 : 0));
+
+    // Reads cover the banks of their kind, and a retry is never cancelled
+    if (u_dut.read_valid_q) begin
+      pipe_agrees &= read_banks_agree(
+          u_dut.read_q.kind,
+          u_dut.read_q.retry,
+          u_dut.read_q.kill,
+          u_dut.read_q.unknown,
+          u_dut.read_q.banks,
+          u_dut.read_q.handle,
+          u_dut.fresh_q
+      );
+    end
+    if (u_dut.check_valid_q) begin
+      pipe_agrees &= read_banks_agree(
+          u_dut.check_q.kind,
+          u_dut.check_q.retry,
+          u_dut.check_q.kill,
+          u_dut.check_q.unknown,
+          u_dut.check_q.banks,
+          u_dut.check_q.handle,
+          u_dut.fresh_q
+      );
+    end
+
+    // Every table access in flight names an issued handle
+    if (u_dut.read_valid_q) begin
+      pipe_agrees &= (u_dut.read_q.kind != 2'd3) &&
+          ((u_dut.read_q.kind == 2'd1) ? (u_dut.read_q.unknown ||
+                                          (32'(u_dut.read_q.handle) < 32'(u_dut.fresh_q))) :
+           (32'(u_dut.read_q.handle) < 32'(u_dut.fresh_q)));
+    end
+    if (u_dut.check_valid_q) begin
+      pipe_agrees &= (u_dut.check_q.kind != 2'd3) &&
+          ((u_dut.check_q.kind == 2'd1) ? (u_dut.check_q.unknown ||
+                                           (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q))) :
+           (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q)));
+    end
+    if (u_dut.write_valid_q && u_dut.write_q.we) begin
+      pipe_agrees &= (32'(u_dut.write_q.handle) < 32'(u_dut.fresh_q));
+    end
+
+    // The write stage holds a result of its own kind, and writes the table
+    // for every result that changes an entry
+    if (u_dut.write_valid_q) begin
+      case (u_dut.write_q.kind)
+        2'd0: pipe_agrees &= (u_dut.write_q.result == 3'd0) && u_dut.write_q.we;
+        2'd1:
+        pipe_agrees &= (u_dut.write_q.result inside {3'd1, 3'd2, 3'd3, 3'd4, 3'd5}) &&
+            (u_dut.write_q.we == (u_dut.write_q.result == 3'd1));
+        2'd2:
+        pipe_agrees &= (u_dut.write_q.result inside {3'd0, 3'd6, 3'd7}) &&
+            (u_dut.write_q.we == (u_dut.write_q.result != 3'd0));
+        default: pipe_agrees = 1'b0;
+      endcase
+    end
+  end
+
+  // Table read data in the check stage are the entries as read, and the
+  // last write is in the table
+  logic                      reads_agree;
+  logic [      HANDLE_W-1:0] read_handle;
+  logic [$bits(entry_t)-1:0] stored;
+
+  always_comb begin
+    reads_agree = 1'b1;
+    if (u_dut.last_valid_q) begin
+      stored = u_dut.last_handle_q[0] ?
+          u_dut.u_table_odd.g_flops.mem_q[u_dut.last_handle_q[HandleBits-1:1]] :
+          u_dut.u_table_even.g_flops.mem_q[u_dut.last_handle_q[HandleBits-1:1]];
+      reads_agree &= (32'(u_dut.last_handle_q) < 32'(u_dut.fresh_q)) && (stored == $bits(
+          entry_t
+      )'(u_dut.last_entry_q));
+    end
+    if (u_dut.check_valid_q && (u_dut.check_q.kind != 2'd0) && !u_dut.check_q.unknown) begin
+      for (int b = 0; b < 2; b++) begin
+        read_handle = {u_dut.check_q.handle[HANDLE_W-1:1], b[0]};
+        if (u_dut.check_q.banks[b] &&
+            !(u_dut.last_valid_q && (u_dut.last_handle_q == read_handle))) begin
+          reads_agree &= (b == 1) ?
+              (u_dut.u_table_odd.g_flops.rdata_q ==
+               u_dut.u_table_odd.g_flops.mem_q[read_handle[HandleBits-1:1]]) :
+              (u_dut.u_table_even.g_flops.rdata_q ==
+               u_dut.u_table_even.g_flops.mem_q[read_handle[HandleBits-1:1]]);
+        end
+      end
+    end
+  end
+
+  // Free handles are issued, not in use and listed once
+  logic                      handles_agree;
+  int unsigned               free_count;
+  handle_t                   free_handle;
+  logic        [Handles-1:0] listed;
+
+  always_comb begin
+    free_count = int'(u_dut.u_handles.u_free.count_q);
+    handles_agree = (32'(u_dut.fresh_q) <= Handles) && (free_count <= Handles) &&
+        (32'(u_dut.used_o) + free_count == 32'(u_dut.fresh_q)) &&
+        (2'(u_dut.u_handles.u_free.g_flops.rd_ptr_q + free_count) ==
+         u_dut.u_handles.u_free.g_flops.wr_ptr_q);
+    listed = '0;
+    for (int i = 0; i < int'(Handles); i++) begin
+      free_handle = u_dut.u_handles.u_free.g_flops.mem_q[2'(u_dut.u_handles.u_free.g_flops.rd_ptr_q + i)];
+      if (i < free_count) begin
+        handles_agree &= (32'(free_handle) < 32'(u_dut.fresh_q)) &&
+            !in_use[free_handle[HandleBits-1:0]] && !allocating[free_handle[HandleBits-1:0]] &&
+            !listed[free_handle[HandleBits-1:0]];
+        listed[free_handle[HandleBits-1:0]] = 1'b1;
+      end
+    end
+    if (u_dut.free_push) begin
+      handles_agree &= !listed[u_dut.free_push_handle[HandleBits-1:0]];
+    end
+  end
+
+  // While the tracked entry is in the table, the decision source offers it
+  // only generations already announced, or the old ones from 4 up
+  logic source_agrees;
+  logic views_agree;
+
+  always_comb begin
+    views_agree = !dec_in_valid_q || (dec_in_word_q.l1id < alloc_count_q) ||
+        (dec_in_word_q.gen == '0) || (dec_in_word_q.gen >= gen_t'(4));
+    for (int h = 0; h < int'(Handles); h++) begin
+      views_agree &= (view_gen_q[h] < gen_t'(4)) && ((view_l1id_q[h] < alloc_count_q) ||
+                                                     ((view_l1id_q[h] == '0) && (view_gen_q[h] == '0)));
+    end
+  end
+
+  assign source_agrees = (track_entries == 0) ||
+      ((view_l1id_q[handle_q[HandleBits-1:0]] == track_q) &&
+       (32'(view_gen_q[handle_q[HandleBits-1:0]]) == announced_top) &&
+       (!dec_in_valid_q || (dec_in_word_q.l1id != track_q) || (dec_in_word_q.handle != handle_q) ||
+        (32'(dec_in_word_q.gen) <= announced_top) || (dec_in_word_q.gen >= gen_t'(4))));
+
+  // Decisions in flight for the tracked entry were judged when taken
+  logic ops_agree;
+
+  function automatic logic op_agrees(logic valid, logic [1:0] kind, l1id_t l1id, handle_t handle,
+                                     logic [EPOCH_W-1:0] epoch, gen_t gen, node_t node);
+    if (!valid || (kind != 2'd1) || (l1id != track_q) || (handle != handle_q) ||
+        (epoch != epoch_q) || (gen >= gen_t'(4))) begin
+      return 1'b1;
+    end
+    return (32'(gen) <= announced_top) && ((node != gen_node_q[gen]) || matched_q[gen]);
+  endfunction
+
+  assign ops_agree = (track_entries == 0) || (op_agrees(
+      u_dut.read_valid_q,
+      u_dut.read_q.kind,
+      u_dut.read_q.l1id,
+      u_dut.read_q.handle,
+      u_dut.read_q.epoch,
+      u_dut.read_q.gen,
+      u_dut.read_q.node
+  ) && op_agrees(
+      u_dut.check_valid_q,
+      u_dut.check_q.kind,
+      u_dut.check_q.l1id,
+      u_dut.check_q.handle,
+      u_dut.check_q.epoch,
+      u_dut.check_q.gen,
+      u_dut.check_q.node
+  ));
+
+  // Settings as taken in reset
+  logic cfg_agrees;
+
+  assign cfg_agrees = (dec_cfg.epoch == epoch_q) && (dec_cfg.max_reassign <= 4'd3) &&
+      (dec_cfg.overdue <= 12'd1);
+
+  // FIFO pointers follow their counts, the output FIFO has room for every
+  // operation in flight and the notice FIFO for the retry in flight
+  assign queues_agree =
+      (out_count <= OutDepth) &&
+      (3'(u_dut.u_out.g_flops.rd_ptr_q + out_count) == u_dut.u_out.g_flops.wr_ptr_q) &&
+      (out_count + 32'(u_dut.in_flight) <= OutDepth) &&
+      (notice_count + int'(u_dut.u_sweep.retry_issued_q) + int'(u_dut.reassigned) <= NoticeDepth) &&
+      (1'(u_dut.u_notice.g_flops.rd_ptr_q + notice_count) == u_dut.u_notice.g_flops.wr_ptr_q);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -446,8 +872,26 @@ module lrb_fv_decide
   assert property (@(posedge clk_i) init_q || !rst_ni || !out_tracked || out_earned);
   f_notice_fields :
   assert property (@(posedge clk_i) init_q || !rst_ni || !track_notice || notice_fields);
-  f_in_time :
-  assert property (@(posedge clk_i) init_q || !rst_ni || in_time);
+  f_track_single :
+  assert property (@(posedge clk_i) init_q || !rst_ni || track_single);
+  f_places_known :
+  assert property (@(posedge clk_i) init_q || !rst_ni || places_known);
+  f_notices_ordered :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (notices_ordered && gens_limited));
+  f_entry_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || entry_agrees);
+  f_words_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || words_agree);
+  f_retry_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (retry_agrees && pipe_agrees));
+  f_reads_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || reads_agree);
+  f_queues_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (queues_agree && cfg_agrees));
+  f_source_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || (source_agrees && views_agree && ops_agree));
+  f_handles_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || handles_agree);
   f_moves_limited :
   assert property (@(posedge clk_i) init_q || !rst_ni || moves_limited);
 
@@ -477,6 +921,46 @@ module lrb_fv_decide
   a_notice_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_notice |-> notice_fields)
   else $error("lrb_fv_decide: notice for L1ID %0d out of order", track_q);
+
+  a_track_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_single)
+  else $error("lrb_fv_decide: L1ID %0d held in %0d places", track_q, track_places);
+
+  a_places_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) places_known)
+  else $error("lrb_fv_decide: entry, word or notice of an allocation not yet made");
+
+  a_notices_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) notices_ordered && gens_limited)
+  else $error("lrb_fv_decide: notices of L1ID %0d out of order", track_q);
+
+  a_entry_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_agrees)
+  else $error("lrb_fv_decide: table entry of L1ID %0d disagrees with its notices", track_q);
+
+  a_words_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) words_agree)
+  else $error("lrb_fv_decide: queued output of L1ID %0d not earned", track_q);
+
+  a_retry_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_agrees && pipe_agrees)
+  else $error("lrb_fv_decide: retry or pipeline state disagrees with the table");
+
+  a_reads_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reads_agree)
+  else $error("lrb_fv_decide: table read data disagree with the table");
+
+  a_queues_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queues_agree && cfg_agrees)
+  else $error("lrb_fv_decide: FIFO pointers, room or settings disagree");
+
+  a_source_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) source_agrees && views_agree && ops_agree)
+  else $error("lrb_fv_decide: decision source offers L1ID %0d a generation not announced", track_q);
+
+  a_handles_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handles_agree)
+  else $error("lrb_fv_decide: free handle list disagrees with the table");
 
   a_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_time)
