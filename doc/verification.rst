@@ -69,29 +69,32 @@ is not. The results of the last run are given in section 1.5.
      - ``lrb_page_buf``
      - smtbmc, Bitwuzla
      - depth 14
-   * - ``slots_bmc``
+   * - ``slots_prove``
      - One record per slot: a slot opens only when free or released, is
        handed to the record builder once per opening with an L1ID of its own
-       slot, and is shown open only after it opened
-     - ``lrb_assemble``, ``lrb_timeout``
-     - smtbmc, Bitwuzla
-     - depth 17
+       slot, and is shown open only after it opened, for every sequence of
+       close requests. A slot opened and completed in one pass counts as an
+       opening.
+     - ``lrb_assemble``
+     - smtbmc, Yices, k-induction
+     - unbounded (k = 10)
    * - ``slots_cover``
-     - Reached: all four slots in use (cycle 13) and a released slot opened
-       again (15)
-     - ``lrb_assemble``, ``lrb_timeout``
-     - smtbmc, Bitwuzla
+     - Reached: a slot opened and completed in one pass (cycle 7), all four
+       slots in use (13), a released slot opened again (15) and closed
+       again (16)
+     - ``lrb_assemble``
+     - smtbmc, Yices
      - cover, depth 17
-   * - ``decide_bmc``
-     - One decision per dispatch: no output names an allocation not yet
-       made, an allocation gets at most one output, with its own handle and
-       epoch, a forwarded decision follows a decision accepted with the
+   * - ``decide_prove``
+     - At most one decision per dispatch: no output names an allocation not
+       yet made, an allocation gets at most one output, with its own handle
+       and epoch, a forwarded decision follows a decision accepted with the
        entry's L1ID, handle, epoch, latest generation and node, a forced
        accept carries accept only, notices step the generation by one, and
        an entry is reassigned at most ``MAX_REASSIGN`` times
      - ``lrb_decide``
-     - smtbmc, Bitwuzla
-     - depth 14
+     - smtbmc, Bitwuzla, k-induction
+     - unbounded (k = 9)
    * - ``decide_cover``
      - Reached: a decision of an older generation discarded as stale
        (cycle 12), a reassigned entry forced (13) and a reassigned entry
@@ -158,6 +161,75 @@ The induction runs to depth 11 rather than the 6 it needs, so that its base
 case also covers a chain dropped and walked back to the free list, which the
 planted fault of section 1.7 first shows at cycle 10.
 
+``slots_prove`` replaces the timeout sweep by a source of close requests of
+every kind, for any slot and at any time, so the slot life cycle is proven
+for every sequence of requests that the sweep can make. The harness marks a
+slot opened by ``open_valid_o``, queued once it is no longer shown open,
+closed when the record builder takes its close record and free when the
+harness releases it. A slot whose first fragment completes it raises no
+``open_valid_o``, so the harness takes such an opening from the push of the
+close queue (``u_assemble.wb_q`` with ``close_push`` and ``placed`` set) on
+a slot that is free in its view, and marks the slot queued. The invariants
+tie each state of that view to the slot table (``u_table.state``, with the
+write of the cycle), to the records of the close queue
+(``u_queue.u_close``, read from its pointer and count), to the releases in
+the slot pipeline (``s1_q``, ``s2_q`` and ``d_q`` of kind release) and to
+the slots held by the harness's record builder. A free slot is free or
+released in the table with nothing queued or in flight, unless it opens or
+completes in this cycle or its release is on its way. An open slot is open
+in the table, or closes in this cycle with its close record pushed. A queued
+slot has exactly one close record in the queue, and a closed slot none while
+the harness holds it once. The close records carry an L1ID of their own
+slot, every slot tag that the table does not mark free is an L1ID of its
+slot (``u_tag``), and the pointers of the close queue follow its count. The
+base case runs to depth 10 so that it also holds the planted faults of
+section 1.7, which show at cycles 7 and 9.
+
+In ``decide_prove`` one allocation, the K-th since reset, is followed. K is
+free, so the proof covers every allocation. Once the tracked allocation has
+its output, a later one may be taken up, which lets a random run check many
+allocations between resets. Allocations carry their own index as L1ID, so an
+output word names the allocation it answers. Decisions take their fields
+from the last notice or allocation of a handle, each field possibly spoiled,
+so matching, stale, duplicate, unknown and wrong-node decisions all occur.
+The mode, ``OVERDUE`` (0 or 1 time unit) and ``MAX_REASSIGN`` (0 to 3) are
+taken in reset and held. With ``OVERDUE`` at 0 an entry is overdue as soon
+as the sweep reads it, so the sweep reassigns and forces entries within the
+depth, and generations 4 to 7 stand for old generations. The cover job
+``decide_cover`` shows that the harness reaches a reassignment with its
+notice followed by a stale decision discarded (cycle 12), by a forced accept
+(cycle 13) and by a decision forwarded by the new node (cycle 16).
+
+A decision whose spoiled L1ID names an allocation not yet made carries an
+old generation (4 to 7), because that allocation can come on the same handle
+later, and a generation of it not yet announced would be a guess that no
+node can make. A late notice of a handle's last allocation does not change
+the harness's view of a new allocation of the handle in the same cycle.
+
+The invariants that make these properties inductive read the table, the
+pipeline and the FIFOs of ``lrb_decide``. The tracked allocation is held in
+exactly one place from its allocation to its output, and in none before or
+after: an allocation in the read or check stage (``read_q``, ``check_q``),
+its entry in the table (``u_table_even`` and ``u_table_odd``, with the write
+of ``write_q`` in the cycle), or its word in the output FIFO (``u_out``) or
+being pushed. Its entry carries the epoch, a generation equal to its
+reassignment count and the node of its latest notice, the notices still to
+come (``u_notice`` and the push of a reassignment) carry the generations
+after the announced ones in order, and its queued words are earned. Every
+entry, word and notice belongs to an allocation already made, the free
+handles (``u_handles``) are issued, unused and listed once, a pending retry
+(``u_sweep.retry_q``, ``retry_handle_q``) holds the node and count of its
+entry (``retry_node_q``, ``retry_reassigns_q``), the reads in flight cover
+the banks of their kind and name issued handles, the read data in the check
+stage equal the table except where ``last_entry_q`` forwards, the output FIFO
+has room for every operation in flight and the notice FIFO for the retry in
+flight, and the settings are those taken in reset. Decisions in flight for
+the tracked entry were matched when taken. The induction closes at depth 6,
+and the job runs to depth 9 so that its base case also holds the planted
+fault of section 1.7, which shows at cycle 8. With Yices, earlier and
+smaller sets of these invariants left the induction step undecided after
+ten minutes at depths 4 and 6.
+
 Closure is proven in two parts. ``close_sweep`` runs the sweep against a
 model of the assembler that keeps exactly the guarantees proven by
 ``close_assembler``. In the model a slot opens and closes at any time, and a
@@ -176,41 +248,20 @@ on the two units together in simulation (``fv_close``).
 1.4 Bounded proofs
 ------------------
 
-The reach of the bounded jobs was measured with cover statements in their
-harnesses, run in cover mode. On the RTL before the page writer's input
+``pages_order`` is the one bounded proof. Its reach was measured with cover
+statements in its harness, run in cover mode. On the RTL before the page writer's input
 stage, ``pages_order`` took all
 eight pages within depth 14 (cycle 11, ``c_pages_exhausted``) and read a
 chain to its end (cycle 10, ``c_chain_read``), but it cannot also drain the eight pages, which
 takes at least eight more cycles of the chain walk.
 
-The longest sequence that ``slots_bmc`` must see is a slot opened,
-completed, closed, released and opened again, since the properties tie each
-opening to the release before it. With the commit source, the assembler's
-pipeline and the release handshake of the harness, the shortest such
-sequence ends at cycle 15, where ``c_reopened`` is reached. Depth 17 holds it
-and two cycles after it, and all four slots are in use from cycle 13
-(``c_all_in_use``). The job ``slots_cover`` runs these cover statements to
-the same depth on every run, so a change of the RTL that moves the
-reopening beyond the depth of ``slots_bmc`` fails the target. The pages of a
-drained chain reused by a new one lie beyond depth 14 and are covered by
-the counts of ``pages_counts``, which have no bound, and by the simulation
-test ``fv_pages``.
+The pages of a drained chain reused by a new one lie beyond depth 14 and
+are covered by the counts of ``pages_counts``, which have no bound, and by
+the simulation test ``fv_pages``.
 
-In ``decide_bmc`` one allocation, the K-th since reset, is followed. K is
-free, so the proof covers every allocation. Once the tracked allocation has
-its output, a later one may be taken up, which lets a random run check many
-allocations between resets. Allocations carry their own index as L1ID, so an
-output word names the allocation it answers. Decisions take their fields
-from the last notice or allocation of a handle, each field possibly spoiled,
-so matching, stale, duplicate, unknown and wrong-node decisions all occur.
-The mode, ``OVERDUE`` (0 or 1 time unit) and ``MAX_REASSIGN`` (0 to 3) are
-taken in reset and held. With ``OVERDUE`` at 0 an entry is overdue as soon
-as the sweep reads it, so the sweep reassigns and forces entries within the
-depth, and generations 4 to 7 stand for old generations. The cover job shows
-that depth 14 contains a reassignment with its notice followed by a stale
-decision discarded (cycle 12) and by a forced accept (cycle 13). A decision
-forwarded after a reassignment first comes at cycle 16, beyond the depth of
-``decide_bmc``, and the cover job runs to depth 17 to reach it.
+The job ``slots_cover`` runs the model of ``slots_prove`` in cover mode, so
+that a change of the RTL that no longer reaches a released slot opened and
+closed again, or a slot opened and completed in one pass, fails the target.
 
 Every dispatch of the tracked entry must end in its output or its next
 reassignment within the overdue time plus 512 cycles (``SweepBound`` in the
@@ -221,8 +272,8 @@ entries at up to three each, 3 cycles for a pair both overdue and eight
 outputs ahead in the output FIFO at up to three cycles each, rounded up. The
 output, notice and reassignment readies are never low for more than two
 cycles in a row, and cycles of a flush are not counted. This bound lies far
-beyond the depth of ``decide_bmc``, so it is checked in simulation only
-(``fv_decide``, longest wait 284 cycles over 20,000 cycles).
+beyond the depth that a bounded proof reaches, so it is checked in simulation only
+(``fv_decide``, longest wait 284 cycles over 20,000 cycles in ``make test``).
 
 1.5 Run time
 ------------
@@ -246,11 +297,12 @@ beside smtbmc on ``slots`` and ``pages_order``, but smtbmc was ahead in
 both, so the second engine was dropped to leave its core to the other
 jobs.
 
-The run of ``make formal`` under ``make ci`` in a clean clone, with
-``FORMAL_JOBS`` at 4 and nothing else running, took 357 s of wall time, and
-every job passed. The job times are listed below.
+The last run of ``make formal`` in a working tree, with ``FORMAL_JOBS`` at
+4 on a machine shared with other work (load average about 13 on its 8
+cores), took 190 s of wall time and 599 s of CPU time, and every job passed.
+The job times are listed below.
 
-.. list-table:: Job times (``make formal`` under ``make ci``)
+.. list-table:: Job times (``make formal``)
    :header-rows: 1
    :widths: 24 24 26 26
 
@@ -258,42 +310,42 @@ every job passed. The job times are listed below.
      - Reach
      - Wall time
      - CPU time
-   * - ``slots_bmc``
-     - depth 17
-     - 357 s
-     - 356 s
-   * - ``pages_order``
-     - depth 14
-     - 138 s
-     - 137 s
-   * - ``decide_cover``
-     - cover, depth 17
-     - 113 s
-     - 112 s
    * - ``slots_cover``
      - cover, depth 17
-     - 103 s
-     - 103 s
-   * - ``decide_bmc``
+     - 189 s
+     - 175 s
+   * - ``decide_prove``
+     - unbounded (k = 9)
+     - 182 s
+     - 178 s
+   * - ``decide_cover``
+     - cover, depth 17
+     - 84 s
+     - 79 s
+   * - ``pages_order``
      - depth 14
-     - 85 s
-     - 85 s
+     - 83 s
+     - 76 s
    * - ``close_sweep``
      - unbounded
-     - 36 s
-     - 44 s
+     - 25 s
+     - 25 s
    * - ``pages_counts``
      - unbounded (k = 11)
-     - 28 s
-     - 43 s
+     - 19 s
+     - 25 s
    * - ``close_assembler``
      - unbounded
-     - 16 s
      - 18 s
+     - 18 s
+   * - ``slots_prove``
+     - unbounded (k = 10)
+     - 14 s
+     - 16 s
    * - ``credit``
      - unbounded
      - 3 s
-     - 3 s
+     - 2 s
 
 1.6 Simulation of the properties
 --------------------------------
@@ -315,10 +367,10 @@ slot open.
      - ``pages_counts``, ``pages_order``
      - ``lrb_fv_pages``
    * - ``fv_slots``
-     - ``slots_bmc``, ``slots_cover``
+     - ``slots_prove``, ``slots_cover``
      - ``lrb_fv_slots``
    * - ``fv_decide``
-     - ``decide_bmc``, ``decide_cover``
+     - ``decide_prove``, ``decide_cover``
      - ``lrb_fv_decide``
    * - ``fv_credit``
      - ``credit``
@@ -340,7 +392,8 @@ Each job was run on a copy of the RTL with one line changed, to show that it
 can fail. The copies are not kept. The rows of ``pages_counts`` and
 ``pages_order`` were run on the RTL with the writer's input stage and commit
 queue, the others on the RTL before it. The faults and the results are listed
-below, with the cycle of the counterexample.
+below, with the cycle of the counterexample. The rows of ``slots_prove``
+and ``decide_prove`` were run on the RTL of this release.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -376,6 +429,14 @@ below, with the cycle of the counterexample.
      - A returned page adds two to the free count
      - passes to depth 14, as expected, because the order properties
        do not read the free count
+   * - ``slots_prove``
+     - ``lrb_assemble_rules.sv``
+     - A close request closes a slot in any state but queued
+     - ``f_life_agrees`` fails in the base case, cycle 7
+   * - ``slots_prove``
+     - ``lrb_assemble_rules.sv``
+     - A close record takes the L1ID of the request instead of the slot tag
+     - ``f_push_agrees`` fails in the base case, cycle 9
    * - ``close_sweep``
      - ``lrb_timeout.sv``
      - A slot is taken as overdue 24 cycles late
@@ -384,37 +445,38 @@ below, with the cycle of the counterexample.
      - ``lrb_assemble_rules.sv``
      - A closing slot is written back as open
      - ``f_open_rise`` fails, cycle 7
-   * - ``decide_bmc``
+   * - ``decide_prove``
      - ``lrb_decide.sv``
      - The L1ID is left out of the decision match
-     - ``f_out_earned`` fails, cycle 7
+     - ``f_out_earned`` and ``f_words_agree`` fail in the base case, cycle 8
 
 1.8 Limits
 ----------
 
 Exclusive ownership of pages and the data of reads are proven to depth 14
-only, and one record per slot to depth 17. Their unbounded proofs would need
-invariants over the free-list ring and the next-pointer chains, and over the
-close queue and the slot pipeline of the assembler. Within depth 17 a slot
-is opened again after its release at cycle 15, with two cycles after it, so
-longer sequences, such as the close of that second opening, are left to
-``fv_slots``.
+only. Their unbounded proof would need invariants over the free-list ring and
+the next-pointer chains.
 
 The page harness leaves ``hold_due_i`` of the page buffer at its default of
 zero and ``commit_wait_o`` open, so the wait of a tail behind a held fragment
 of the assembler is not part of the page proofs.
 
-The harnesses see ports and the counters named above. A page that is held by
-a chain but never read is checked by the counts and by its head, not by its
-tag. A slot that opens and completes in one pass raises no ``open_valid_o``,
-so ``slots_bmc`` accepts the close of a free slot while ``slots_used_o`` counts
-more slots than the harness holds. For a few cycles after a release this
-count still includes the released slot, and a wrong close of a free slot in
-that window would not be seen.
+The harnesses see ports and the internal signals named above. A page that
+is held by a chain but never read is checked by the counts and by its head,
+not by its tag. The slot proof observes an opening in one pass at the close
+queue of the assembler, so it relies on that queue's push and not on a port.
 
 That every dispatched record gets its decision within the stated bound is
-checked in simulation only, because the bound of 512 cycles lies beyond any
-depth that ``decide_bmc`` reaches. In ``decide_bmc`` the mode and limits are
+checked in simulation only. The bound of 512 cycles lies far beyond any depth
+that a bounded proof of the decision harness reaches. With Yices, depth 11
+took 21 s and depth 12 took 78 s, while one reassignment followed by a
+forwarded decision already takes 16 cycles (``decide_cover``), and the
+longest sequence has three reassignments and a forced accept. An unbounded
+proof would need, on top of the invariants of section 1.3, a
+ranking invariant that bounds the cycles still to wait by the sweep lag
+(``u_sweep.lag_q``), the sweep position (``u_sweep.next_q``) against the
+tracked handle, the pending retry and the output FIFO count, and such an
+invariant has not been written. In ``decide_prove`` the mode and limits are
 held from reset, so a change of ``OVERDUE`` or ``MAX_REASSIGN`` with entries
 outstanding is left to the unit tests of ``lrb_decide``.
 
