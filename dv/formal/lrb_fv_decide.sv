@@ -67,8 +67,15 @@ module lrb_fv_decide
     end
   end
 
-  // The mode and limits are taken in reset as well, so that the bounds on
-  // reassignments and waiting hold for one setting.
+  // The mode and limits are taken in reset as well. The proof also changes
+  // them now and then with entries outstanding. The simulation holds them,
+  // because its bound on the wait assumes one overdue time.
+`ifdef FORMAL
+  localparam bit ChangeSettings = 1'b1;
+`else
+  localparam bit ChangeSettings = 1'b0;
+`endif
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       dec_cfg              <= '0;
@@ -77,6 +84,10 @@ module lrb_fv_decide
       dec_cfg.max_reassign <= 4'(stim_i[6:5]);
       dec_cfg.dead_misses  <= 8'(stim_i[8:7]);
       dec_cfg.epoch        <= stim_i[1:0];
+    end else if (ChangeSettings && (stim_i[55:52] == '0)) begin
+      dec_cfg.mode         <= dec_mode_e'(stim_i[56]);
+      dec_cfg.overdue      <= 12'(stim_i[58:57] == 2'b11);
+      dec_cfg.max_reassign <= 4'(stim_i[60:59]);
     end
   end
 
@@ -476,7 +487,7 @@ module lrb_fv_decide
       if (in_use[h]) begin
         track_entries += int'(entry[h].l1id == track_q);
         places_known &= (entry[h].l1id < alloc_count_q) &&
-            (entry[h].reassigns <= dec_cfg.max_reassign) && (entry[h].reassigns == 4'(entry[h].gen));
+            (entry[h].reassigns <= 4'd3) && (entry[h].reassigns == 4'(entry[h].gen));
       end
     end
     track_places += track_entries;
@@ -505,8 +516,7 @@ module lrb_fv_decide
     notice_node     = '0;
     for (int i = 0; i < int'(NoticeDepth); i++) begin
       if (i < notice_count) begin
-        places_known &= (notice_fifo[i].l1id < alloc_count_q) &&
-            (notice_fifo[i].gen <= gen_t'(dec_cfg.max_reassign));
+        places_known &= (notice_fifo[i].l1id < alloc_count_q) && (notice_fifo[i].gen <= gen_t'(3));
       end
       if ((i < notice_count) && (notice_fifo[i].l1id == track_q)) begin
         notices_ordered &= issued_q && (notice_fifo[i].gen == notice_gen) &&
@@ -518,7 +528,7 @@ module lrb_fv_decide
     end
     if (u_dut.reassigned) begin
       places_known &= (u_dut.notice_word.l1id < alloc_count_q) &&
-          (u_dut.notice_word.gen <= gen_t'(dec_cfg.max_reassign));
+          (u_dut.notice_word.gen <= gen_t'(3));
     end
     if (u_dut.reassigned && (u_dut.notice_word.l1id == track_q)) begin
       notices_ordered &= issued_q && (u_dut.notice_word.gen == notice_gen) &&
@@ -548,13 +558,12 @@ module lrb_fv_decide
       (issued_q || (!done_q && (moves_q == '0) && (announced_q == '0) && (matched_q == '0)));
   assign tracked = entry[handle_q[HandleBits-1:0]];
   assign latest_gen = announced_top + track_notices;
-  assign gens_limited = !issued_q ||
-      ((latest_gen <= 32'(dec_cfg.max_reassign)) && (32'(handle_q) < 32'(u_dut.fresh_q)));
+  assign gens_limited = !issued_q || ((latest_gen <= 3) && (32'(handle_q) < 32'(u_dut.fresh_q)));
 
   // The tracked entry matches the harness view of its generations
   assign entry_agrees = (track_entries == 0) ||
       ((tracked.epoch == epoch_q) && (32'(tracked.gen) == latest_gen) &&
-       (tracked.reassigns == 4'(tracked.gen)) && (tracked.reassigns <= dec_cfg.max_reassign) &&
+       (tracked.reassigns == 4'(tracked.gen)) && (tracked.reassigns <= 4'd3) &&
        (moves_q + 4'(track_move) == tracked.reassigns) &&
        (tracked.node == ((track_notices != 0) ? notice_node : gen_node_q[tracked.gen])));
 
@@ -836,11 +845,22 @@ module lrb_fv_decide
       (matched_q[out_word.gen] && !announced_q[out_next_gen] &&
        (out_word.node == gen_node_q[out_word.gen]));
 
+  // A reassignment is decided in the cycle before it is reported, with the
+  // mode and limit of that cycle
+  logic      [3:0] check_max_q;
+  dec_mode_e       check_mode_q;
+
+  always_ff @(posedge clk_i) begin
+    check_max_q  <= dec_cfg.max_reassign;
+    check_mode_q <= dec_cfg.mode;
+  end
+
   // Every dispatch of the tracked entry ends in its output or its next
   // reassignment within the overdue time plus SweepBound cycles, and it is
-  // reassigned at most MAX_REASSIGN times
+  // reassigned only in reassign mode while its count is below MAX_REASSIGN
   assign in_time = !issued_q || done_q || (32'(wait_q) < overdue_cycles + SweepBound);
-  assign moves_limited = (moves_q <= dec_cfg.max_reassign) && (moves_q <= 4'd3);
+  assign moves_limited = (moves_q <= 4'd3) &&
+      (!track_move || ((moves_q < check_max_q) && (check_mode_q == MODE_REASSIGN)));
 
   // Reached cases: a decision of an older generation discarded as stale, and
   // a reassigned entry answered by its new node or forced
@@ -968,7 +988,8 @@ module lrb_fv_decide
 
   a_moves_limited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) moves_limited)
-  else $error("lrb_fv_decide: L1ID %0d reassigned %0d times", track_q, moves_q);
+  else
+    $error("lrb_fv_decide: L1ID %0d reassigned past its limit after %0d times", track_q, moves_q);
 
   // The reassignment covers run only in the cover job of the proofs, because
   // the random stimulus of fv_decide has not reached them.
