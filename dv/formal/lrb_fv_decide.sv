@@ -411,6 +411,19 @@ module lrb_fv_decide
   localparam int unsigned OutDepth = 8;
   localparam int unsigned NoticeDepth = 2;
 
+  // Operation kinds and results of the decision table pipeline
+  localparam logic [1:0] OpAlloc = 2'd0;
+  localparam logic [1:0] OpDecide = 2'd1;
+  localparam logic [1:0] OpSweep = 2'd2;
+  localparam logic [2:0] ResNone = 3'd0;
+  localparam logic [2:0] ResForward = 3'd1;
+  localparam logic [2:0] ResUnknown = 3'd2;
+  localparam logic [2:0] ResDuplicate = 3'd3;
+  localparam logic [2:0] ResStale = 3'd4;
+  localparam logic [2:0] ResWrongNode = 3'd5;
+  localparam logic [2:0] ResReassign = 3'd6;
+  localparam logic [2:0] ResForce = 3'd7;
+
   // Layout of an entry of the decision table
   typedef struct packed {
     logic                  valid;
@@ -434,10 +447,10 @@ module lrb_fv_decide
   // still in the read or check stage
   always_comb begin
     allocating = '0;
-    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd0)) begin
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == OpAlloc)) begin
       allocating[u_dut.read_q.handle[HandleBits-1:0]] = 1'b1;
     end
-    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd0)) begin
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == OpAlloc)) begin
       allocating[u_dut.check_q.handle[HandleBits-1:0]] = 1'b1;
     end
     for (int h = 0; h < int'(Handles); h++) begin
@@ -475,11 +488,11 @@ module lrb_fv_decide
     track_places  = 0;
     track_entries = 0;
     places_known  = 1'b1;
-    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd0)) begin
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == OpAlloc)) begin
       track_places += int'(u_dut.read_q.l1id == track_q);
       places_known &= (u_dut.read_q.l1id < alloc_count_q);
     end
-    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd0)) begin
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == OpAlloc)) begin
       track_places += int'(u_dut.check_q.l1id == track_q);
       places_known &= (u_dut.check_q.l1id < alloc_count_q);
     end
@@ -599,9 +612,9 @@ module lrb_fv_decide
 
     odd = {1'b0, handle[HANDLE_W-1:1], 1'b1};
     case (kind)
-      2'd0: return (banks == 2'b00) && !retry && !kill && !unknown;
-      2'd1: return !retry && !kill && (unknown || (banks == (handle[0] ? 2'b10 : 2'b01)));
-      2'd2:
+      OpAlloc: return (banks == 2'b00) && !retry && !kill && !unknown;
+      OpDecide: return !retry && !kill && (unknown || (banks == (handle[0] ? 2'b10 : 2'b01)));
+      OpSweep:
       return !unknown && (retry ? (!kill && (banks == (handle[0] ? 2'b10 : 2'b01))) :
                           ((banks[0] == !handle[0]) && (!banks[1] || (odd < fresh))));
       default: return 1'b0;
@@ -616,7 +629,7 @@ module lrb_fv_decide
   always_comb begin
     retry_reads = 0;
     pipe_agrees = !u_dut.u_sweep.retry_issued_q || u_dut.u_sweep.retry_q;
-    if (u_dut.read_valid_q && (u_dut.read_q.kind == 2'd2)) begin
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == OpSweep)) begin
       if (u_dut.read_q.retry) begin
         retry_reads++;
         pipe_agrees &= (u_dut.read_q.handle == u_dut.u_sweep.retry_handle_q);
@@ -624,7 +637,7 @@ module lrb_fv_decide
         pipe_agrees &= !u_dut.u_sweep.retry_q || u_dut.read_q.kill;
       end
     end
-    if (u_dut.check_valid_q && (u_dut.check_q.kind == 2'd2)) begin
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == OpSweep)) begin
       if (u_dut.check_q.retry) begin
         retry_reads++;
         pipe_agrees &= (u_dut.check_q.handle == u_dut.u_sweep.retry_handle_q);
@@ -660,14 +673,14 @@ module lrb_fv_decide
 
     // Every table access in flight names an issued handle
     if (u_dut.read_valid_q) begin
-      pipe_agrees &= (u_dut.read_q.kind != 2'd3) &&
-          ((u_dut.read_q.kind == 2'd1) ? (u_dut.read_q.unknown ||
+      pipe_agrees &= (u_dut.read_q.kind <= OpSweep) &&
+          ((u_dut.read_q.kind == OpDecide) ? (u_dut.read_q.unknown ||
                                           (32'(u_dut.read_q.handle) < 32'(u_dut.fresh_q))) :
            (32'(u_dut.read_q.handle) < 32'(u_dut.fresh_q)));
     end
     if (u_dut.check_valid_q) begin
-      pipe_agrees &= (u_dut.check_q.kind != 2'd3) &&
-          ((u_dut.check_q.kind == 2'd1) ? (u_dut.check_q.unknown ||
+      pipe_agrees &= (u_dut.check_q.kind <= OpSweep) &&
+          ((u_dut.check_q.kind == OpDecide) ? (u_dut.check_q.unknown ||
                                            (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q))) :
            (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q)));
     end
@@ -679,13 +692,14 @@ module lrb_fv_decide
     // for every result that changes an entry
     if (u_dut.write_valid_q) begin
       case (u_dut.write_q.kind)
-        2'd0: pipe_agrees &= (u_dut.write_q.result == 3'd0) && u_dut.write_q.we;
-        2'd1:
-        pipe_agrees &= (u_dut.write_q.result inside {3'd1, 3'd2, 3'd3, 3'd4, 3'd5}) &&
-            (u_dut.write_q.we == (u_dut.write_q.result == 3'd1));
-        2'd2:
-        pipe_agrees &= (u_dut.write_q.result inside {3'd0, 3'd6, 3'd7}) &&
-            (u_dut.write_q.we == (u_dut.write_q.result != 3'd0));
+        OpAlloc: pipe_agrees &= (u_dut.write_q.result == ResNone) && u_dut.write_q.we;
+        OpDecide:
+        pipe_agrees &= (u_dut.write_q.result inside
+            {ResForward, ResUnknown, ResDuplicate, ResStale, ResWrongNode}) &&
+            (u_dut.write_q.we == (u_dut.write_q.result == ResForward));
+        OpSweep:
+        pipe_agrees &= (u_dut.write_q.result inside {ResNone, ResReassign, ResForce}) &&
+            (u_dut.write_q.we == (u_dut.write_q.result != ResNone));
         default: pipe_agrees = 1'b0;
       endcase
     end
@@ -707,7 +721,7 @@ module lrb_fv_decide
           entry_t
       )'(u_dut.last_entry_q));
     end
-    if (u_dut.check_valid_q && (u_dut.check_q.kind != 2'd0) && !u_dut.check_q.unknown) begin
+    if (u_dut.check_valid_q && (u_dut.check_q.kind != OpAlloc) && !u_dut.check_q.unknown) begin
       for (int b = 0; b < 2; b++) begin
         read_handle = {u_dut.check_q.handle[HANDLE_W-1:1], b[0]};
         if (u_dut.check_q.banks[b] &&
@@ -774,7 +788,7 @@ module lrb_fv_decide
 
   function automatic logic op_agrees(logic valid, logic [1:0] kind, l1id_t l1id, handle_t handle,
                                      logic [EPOCH_W-1:0] epoch, gen_t gen, node_t node);
-    if (!valid || (kind != 2'd1) || (l1id != track_q) || (handle != handle_q) ||
+    if (!valid || (kind != OpDecide) || (l1id != track_q) || (handle != handle_q) ||
         (epoch != epoch_q) || (gen >= gen_t'(4))) begin
       return 1'b1;
     end
