@@ -91,7 +91,8 @@ is not. The results of the last run are given in section 1.5.
        and epoch, a forwarded decision follows a decision accepted with the
        entry's L1ID, handle, epoch, latest generation and node, a forced
        accept carries accept only, notices step the generation by one, and
-       an entry is reassigned at most ``MAX_REASSIGN`` times
+       an entry is reassigned only in reassign mode while its count is below
+       ``MAX_REASSIGN``, with the settings changed at any time
      - ``lrb_decide``
      - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 9)
@@ -193,7 +194,11 @@ output word names the allocation it answers. Decisions take their fields
 from the last notice or allocation of a handle, each field possibly spoiled,
 so matching, stale, duplicate, unknown and wrong-node decisions all occur.
 The mode, ``OVERDUE`` (0 or 1 time unit) and ``MAX_REASSIGN`` (0 to 3) are
-taken in reset and held. With ``OVERDUE`` at 0 an entry is overdue as soon
+taken in reset, and the proof changes them now and then with entries
+outstanding. A reassignment is checked against the mode and limit of the
+cycle in which it is decided, one cycle before it is reported. The
+simulation holds the settings from reset, because its bound on the wait
+assumes one overdue time. With ``OVERDUE`` at 0 an entry is overdue as soon
 as the sweep reads it, so the sweep reassigns and forces entries within the
 depth, and generations 4 to 7 stand for old generations. The cover job
 ``decide_cover`` shows that the harness reaches a reassignment with its
@@ -223,7 +228,8 @@ entry (``retry_node_q``, ``retry_reassigns_q``), the reads in flight cover
 the banks of their kind and name issued handles, the read data in the check
 stage equal the table except where ``last_entry_q`` forwards, the output FIFO
 has room for every operation in flight and the notice FIFO for the retry in
-flight, and the settings are those taken in reset. Decisions in flight for
+flight, and the settings stay within their ranges with the epoch taken in
+reset. Decisions in flight for
 the tracked entry were matched when taken. The induction closes at depth 6,
 and the job runs to depth 9 so that its base case also holds the planted
 fault of section 1.7, which shows at cycle 8. With Yices, earlier and
@@ -298,9 +304,12 @@ both, so the second engine was dropped to leave its core to the other
 jobs.
 
 The last run of ``make formal`` in a working tree, with ``FORMAL_JOBS`` at
-4 on a machine shared with other work (load average about 13 on its 8
-cores), took 190 s of wall time and 599 s of CPU time, and every job passed.
-The job times are listed below.
+4 on a machine shared with other work (load average between 25 and 31 on
+its 8 cores), took 689 s of wall time and 670 s of CPU time, and every job
+passed. The load stretched each job to three to five times its CPU time. An
+earlier run of the same jobs at a load average of about 13, before the
+decision settings were changed during the proof, took 190 s. The job times
+of the last run are listed below.
 
 .. list-table:: Job times (``make formal``)
    :header-rows: 1
@@ -312,40 +321,40 @@ The job times are listed below.
      - CPU time
    * - ``slots_cover``
      - cover, depth 17
-     - 189 s
-     - 175 s
+     - 689 s
+     - 203 s
    * - ``decide_prove``
      - unbounded (k = 9)
-     - 182 s
-     - 178 s
+     - 636 s
+     - 174 s
    * - ``decide_cover``
      - cover, depth 17
-     - 84 s
-     - 79 s
+     - 267 s
+     - 86 s
    * - ``pages_order``
      - depth 14
-     - 83 s
-     - 76 s
+     - 207 s
+     - 77 s
    * - ``close_sweep``
      - unbounded
-     - 25 s
-     - 25 s
+     - 199 s
+     - 38 s
    * - ``pages_counts``
      - unbounded (k = 11)
-     - 19 s
-     - 25 s
+     - 159 s
+     - 39 s
    * - ``close_assembler``
      - unbounded
-     - 18 s
-     - 18 s
+     - 94 s
+     - 24 s
    * - ``slots_prove``
      - unbounded (k = 10)
-     - 14 s
-     - 16 s
+     - 86 s
+     - 20 s
    * - ``credit``
      - unbounded
+     - 23 s
      - 3 s
-     - 2 s
 
 1.6 Simulation of the properties
 --------------------------------
@@ -476,9 +485,7 @@ proof would need, on top of the invariants of section 1.3, a
 ranking invariant that bounds the cycles still to wait by the sweep lag
 (``u_sweep.lag_q``), the sweep position (``u_sweep.next_q``) against the
 tracked handle, the pending retry and the output FIFO count, and such an
-invariant has not been written. In ``decide_prove`` the mode and limits are
-held from reset, so a change of ``OVERDUE`` or ``MAX_REASSIGN`` with entries
-outstanding is left to the unit tests of ``lrb_decide``.
+invariant has not been written.
 
 2 Line and branch coverage
 ==========================
