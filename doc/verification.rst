@@ -458,6 +458,10 @@ and ``decide_prove`` were run on the RTL of this release.
      - ``lrb_decide.sv``
      - The L1ID is left out of the decision match
      - ``f_out_earned`` and ``f_words_agree`` fail in the base case, cycle 8
+   * - ``decide_prove``
+     - ``lrb_decide.sv``
+     - A retry moves an entry whose count equals ``MAX_REASSIGN``
+     - run in BMC mode to depth 14, ``f_moves_limited`` fails, cycle 9
 
 1.8 Limits
 ----------
@@ -477,8 +481,9 @@ queue of the assembler, so it relies on that queue's push and not on a port.
 
 That every dispatched record gets its decision within the stated bound is
 checked in simulation only. The bound of 512 cycles lies far beyond any depth
-that a bounded proof of the decision harness reaches. With Yices, depth 11
-took 21 s and depth 12 took 78 s, while one reassignment followed by a
+that a bounded proof of the decision harness reaches. A SymbiYosys run of
+the harness in BMC mode with Yices, started by hand outside ``make formal``,
+reached depth 11 in 21 s and depth 12 in 78 s, while one reassignment followed by a
 forwarded decision already takes 16 cycles (``decide_cover``), and the
 longest sequence has three reassignments and a forced accept. An unbounded
 proof would need, on top of the invariants of section 1.3, a
