@@ -133,6 +133,7 @@ module lrb_link_rx
   logic        [        CountW-1:0]             ram_count_q;
   logic        [        CountW-1:0]             ram_count_up_q;
   logic        [        CountW-1:0]             ram_count_down_q;
+  logic                                         written_q;
   logic                                         pop_read_q;
   logic        [               1:0]             out_count_q;
   entry_t                                       out_q            [2];
@@ -189,8 +190,8 @@ module lrb_link_rx
   logic        [LaneW-1:0] lane;
   logic                    in_first;
 
-  assign used = UsedW'(count_q) + UsedW'(first_alloc_q) + UsedW'(stage_alloc_q) +
-      UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE);
+  assign used = UsedW'(count_q) + UsedW'(written_q) + UsedW'(first_alloc_q) +
+      UsedW'(stage_alloc_q) + UsedW'(tail_reserved_q) + UsedW'(tail_state_q != TAIL_IDLE);
 
   // A fragment ends on its end word, or as truncated on a start word.
   assign finish = in_frag_q && (is_end || is_start);
@@ -222,7 +223,10 @@ module lrb_link_rx
 
   logic  [2:0] reserved;
   room_t       room_q;
+  room_t       room_after;
   logic        room_top;
+  logic        space_now;
+  logic        space_after;
 
   // One more entry shifts the flags down, one fewer shifts them up.
   assign room_top = (int'(count_q) + int'(RoomSteps) <= int'(Entries));
@@ -230,15 +234,24 @@ module lrb_link_rx
   assign reserved = 3'(first_alloc_q) + 3'(stage_alloc_q) + 3'(tail_reserved_q) +
       3'(tail_state_q != TAIL_IDLE);
 
+  // The entry written last cycle is not yet in count_q. Both outcomes are
+  // looked up and written_q picks one last, which keeps it out of the adder.
+  assign room_after = {room_top, room_q[RoomSteps-1:1]};
+
   always_comb begin
     if (kept_q == '0) begin
-      space_ok = room_q[reserved+3'd2];
+      space_now   = room_q[reserved+3'd2];
+      space_after = room_after[reserved+3'd2];
     end else if (new_entry) begin
-      space_ok = room_q[reserved+3'd1];
+      space_now   = room_q[reserved+3'd1];
+      space_after = room_after[reserved+3'd1];
     end else begin
-      space_ok = 1'b1;
+      space_now   = 1'b1;
+      space_after = 1'b1;
     end
   end
+
+  assign space_ok  = written_q ? space_after : space_now;
 
   assign storable  = stored_in && !drop_over;
   assign keep_word = storable && space_ok;
@@ -594,7 +607,6 @@ module lrb_link_rx
   logic                out_load;
   entry_t              out_load_data;
   logic   [EntryW-1:0] ram_rdata_raw;
-  logic                written_q;
   entry_t              written_data_q;
 
   assign pop = entry_valid_o && entry_ready_i;
@@ -647,14 +659,15 @@ module lrb_link_rx
       if (pop_read || bypass) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      // Each count keeps its neighbours in registers, so the late write and
-      // pop only select. Synthesis otherwise shares one adder behind them.
-      if (ram_we && !pop) begin
+      // Each count keeps its neighbours in registers, so the late pop only
+      // selects. The count takes a write one cycle late from written_q,
+      // which keeps the word decode and the write enable off these flops.
+      if (written_q && !pop) begin
         count_q      <= count_up_q;
         count_up_q   <= count_up_q + 1'b1;
         count_down_q <= count_q;
         room_q       <= {room_top, room_q[RoomSteps-1:1]};
-      end else if (pop && !ram_we) begin
+      end else if (pop && !written_q) begin
         count_q      <= count_down_q;
         count_up_q   <= count_q;
         count_down_q <= count_down_q - 1'b1;
@@ -763,9 +776,9 @@ module lrb_link_rx
 
   a_count_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (CountW + 2)'(ram_count_q) + (CountW + 2)'(written_q) + (CountW + 2)'(pop_read_q) +
-      (CountW + 2)'(out_count_q) == (CountW + 2)'(count_q))
-  else $error("lrb_link_rx: RAM, write, read and output counts disagree with the FIFO count");
+      (CountW + 2)'(ram_count_q) + (CountW + 2)'(pop_read_q) + (CountW + 2)'(out_count_q) ==
+      (CountW + 2)'(count_q))
+  else $error("lrb_link_rx: RAM, read and output counts disagree with the FIFO count");
 
   a_room_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
