@@ -1,8 +1,11 @@
 [tasks]
+bmc
 prove
 cover
 
 [options]
+bmc: mode bmc
+bmc: depth 14
 prove: mode prove
 prove: depth 9
 cover: mode cover

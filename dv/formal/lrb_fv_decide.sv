@@ -406,8 +406,9 @@ module lrb_fv_decide
   // ===========================================================================
 
   // These tie the tracked allocation to the table, the allocations in the
-  // pipeline, the output and notice FIFOs and the retry, so that the
-  // properties are inductive. They are asserted like the properties.
+  // pipeline, the output and notice FIFOs, the overdue queue and the retry,
+  // so that the properties are inductive. They are asserted like the
+  // properties.
   localparam int unsigned OutDepth = 8;
   localparam int unsigned NoticeDepth = 2;
 
@@ -427,6 +428,8 @@ module lrb_fv_decide
   // Layout of an entry of the decision table
   typedef struct packed {
     logic                  valid;
+    logic                  queued;
+    logic                  due;
     logic [3:0]            reassigns;
     logic [DEC_TIME_W-1:0] stamp;
     logic [EPOCH_W-1:0]    epoch;
@@ -454,8 +457,8 @@ module lrb_fv_decide
       allocating[u_dut.check_q.handle[HandleBits-1:0]] = 1'b1;
     end
     for (int h = 0; h < int'(Handles); h++) begin
-      if (u_dut.table_we && (u_dut.write_q.handle == handle_t'(h))) begin
-        entry[h] = entry_t'(u_dut.write_q.entry);
+      if (u_dut.table_we[h%2] && (32'(u_dut.table_waddr) == h / 2)) begin
+        entry[h] = entry_t'(u_dut.write_q.entry[h%2]);
       end else if (h % 2 == 1) begin
         entry[h] = entry_t'(u_dut.u_table_odd.g_flops.mem_q[h/2]);
       end else begin
@@ -595,64 +598,62 @@ module lrb_fv_decide
     end
   end
 
-  // A pending retry keeps the node and reassignment count of its entry
+  // A retry in flight keeps the queue head, and while live the node and
+  // reassignment count of its queued entry
   logic [HandleBits-1:0] retry_handle;
 
-  assign retry_handle = u_dut.u_sweep.retry_handle_q[HandleBits-1:0];
-  assign retry_agrees = !u_dut.u_sweep.retry_q ||
-      ((32'(u_dut.u_sweep.retry_handle_q) < 32'(u_dut.fresh_q)) &&
+  assign retry_handle = u_dut.retry_handle_q[HandleBits-1:0];
+  assign retry_agrees = !u_dut.u_sweep.retry_issued_q ||
+      ((32'(u_dut.retry_handle_q) < 32'(u_dut.fresh_q)) && u_dut.head_valid &&
+       (u_dut.head_handle == u_dut.retry_handle_q) && (u_dut.retry_live_q == u_dut.head_live) &&
        (!u_dut.retry_live ||
-        (in_use[retry_handle] && (entry[retry_handle].node == u_dut.retry_node_q) &&
+        (in_use[retry_handle] && entry[retry_handle].queued &&
+         (entry[retry_handle].node == u_dut.retry_node_q) &&
          (entry[retry_handle].reassigns == u_dut.retry_reassigns_q))));
 
-  function automatic logic read_banks_agree(logic [1:0] kind, logic retry, logic kill,
-                                            logic unknown, logic [1:0] banks, handle_t handle,
+  function automatic logic read_banks_agree(logic [1:0] kind, logic retry, logic unknown,
+                                            logic [1:0] banks, handle_t handle,
                                             logic [HANDLE_W:0] fresh);
     logic [HANDLE_W:0] odd;
 
     odd = {1'b0, handle[HANDLE_W-1:1], 1'b1};
     case (kind)
-      OpAlloc: return (banks == 2'b00) && !retry && !kill && !unknown;
-      OpDecide: return !retry && !kill && (unknown || (banks == (handle[0] ? 2'b10 : 2'b01)));
+      OpAlloc: return (banks == 2'b00) && !retry && !unknown;
+      OpDecide: return !retry && (unknown || (banks == (handle[0] ? 2'b10 : 2'b01)));
       OpSweep:
-      return !unknown && (retry ? (!kill && (banks == (handle[0] ? 2'b10 : 2'b01))) :
-                          ((banks[0] == !handle[0]) && (!banks[1] || (odd < fresh))));
+      return !unknown && (retry ? (banks == (handle[0] ? 2'b10 : 2'b01)) :
+                          (banks[0] && (!banks[1] || (odd < fresh))));
       default: return 1'b0;
     endcase
   endfunction
 
-  // A retry in flight reads the pending entry, and no sweep read but a
-  // cancelled one is in flight while a retry is pending
-  logic        pipe_agrees;
-  int unsigned retry_reads;
+  // Exactly one read in flight belongs to a retry while one is issued, and
+  // none while the write stage acts on the last
+  logic              pipe_agrees;
+  int unsigned       retry_reads;
+  logic        [1:0] write_own;
 
   always_comb begin
     retry_reads = 0;
-    pipe_agrees = !u_dut.u_sweep.retry_issued_q || u_dut.u_sweep.retry_q;
-    if (u_dut.read_valid_q && (u_dut.read_q.kind == OpSweep)) begin
-      if (u_dut.read_q.retry) begin
-        retry_reads++;
-        pipe_agrees &= (u_dut.read_q.handle == u_dut.u_sweep.retry_handle_q);
-      end else begin
-        pipe_agrees &= !u_dut.u_sweep.retry_q || u_dut.read_q.kill;
-      end
+    pipe_agrees = 1'b1;
+    if (u_dut.read_valid_q && (u_dut.read_q.kind == OpSweep) && u_dut.read_q.retry) begin
+      retry_reads++;
+      pipe_agrees &= (u_dut.read_q.handle == u_dut.retry_handle_q);
     end
-    if (u_dut.check_valid_q && (u_dut.check_q.kind == OpSweep)) begin
-      if (u_dut.check_q.retry) begin
-        retry_reads++;
-        pipe_agrees &= (u_dut.check_q.handle == u_dut.u_sweep.retry_handle_q);
-      end else begin
-        pipe_agrees &= !u_dut.u_sweep.retry_q || u_dut.check_q.kill;
-      end
+    if (u_dut.check_valid_q && (u_dut.check_q.kind == OpSweep) && u_dut.check_q.retry) begin
+      retry_reads++;
+      pipe_agrees &= (u_dut.check_q.handle == u_dut.retry_handle_q);
     end
     pipe_agrees &= (retry_reads == (u_dut.u_sweep.retry_issued_q ? 1 : 0));
+    if (u_dut.write_valid_q && (u_dut.write_q.result inside {ResReassign, ResForce})) begin
+      pipe_agrees &= (retry_reads == 0);
+    end
 
     // Reads cover the banks of their kind, and a retry is never cancelled
     if (u_dut.read_valid_q) begin
       pipe_agrees &= read_banks_agree(
           u_dut.read_q.kind,
           u_dut.read_q.retry,
-          u_dut.read_q.kill,
           u_dut.read_q.unknown,
           u_dut.read_q.banks,
           u_dut.read_q.handle,
@@ -663,7 +664,6 @@ module lrb_fv_decide
       pipe_agrees &= read_banks_agree(
           u_dut.check_q.kind,
           u_dut.check_q.retry,
-          u_dut.check_q.kill,
           u_dut.check_q.unknown,
           u_dut.check_q.banks,
           u_dut.check_q.handle,
@@ -684,22 +684,26 @@ module lrb_fv_decide
                                            (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q))) :
            (32'(u_dut.check_q.handle) < 32'(u_dut.fresh_q)));
     end
-    if (u_dut.write_valid_q && u_dut.write_q.we) begin
-      pipe_agrees &= (32'(u_dut.write_q.handle) < 32'(u_dut.fresh_q));
+    for (int b = 0; b < 2; b++) begin
+      if (u_dut.write_valid_q && u_dut.write_q.we[b]) begin
+        pipe_agrees &= (32'({u_dut.write_q.handle[HANDLE_W-1:1], b[0]}) < 32'(u_dut.fresh_q));
+      end
     end
 
-    // The write stage holds a result of its own kind, and writes the table
-    // for every result that changes an entry
+    // The write stage holds a result of its own kind, and writes the own
+    // entry for every result that changes it
+    write_own = u_dut.write_q.handle[0] ? 2'b10 : 2'b01;
     if (u_dut.write_valid_q) begin
       case (u_dut.write_q.kind)
-        OpAlloc: pipe_agrees &= (u_dut.write_q.result == ResNone) && u_dut.write_q.we;
+        OpAlloc:
+        pipe_agrees &= (u_dut.write_q.result == ResNone) && (u_dut.write_q.we == write_own);
         OpDecide:
         pipe_agrees &= (u_dut.write_q.result inside
             {ResForward, ResUnknown, ResDuplicate, ResStale, ResWrongNode}) &&
-            (u_dut.write_q.we == (u_dut.write_q.result == ResForward));
+            (u_dut.write_q.we == ((u_dut.write_q.result == ResForward) ? write_own : 2'b00));
         OpSweep:
         pipe_agrees &= (u_dut.write_q.result inside {ResNone, ResReassign, ResForce}) &&
-            (u_dut.write_q.we == (u_dut.write_q.result != ResNone));
+            ((u_dut.write_q.result == ResNone) || (u_dut.write_q.we == write_own));
         default: pipe_agrees = 1'b0;
       endcase
     end
@@ -713,25 +717,76 @@ module lrb_fv_decide
 
   always_comb begin
     reads_agree = 1'b1;
-    if (u_dut.last_valid_q) begin
-      stored = u_dut.last_handle_q[0] ?
-          u_dut.u_table_odd.g_flops.mem_q[u_dut.last_handle_q[HandleBits-1:1]] :
-          u_dut.u_table_even.g_flops.mem_q[u_dut.last_handle_q[HandleBits-1:1]];
-      reads_agree &= (32'(u_dut.last_handle_q) < 32'(u_dut.fresh_q)) && (stored == $bits(
-          entry_t
-      )'(u_dut.last_entry_q));
+    for (int b = 0; b < 2; b++) begin
+      if (u_dut.last_valid_q[b]) begin
+        stored = (b == 1) ? u_dut.u_table_odd.g_flops.mem_q[u_dut.last_pair_q[b]] :
+            u_dut.u_table_even.g_flops.mem_q[u_dut.last_pair_q[b]];
+        reads_agree &= (2 * 32'(u_dut.last_pair_q[b]) + b < 32'(u_dut.fresh_q)) && (stored == $bits(
+            entry_t
+        )'(u_dut.last_entry_q[b]));
+      end
     end
     if (u_dut.check_valid_q && (u_dut.check_q.kind != OpAlloc) && !u_dut.check_q.unknown) begin
       for (int b = 0; b < 2; b++) begin
         read_handle = {u_dut.check_q.handle[HANDLE_W-1:1], b[0]};
         if (u_dut.check_q.banks[b] &&
-            !(u_dut.last_valid_q && (u_dut.last_handle_q == read_handle))) begin
+            !(u_dut.last_valid_q[b] &&
+              (u_dut.last_pair_q[b] == read_handle[HandleBits-1:1]))) begin
           reads_agree &= (b == 1) ?
               (u_dut.u_table_odd.g_flops.rdata_q ==
                u_dut.u_table_odd.g_flops.mem_q[read_handle[HandleBits-1:1]]) :
               (u_dut.u_table_even.g_flops.rdata_q ==
                u_dut.u_table_even.g_flops.mem_q[read_handle[HandleBits-1:1]]);
         end
+      end
+    end
+  end
+
+  // Overdue queue: slots outside the window are dead, a live slot holds the
+  // node and count of its queued entry, and a queued entry has exactly one
+  // live slot. A forwarded decision in the write stage has already cleared
+  // its entry, so its slot may stay live for that cycle.
+  localparam int unsigned QueueDepth = 32;
+
+  logic                         queue_agrees;
+  int unsigned                  queue_count;
+  int unsigned                  queue_slot;
+  handle_t                      slot_handle;
+  logic        [HandleBits-1:0] slot_index;
+  logic        [   Handles-1:0] slot_live;
+  logic        [   Handles-1:0] slot_twice;
+  logic        [   Handles-1:0] killing;
+
+  always_comb begin
+    queue_count = int'(u_dut.u_queue.count_q);
+    queue_agrees = (queue_count <= QueueDepth) &&
+        (5'(u_dut.u_queue.rd_ptr_q + queue_count) == u_dut.u_queue.wr_ptr_q);
+    slot_live = '0;
+    slot_twice = '0;
+    for (int h = 0; h < int'(Handles); h++) begin
+      killing[h] = u_dut.kill && (u_dut.write_q.handle == handle_t'(h));
+    end
+    for (int i = 0; i < int'(QueueDepth); i++) begin
+      queue_slot  = 32'(5'(u_dut.u_queue.rd_ptr_q + i));
+      slot_handle = u_dut.u_queue.handle_q[queue_slot];
+      slot_index  = slot_handle[HandleBits-1:0];
+      if (u_dut.u_queue.live_q[queue_slot]) begin
+        queue_agrees &= (i < queue_count) && (32'(slot_handle) < 32'(u_dut.fresh_q));
+        if (32'(slot_handle) < 32'(u_dut.fresh_q)) begin
+          slot_twice[slot_index] = slot_twice[slot_index] | slot_live[slot_index];
+          slot_live[slot_index]  = 1'b1;
+          queue_agrees &= killing[slot_index] ||
+              (in_use[slot_index] && entry[slot_index].queued &&
+               (u_dut.u_queue.data_q[queue_slot].node == entry[slot_index].node) &&
+               (u_dut.u_queue.data_q[queue_slot].reassigns == entry[slot_index].reassigns));
+        end
+      end
+    end
+    for (int h = 0; h < int'(Handles); h++) begin
+      if (h < int'(u_dut.fresh_q)) begin
+        queue_agrees &= !slot_twice[h] &&
+            (allocating[h] || !entry[h].queued || (entry[h].valid && entry[h].due)) &&
+            (((in_use[h] && entry[h].queued) == slot_live[h]) || killing[h]);
       end
     end
   end
@@ -825,7 +880,7 @@ module lrb_fv_decide
       (out_count <= OutDepth) &&
       (3'(u_dut.u_out.g_flops.rd_ptr_q + out_count) == u_dut.u_out.g_flops.wr_ptr_q) &&
       (out_count + 32'(u_dut.in_flight) <= OutDepth) &&
-      (notice_count + int'(u_dut.u_sweep.retry_issued_q) + int'(u_dut.reassigned) <= NoticeDepth) &&
+      (notice_count + int'(u_dut.reassigned) <= NoticeDepth) &&
       (1'(u_dut.u_notice.g_flops.rd_ptr_q + notice_count) == u_dut.u_notice.g_flops.wr_ptr_q);
 
   // ===========================================================================
@@ -926,6 +981,8 @@ module lrb_fv_decide
   assert property (@(posedge clk_i) init_q || !rst_ni || (source_agrees && views_agree && ops_agree));
   f_handles_agree :
   assert property (@(posedge clk_i) init_q || !rst_ni || handles_agree);
+  f_queue_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || queue_agrees);
   f_moves_limited :
   assert property (@(posedge clk_i) init_q || !rst_ni || moves_limited);
 
@@ -995,6 +1052,10 @@ module lrb_fv_decide
   a_handles_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) handles_agree)
   else $error("lrb_fv_decide: free handle list disagrees with the table");
+
+  a_queue_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_agrees)
+  else $error("lrb_fv_decide: overdue queue disagrees with the table");
 
   a_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_time)
