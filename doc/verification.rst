@@ -85,7 +85,7 @@ is not. The results of the last run are given in section 1.5.
      - ``lrb_assemble``
      - smtbmc, Yices
      - cover, depth 17
-   * - ``decide_prove``
+   * - ``decide_bmc``
      - At most one decision per dispatch: no output names an allocation not
        yet made, an allocation gets at most one output, with its own handle
        and epoch, a forwarded decision follows a decision accepted with the
@@ -94,11 +94,11 @@ is not. The results of the last run are given in section 1.5.
        an entry is reassigned only in reassign mode while its count is below
        ``MAX_REASSIGN``, with the settings changed at any time
      - ``lrb_decide``
-     - smtbmc, Bitwuzla, k-induction
-     - unbounded (k = 9)
+     - smtbmc, Bitwuzla
+     - depth 14
    * - ``decide_cover``
      - Reached: a decision of an older generation discarded as stale
-       (cycle 12), a reassigned entry forced (13) and a reassigned entry
+       (cycle 12), a reassigned entry forced (14) and a reassigned entry
        forwarded by its new node (16)
      - ``lrb_decide``
      - smtbmc, Bitwuzla
@@ -186,7 +186,7 @@ slot (``u_tag``), and the pointers of the close queue follow its count. The
 base case runs to depth 10 so that it also holds the planted faults of
 section 1.7, which show at cycles 7 and 9.
 
-In ``decide_prove`` one allocation, the K-th since reset, is followed. K is
+In the decision harness one allocation, the K-th since reset, is followed. K is
 free, so the proof covers every allocation. Once the tracked allocation has
 its output, a later one may be taken up, which lets a random run check many
 allocations between resets. Allocations carry their own index as L1ID, so an
@@ -203,7 +203,7 @@ as the sweep reads it, so the sweep reassigns and forces entries within the
 depth, and generations 4 to 7 stand for old generations. The cover job
 ``decide_cover`` shows that the harness reaches a reassignment with its
 notice followed by a stale decision discarded (cycle 12), by a forced accept
-(cycle 13) and by a decision forwarded by the new node (cycle 16).
+(cycle 14) and by a decision forwarded by the new node (cycle 16).
 
 A decision whose spoiled L1ID names an allocation not yet made carries an
 old generation (4 to 7), because that allocation can come on the same handle
@@ -211,30 +211,50 @@ later, and a generation of it not yet announced would be a guess that no
 node can make. A late notice of a handle's last allocation does not change
 the harness's view of a new allocation of the handle in the same cycle.
 
-The invariants that make these properties inductive read the table, the
-pipeline and the FIFOs of ``lrb_decide``. The tracked allocation is held in
+The harness also holds invariants for an unbounded proof, read from the
+table, the pipeline, the FIFOs and the overdue queue of ``lrb_decide``. They
+are asserted in every decision job. The tracked allocation is held in
 exactly one place from its allocation to its output, and in none before or
 after: an allocation in the read or check stage (``read_q``, ``check_q``),
-its entry in the table (``u_table_even`` and ``u_table_odd``, with the write
+its entry in the table (``u_table_even`` and ``u_table_odd``, with the writes
 of ``write_q`` in the cycle), or its word in the output FIFO (``u_out``) or
 being pushed. Its entry carries the epoch, a generation equal to its
 reassignment count and the node of its latest notice, the notices still to
 come (``u_notice`` and the push of a reassignment) carry the generations
 after the announced ones in order, and its queued words are earned. Every
-entry, word and notice belongs to an allocation already made, the free
-handles (``u_handles``) are issued, unused and listed once, a pending retry
-(``u_sweep.retry_q``, ``retry_handle_q``) holds the node and count of its
-entry (``retry_node_q``, ``retry_reassigns_q``), the reads in flight cover
-the banks of their kind and name issued handles, the read data in the check
-stage equal the table except where ``last_entry_q`` forwards, the output FIFO
-has room for every operation in flight and the notice FIFO for the retry in
-flight, and the settings stay within their ranges with the epoch taken in
-reset. Decisions in flight for
-the tracked entry were matched when taken. The induction closes at depth 6,
-and the job runs to depth 9 so that its base case also holds the planted
-fault of section 1.7, which shows at cycle 8. With Yices, earlier and
-smaller sets of these invariants left the induction step undecided after
-ten minutes at depths 4 and 6.
+entry, word and notice belongs to an allocation already made, and the free
+handles (``u_handles``) are issued, unused and listed once.
+
+The overdue queue (``u_queue``) has its pointers follow its count, and a
+live slot (``live_q``) lies within the count from the head. A live slot
+names an issued handle whose entry is in use and marked queued, and holds
+the node and reassignment count of that entry (``handle_q``, ``data_q``).
+An entry marked queued is also valid and due, and has exactly one live slot,
+except in the cycle when a forwarded decision in the write stage frees it
+and clears its slot. While a retry is issued (``u_sweep.retry_issued_q``)
+exactly one sweep read in the read or check stage carries the retry flag, on
+``retry_handle_q``, which is the queue head, and ``retry_live_q`` equals the
+head's live bit. While the retry is live (``retry_live``) its entry is in use
+and queued, with the node and count taken at issue (``retry_node_q``,
+``retry_reassigns_q``). No retry is in the read or check stage while the
+write stage reassigns or forces an entry. The reads in flight cover the
+banks of their kind and name issued handles, the read data in the check
+stage equal the table except where ``last_entry_q`` forwards, the writes
+cover the own entry of their result, the output FIFO has room for every
+operation in flight, the notice FIFO has room for the reassignment in the
+write stage, and the settings stay within their ranges with the epoch taken
+in reset. Decisions in flight for the tracked entry were matched when taken.
+
+With these invariants the base case of the unbounded job (``scripts/formal
+decide:prove``, k = 9) holds to depth 9, but its induction step is
+undecided. With both Bitwuzla and Yices the step failed quickly from step 9
+down to step 6 and was still solving step 5 after 11 minutes (Yices) and
+17 minutes (Bitwuzla), at a load average of about 17. A run with k = 4
+was still solving its step 0 after 4 minutes. The unbounded job is
+therefore not in the default job list, and ``make formal`` runs the harness
+in BMC mode to depth 14 (``decide_bmc``). Depth 14 was the depth of the decision BMC before the
+unbounded harness, and it holds both planted faults of section 1.7, which
+show at cycles 8 and 9.
 
 Closure is proven in two parts. ``close_sweep`` runs the sweep against a
 model of the assembler that keeps exactly the guarantees proven by
@@ -279,7 +299,7 @@ outputs ahead in the output FIFO at up to three cycles each, rounded up. The
 output, notice and reassignment readies are never low for more than two
 cycles in a row, and cycles of a flush are not counted. This bound lies far
 beyond the depth that a bounded proof reaches, so it is checked in simulation only
-(``fv_decide``, longest wait 284 cycles over 20,000 cycles in ``make test``).
+(``fv_decide``, longest wait 544 cycles over 20,000 cycles in ``make test``).
 
 1.5 Run time
 ------------
@@ -304,12 +324,10 @@ both, so the second engine was dropped to leave its core to the other
 jobs.
 
 The last run of ``make formal`` in a working tree, with ``FORMAL_JOBS`` at
-4 on a machine shared with other work (load average between 25 and 31 on
-its 8 cores), took 689 s of wall time and 670 s of CPU time, and every job
-passed. The load stretched each job to three to five times its CPU time. An
-earlier run of the same jobs at a load average of about 13, before the
-decision settings were changed during the proof, took 190 s. The job times
-of the last run are listed below.
+4 on a machine shared with other work (load average falling from about 14
+to 6 on its 8 cores), took 568 s of wall time and 1,303 s of CPU time, and
+every job passed. ``decide_bmc`` was the longest job and set the wall time.
+The job times of the last run are listed below.
 
 .. list-table:: Job times (``make formal``)
    :header-rows: 1
@@ -319,42 +337,42 @@ of the last run are listed below.
      - Reach
      - Wall time
      - CPU time
-   * - ``slots_cover``
-     - cover, depth 17
-     - 689 s
-     - 203 s
-   * - ``decide_prove``
-     - unbounded (k = 9)
-     - 636 s
-     - 174 s
+   * - ``decide_bmc``
+     - depth 14
+     - 568 s
+     - 523 s
    * - ``decide_cover``
      - cover, depth 17
-     - 267 s
-     - 86 s
+     - 408 s
+     - 364 s
+   * - ``slots_cover``
+     - cover, depth 17
+     - 231 s
+     - 191 s
    * - ``pages_order``
      - depth 14
-     - 207 s
-     - 77 s
-   * - ``close_sweep``
-     - unbounded
-     - 199 s
-     - 38 s
-   * - ``pages_counts``
-     - unbounded (k = 11)
-     - 159 s
-     - 39 s
+     - 107 s
+     - 85 s
    * - ``close_assembler``
      - unbounded
-     - 94 s
-     - 24 s
+     - 59 s
+     - 56 s
    * - ``slots_prove``
      - unbounded (k = 10)
-     - 86 s
-     - 20 s
+     - 26 s
+     - 28 s
+   * - ``close_sweep``
+     - unbounded
+     - 26 s
+     - 27 s
+   * - ``pages_counts``
+     - unbounded (k = 11)
+     - 21 s
+     - 27 s
    * - ``credit``
      - unbounded
-     - 23 s
      - 3 s
+     - 2 s
 
 1.6 Simulation of the properties
 --------------------------------
@@ -379,7 +397,7 @@ slot open.
      - ``slots_prove``, ``slots_cover``
      - ``lrb_fv_slots``
    * - ``fv_decide``
-     - ``decide_prove``, ``decide_cover``
+     - ``decide_bmc``, ``decide_cover``
      - ``lrb_fv_decide``
    * - ``fv_credit``
      - ``credit``
@@ -402,7 +420,8 @@ can fail. The copies are not kept. The rows of ``pages_counts`` and
 ``pages_order`` were run on the RTL with the writer's input stage and commit
 queue, the others on the RTL before it. The faults and the results are listed
 below, with the cycle of the counterexample. The rows of ``slots_prove``
-and ``decide_prove`` were run on the RTL of this release.
+and ``decide_bmc`` were run on the RTL of this release, the latter in BMC
+mode to depth 10.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -454,14 +473,14 @@ and ``decide_prove`` were run on the RTL of this release.
      - ``lrb_assemble_rules.sv``
      - A closing slot is written back as open
      - ``f_open_rise`` fails, cycle 7
-   * - ``decide_prove``
+   * - ``decide_bmc``
      - ``lrb_decide.sv``
      - The L1ID is left out of the decision match
-     - ``f_out_earned`` and ``f_words_agree`` fail in the base case, cycle 8
-   * - ``decide_prove``
+     - ``f_out_earned`` and ``f_words_agree`` fail, cycle 8
+   * - ``decide_bmc``
      - ``lrb_decide.sv``
      - A retry moves an entry whose count equals ``MAX_REASSIGN``
-     - run in BMC mode to depth 14, ``f_moves_limited`` fails, cycle 9
+     - ``f_moves_limited`` fails, cycle 9
 
 1.8 Limits
 ----------
@@ -469,6 +488,10 @@ and ``decide_prove`` were run on the RTL of this release.
 Exclusive ownership of pages and the data of reads are proven to depth 14
 only. Their unbounded proof would need invariants over the free-list ring and
 the next-pointer chains.
+
+The decision properties of ``decide_bmc`` are proven to depth 14 only,
+because the induction step of ``decide_prove`` is undecided on the decision
+sweep with its overdue queue (section 1.3).
 
 The page harness leaves ``hold_due_i`` of the page buffer at its default of
 zero and ``commit_wait_o`` open, so the wait of a tail behind a held fragment
@@ -482,7 +505,8 @@ queue of the assembler, so it relies on that queue's push and not on a port.
 That every dispatched record gets its decision within the stated bound is
 checked in simulation only. The bound of 512 cycles lies far beyond any depth
 that a bounded proof of the decision harness reaches. A SymbiYosys run of
-the harness in BMC mode with Yices, started by hand outside ``make formal``,
+the harness in BMC mode with Yices on the earlier sweep, started by hand
+outside ``make formal``,
 reached depth 11 in 21 s and depth 12 in 78 s, while one reassignment followed by a
 forwarded decision already takes 16 cycles (``decide_cover``), and the
 longest sequence has three reassignments and a forced accept. An unbounded
