@@ -6,7 +6,9 @@ The unit and top-level testbenches are described with their tests in the
 manifests ``dv/**/tests.txt``. This document covers the formal proofs of
 ``make formal``, which check at the formal configuration (2 links, 4 slots,
 8 pages, 2 nodes, 4 decision entries) the properties that simulation misses
-most easily, and the line and branch coverage of ``make coverage``.
+most easily, the line and branch coverage of ``make coverage``, and the
+tests of decision forwarding under load, register wait states, the decision
+sweep's pass time and the assertions of the top level and the assembler.
 
 1 Formal proofs
 ===============
