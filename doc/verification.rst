@@ -615,7 +615,7 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-over all 247 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
+over all 267 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
 RoIB-R at full size included, in a clean clone under ``make ci``.
 
 .. list-table:: Line and branch coverage of the RTL
@@ -627,12 +627,12 @@ RoIB-R at full size included, in a clean clone under ``make ci``.
      - Total
      - Coverage
    * - Line
-     - 754
-     - 756
+     - 779
+     - 781
      - 99.7 % (target 90 %)
    * - Branch
-     - 1,106
-     - 1,112
+     - 1,170
+     - 1,176
      - 99.5 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
@@ -646,7 +646,7 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - Branch points
      - Total
    * - ``lrb_assemble_seq.sv``
-     - 63 of 64
+     - 65 of 66
      - 67 of 68
      - 98.5 %
    * - ``lrb_flush.sv``
@@ -655,16 +655,16 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - 94.1 %
    * - ``lrb_link_rx.sv``
      - 54 of 55
-     - 82 of 82
+     - 84 of 84
      - 99.3 %
    * - ``lrb_robreq_map.sv``
      - 21 of 21
      - 35 of 36
      - 98.2 %
    * - ``lrb_robreq_regs.sv``
-     - 48 of 48
-     - 69 of 72
-     - 97.5 %
+     - 49 of 49
+     - 83 of 86
+     - 97.8 %
 
 The points not reached are the byte-strobe arms of the request-builder
 registers, one wrap case of the request map, two rare arms of the L1ID
@@ -738,12 +738,11 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
 2.6 Run time
 ------------
 
-``make coverage`` at 8 jobs, from an empty build folder, took 16.9 minutes of
-wall time for its builds and test runs while a synthesis run and the long
-runs of ``make test-long`` shared the machine (``make ci`` in a clean clone).
-The 36 Verilator builds took 99.9 minutes in all, the longest being the
-RoIB-R top-level testbench at 9.6 minutes, and the 247 test runs 33.5
-minutes in all, the longest being ``top_throughput_r`` at 1.9 minutes.
+``make coverage`` at 8 jobs, from an empty build folder, took 21.8 minutes of
+wall time for its builds and test runs (``make ci`` in a clean clone, with
+little other load). The 37 Verilator builds took 75.0 minutes in all, the
+longest being the RoIB-R top-level testbench at 6.5 minutes, and the 267 test
+runs 93.5 minutes in all, the longest being ``top_fwd_load`` at 8.3 minutes.
 
 3 Decision forwarding under load
 ================================
