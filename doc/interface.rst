@@ -2074,8 +2074,11 @@ and one report can carry several codes. A report is taken into the holding
 stage of its source in the cycle after the unit presents it, and its entries
 are written in increasing code order, with one time, in consecutive writes.
 
-The log is written at most once per cycle. When several sources hold entries,
-they are served in turn. After the last entry of a report from source s, the
+The log is written at most once per cycle. A report takes part in the choice
+of the next write from the second cycle after the unit presents it, and one
+entry is written in every cycle in which any holding stage has entries left,
+so no cycle passes between the last entry of one report and the first of the
+next. When several sources hold entries, they are served in turn. After the last entry of a report from source s, the
 next report served is that of the first source above s, wrapping from 19 to
 0, that holds one. After pin reset the turn starts at source 0. With every
 holding stage empty, the entries of a report are counted in ``LOG_STATUS``
