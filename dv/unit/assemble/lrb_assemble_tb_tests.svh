@@ -2099,6 +2099,121 @@ task automatic t_random(int events);
   drain(100000);
 endtask
 
+// --------------------------------------------------------------------------
+// Edges of the window and of the next ECR block
+// --------------------------------------------------------------------------
+
+// A fresh link is judged against the window of G = base. An L1ID a slot
+// count away from G is outside it and waits for the vote, which it cannot
+// win alone, so it lapses and is dropped. An L1ID one closer is inside and is
+// placed at once. Each pair runs after its own reset, because a placement
+// inside the window moves G.
+task automatic t_seq_window_edge();
+  logic [31:0] base;
+  int          last;
+  int          drops;
+  base      = 32'h2500_0100;
+  last      = Links - 1;
+  timeout   = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+
+  // Outside above G, inside below it
+  restart(base);
+  drops = seq_count("window drop");
+  send(last, base + 32'(Slots), cycle + 1);
+  send(0, base - 32'(Slots) + 1, cycle + 1);
+  wait_cycles(int'(timeout) + 100);
+  drain(20000);
+  placed_as_none(last, base + 32'(Slots));
+  check(seq_count("window drop") == drops + 1, "L1ID a slot count above G not dropped");
+  expect_placed(0, base - 32'(Slots) + 1, base - 32'(Slots) + 1, 1'b0, "inside edge below G");
+  check(closes_of(base - 32'(Slots) + 1) == 1, "event at the edge below G not closed");
+
+  // Outside below G, inside above it
+  restart(base);
+  drops = seq_count("window drop");
+  send(last, base - 32'(Slots), cycle + 1);
+  send(0, base + 32'(Slots) - 1, cycle + 20);
+  wait_cycles(int'(timeout) + 100);
+  drain(20000);
+  placed_as_none(last, base - 32'(Slots));
+  check(seq_count("window drop") == drops + 1, "L1ID a slot count below G not dropped");
+  expect_placed(0, base + 32'(Slots) - 1, base + 32'(Slots) - 1, 1'b0, "inside edge above G");
+  check(u_assemble.u_seq.ref_q == base + 32'(Slots) - 1, "G not moved by the inside edge");
+endtask
+
+// Only the first slot count of L1IDs after the next ECR lies in the window.
+// Fresh links send the first L1ID past them and one deep in the next block,
+// which both lapse and are dropped. After a reset the last L1ID inside them
+// is placed at once.
+task automatic t_seq_window_ecr();
+  logic [31:0] base;
+  logic [31:0] next;
+  int          last;
+  int          drops;
+  base      = 32'h2600_0100;
+  next      = 32'h2700_0000;
+  last      = Links - 1;
+  timeout   = STAMP_W'(4 * Slots);
+  use_sweep = 1'b1;
+
+  restart(base);
+  drops = seq_count("window drop");
+  send(last, next + 32'(Slots), cycle + 1);
+  send(1, next + 32'h0000_8000, cycle + 1);
+  wait_cycles(int'(timeout) + 100);
+  drain(20000);
+  placed_as_none(last, next + 32'(Slots));
+  placed_as_none(1, next + 32'h0000_8000);
+  check(seq_count("window drop") == drops + 2,
+        "L1IDs of the next ECR block past its start not dropped");
+
+  restart(base);
+  send(last, next + 32'(Slots) - 1, cycle + 1);
+  drain(20000);
+  expect_placed(last, next + 32'(Slots) - 1, next + 32'(Slots) - 1, 1'b0,
+                "last start L1ID after the ECR");
+  check(u_assemble.u_seq.ref_q == next + 32'(Slots) - 1, "G not moved to the next ECR block");
+endtask
+
+// --------------------------------------------------------------------------
+// Slot still queued
+// --------------------------------------------------------------------------
+
+// Every slot is closed complete and queued while the record builder takes
+// none. An event a slot count after the oldest of them finds its slot queued
+// with the older tag, so every link waits, and the event opens only once the
+// record builder releases that slot.
+task automatic t_queued_wait();
+  logic [31:0] base;
+  logic [31:0] id;
+  base = 32'h2800_0100;
+  id   = base + 32'(Slots) + 1;
+  prime(base);
+  hold_records = 1'b1;
+  for (int e = 1; e <= Slots; e++) send_event(base + e, '1, cycle + 2 * e);
+  for (int k = 0; k < Links; k++) wait_decided(k);
+  wait_cycles(20);
+  check(closes.size() == 0 && close_valid, "queued events left the close queue");
+  send_event(id, '1, cycle + 1);
+  for (int k = 0; k < Links; k++) wait_parked(k);
+  wait_cycles(100);
+  for (int k = 0; k < Links; k++) begin
+    check(m_parked[k] && result_of(k, id) == int'(R_WAIT), $sformatf(
+          "link %0d did not wait on the queued slot", k));
+  end
+  hold_records = 1'b0;
+  drain(20000);
+  check(
+      closes.size() == Slots + 1 && closes[Slots].close.l1id == id &&
+        closes[Slots].close.present == MAX_LINKS'({Links{1'b1}}) && !closes[Slots].close.tout,
+      "event behind the queued slot not complete after the others");
+  for (int k = 0; k < Links; k++) begin
+    check(result_of(k, id) inside {int'(R_OPEN), int'(R_JOIN)}, $sformatf(
+          "link %0d not placed after the release", k));
+  end
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "assemble_basic":               t_basic();
@@ -2122,6 +2237,9 @@ task automatic run_scenario(string name);
     "assemble_idle_gap_all":        t_idle_gap_all();
     "assemble_idle_gap_runs":       t_idle_gap_runs();
     "assemble_seq_fresh_outside":   t_seq_fresh_outside();
+    "assemble_seq_window_edge":     t_seq_window_edge();
+    "assemble_seq_window_ecr":      t_seq_window_ecr();
+    "assemble_queued_wait":         t_queued_wait();
     "assemble_seq_back_timeout":    t_seq_back_timeout();
     "assemble_seq_back_lowrate":    t_seq_back_lowrate();
     "assemble_seq_outside_lowrate": t_seq_outside_lowrate();
