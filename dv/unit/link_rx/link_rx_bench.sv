@@ -15,6 +15,8 @@ module link_rx_bench
   localparam int unsigned Watchdog = 400000;
   // Cycles from a word on the link to its event pulse at the bench
   localparam int unsigned EventLatency = 2;
+  // Cycles from a word to its error-log report, at most
+  localparam int unsigned ReportLatency = 4;
   // Cycles from the end word to the tail entry, receiver budget. The first
   // status read-back of a data-first fragment starts a cycle after the end
   // word, which sets the worst case.
@@ -37,6 +39,7 @@ module link_rx_bench
   logic                   entry_ready = 1'b1;
   rx_entry_t              entry;
   rx_evt_t                evt;
+  rx_rpt_t                rpt;
 
   lrb_link_rx #(
       .CFG    (CFG),
@@ -54,7 +57,8 @@ module link_rx_bench
       .entry_valid_o(entry_valid),
       .entry_ready_i(entry_ready),
       .entry_o      (entry),
-      .evt_o        (evt)
+      .evt_o        (evt),
+      .rpt_o        (rpt)
   );
 
   // ==========================================================================
@@ -127,6 +131,7 @@ module link_rx_bench
       end else begin
         env.check(!evt.fifo_ovf && !evt.garbage && !evt.short_drop, "event pulse without a word");
       end
+      env.compare_report(rpt);
       env.compare_entries();
     end else begin
       entry_held_q = 1'b0;
@@ -171,6 +176,8 @@ module link_rx_bench
         quiet = 0;
       end
     end
+    env.check(env.rpt_q.size() == 0, $sformatf(
+              "after traffic: %0d reports expected but not seen", env.rpt_q.size()));
     env.check(env.expect_q.size() == 0 && env.got_q.size() == 0, $sformatf(
               "after traffic: %0d entries expected but not seen, %0d seen but not expected",
               env.expect_q.size(),
@@ -185,6 +192,9 @@ module link_rx_bench
     env.m_in_frag = 1'b0;
     env.m_mark = 1'b0;
     env.m_entries_done = 0;
+    env.m_last_header = '0;
+    env.m_run_reported = 1'b0;
+    env.rpt_q = {};
     env.seen_q = {};
     env.expect_q = {};
     env.got_q = {};
@@ -644,6 +654,7 @@ module link_rx_bench
     active = (cfg_name == LABEL);
     if (active) begin
       env = new(LABEL, int'(Entries), int'(LatencyBudget));
+      env.rpt_latency = int'(ReportLatency);
       set_config(1'b1);
       fork
         forever #5 clk = !clk;
@@ -678,6 +689,8 @@ module link_rx_bench
           "link_rx %s %s: %0d fragments, %0d tails, %0d short, %0d garbage words, %0d drops, %0d read-backs, %0d XOFF cycles",
           LABEL, test_name, env.n_frags, env.n_tails, env.n_short, env.n_garbage, env.n_drops,
           env.n_readback, env.n_xoff_cycles);
+      $display("link_rx %s %s: %0d error-log reports, up to %0d cycles after their word", LABEL,
+               test_name, env.n_rpt, env.n_rpt_delay_max);
       if (env.lat_count > 0) begin
         $display("link_rx %s %s: end word to tail entry, min %0d max %0d cycles over %0d tails",
                  LABEL, test_name, env.lat_min, env.lat_max, env.lat_count);

@@ -24,6 +24,12 @@ package link_rx_tb_pkg;
     int        end_cycle;
   } expect_t;
 
+  typedef struct {
+    rx_evt_t           evt;
+    logic [L1ID_W-1:0] l1id;
+    int                cycle;
+  } rpt_expect_t;
+
   typedef enum int {
     DROPS_NONE,
     DROPS_PREDICT,
@@ -53,32 +59,41 @@ package link_rx_tb_pkg;
     endfunction
 
     // Model
-    seen_word_t              seen_q           [$];
-    expect_t                 expect_q         [$];
-    rx_entry_t               got_q            [$];
-    int                      got_cycle_q      [$];
-    bit                      m_in_frag             = 1'b0;
-    bit                      m_mark                = 1'b0;
-    int                      m_received            = 0;
-    logic       [WORD_W-1:0] m_stored         [$];
-    rx_check_t               m_check;
-    int                      m_entries_done        = 0;
-    bit                      xoff_expect           = 1'b0;
-    bit                      xoff_expect_valid     = 1'b0;
+    seen_word_t               seen_q           [$];
+    expect_t                  expect_q         [$];
+    rx_entry_t                got_q            [$];
+    int                       got_cycle_q      [$];
+    bit                       m_in_frag             = 1'b0;
+    bit                       m_mark                = 1'b0;
+    int                       m_received            = 0;
+    logic        [WORD_W-1:0] m_stored         [$];
+    rx_check_t                m_check;
+    int                       m_entries_done        = 0;
+    bit                       xoff_expect           = 1'b0;
+    bit                       xoff_expect_valid     = 1'b0;
+
+    // Error-log reports: the L1ID of the last stored header, whether the
+    // current garbage run has been reported, and the reports due
+    logic        [L1ID_W-1:0] m_last_header         = '0;
+    bit                       m_run_reported        = 1'b0;
+    rpt_expect_t              rpt_q            [$];
+    int                       rpt_latency           = 0;
+    int                       n_rpt                 = 0;
+    int                       n_rpt_delay_max       = -1;
 
     // Totals
-    int                      n_frags               = 0;
-    int                      n_tails               = 0;
-    int                      n_short               = 0;
-    int                      n_garbage             = 0;
-    int                      n_drops               = 0;
-    int                      n_readback            = 0;
-    int                      n_xoff_cycles         = 0;
-    int                      lat_max               = 0;
-    int                      lat_min               = 1000;
-    int                      lat_count             = 0;
-    int                      lat_hist         [8];
-    bit                      measure_latency       = 1'b0;
+    int                       n_frags               = 0;
+    int                       n_tails               = 0;
+    int                       n_short               = 0;
+    int                       n_garbage             = 0;
+    int                       n_drops               = 0;
+    int                       n_readback            = 0;
+    int                       n_xoff_cycles         = 0;
+    int                       lat_max               = 0;
+    int                       lat_min               = 1000;
+    int                       lat_count             = 0;
+    int                       lat_hist         [8];
+    bit                       measure_latency       = 1'b0;
 
     function void check(input bit ok, input string what);
       checks++;
@@ -260,6 +275,7 @@ package link_rx_tb_pkg;
       m_check         = '0;
       m_check.garbage = m_mark;
       m_mark          = 1'b0;
+      m_run_reported  = 1'b0;
     endfunction
 
     // Returns 1 if the fragment was short.
@@ -355,6 +371,8 @@ package link_rx_tb_pkg;
       bit short_frag = 1'b0;
       bit drop_ok = 1'b0;
       bit drop_expect = 1'b0;
+      bit first_drop = 1'b0;
+      rpt_expect_t rpt;
       int need;
       if (!m_in_frag) begin
         if (w.enable) begin
@@ -389,6 +407,7 @@ package link_rx_tb_pkg;
                 ));
         end
         if (dropped) begin
+          first_drop = !m_check.fifo_ovf;
           m_check.fifo_ovf = 1'b1;
         end else begin
           m_stored.push_back(w.data);
@@ -407,9 +426,54 @@ package link_rx_tb_pkg;
       n_garbage += int'(garbage);
       n_short += int'(short_frag);
 
+      // Report of the word, with the header stored before it
+      rpt.evt = '0;
+      rpt.evt.garbage = garbage && !m_run_reported;
+      rpt.evt.short_drop = short_frag;
+      rpt.evt.fifo_ovf = first_drop;
+      rpt.l1id = m_last_header;
+      rpt.cycle = w.cycle;
+      if (rpt.evt != '0) begin
+        rpt_q.push_back(rpt);
+      end
+      m_run_reported |= garbage;
+      if (!dropped && m_in_frag && m_stored.size() == 5 && drop_ok) begin
+        m_last_header = m_stored[4];
+      end
+
       if (drop_mode == DROPS_PREDICT) begin
         xoff_expect = (4 * (entries - model_held()) < int'(cfg.skid_margin));
         xoff_expect_valid = 1'b1;
+      end
+    endfunction
+
+    // Reports from the receiver, in word order, each within rpt_latency
+    // cycles of its word
+    function void compare_report(input rx_rpt_t got);
+      rpt_expect_t want;
+      if (got.evt != '0) begin
+        n_rpt++;
+        if (rpt_q.size() == 0) begin
+          check(1'b0, $sformatf("report %p with none expected", got));
+        end else begin
+          want = rpt_q.pop_front();
+          check(got.evt == want.evt && got.l1id == want.l1id, $sformatf(
+                "report garbage %0b short %0b FIFO full %0b L1ID %h, model %0b %0b %0b %h",
+                got.evt.garbage,
+                got.evt.short_drop,
+                got.evt.fifo_ovf,
+                got.l1id,
+                want.evt.garbage,
+                want.evt.short_drop,
+                want.evt.fifo_ovf,
+                want.l1id
+                ));
+          if (cycle - want.cycle > n_rpt_delay_max) n_rpt_delay_max = cycle - want.cycle;
+        end
+      end
+      if (rpt_q.size() > 0) begin
+        check(cycle - rpt_q[0].cycle <= rpt_latency, $sformatf(
+              "report of the word of cycle %0d missing", rpt_q[0].cycle));
       end
     endfunction
 

@@ -80,6 +80,7 @@ module lrb_record_tb
   roi_side_t                   side_o;
   rec_evt_t                    evt_o;
   rec_link_evt_t [  LINKS-1:0] link_evt_o;
+  rec_rpt_t                    rpt_o;
 
   lrb_record #(
       .CFG(CFG)
@@ -129,7 +130,8 @@ module lrb_record_tb
       .side_valid_o   (side_valid_o),
       .side_o         (side_o),
       .evt_o          (evt_o),
-      .link_evt_o     (link_evt_o)
+      .link_evt_o     (link_evt_o),
+      .rpt_o          (rpt_o)
   );
 
   // ==========================================================================
@@ -231,6 +233,14 @@ module lrb_record_tb
   beat_exp_t record_q[$];  // expected record beats
   notice_t notice_q[$];  // notices accepted
   int record_ids[$];  // records expected, by event
+  // Records given a handle whose error-log report is not yet seen, and the
+  // cycles of their record events
+  typedef struct {
+    int                id;
+    logic [NODE_W-1:0] node;
+  } rpt_exp_t;
+  rpt_exp_t rpt_q[$];
+  longint rpt_event_at[$];
   int frag_event[int];  // fragment of each page chain head
   int frag_link[int];
 
@@ -597,6 +607,7 @@ module lrb_record_tb
           if (debug)
             $display("%0d: handle for event %0d present %h", cycle, id, events[id].present);
           event_q.push_back(id);
+          rpt_q.push_back('{id: id, node: alloc_req_o.node});
         end
       end
       alloc_ready_i <= chance(p_alloc);
@@ -861,6 +872,7 @@ module lrb_record_tb
       last_record_id = -1;
       if (evt_o.record) begin
         record_events++;
+        rpt_event_at.push_back(cycle);
         if (event_q.size() == 0) begin
           check(1'b0, "record event without a record");
         end else begin
@@ -880,11 +892,68 @@ module lrb_record_tb
       if (evt_o.notice) begin
         notice_events++;
       end
+      report_model();
       monitor_model();
       monitor_stream();
       mon_sel_q <= mon_sel_i;
     end
   end
+
+  // ==========================================================================
+  // Error-log report
+  // ==========================================================================
+
+  // One report per record, in record order, carrying its L1ID, node, TOUT,
+  // missing links and BCMM links. It is due within RptLatency cycles of the
+  // record's event output.
+  localparam int RptLatency = 2;
+
+  int rpt_seen = 0;
+  int rpt_tout = 0;
+  int rpt_bcmm = 0;
+  int rpt_delay_max = -1;
+
+  function automatic void report_model();
+    if (rpt_o.valid) begin
+      rpt_seen++;
+      if (rpt_q.size() == 0) begin
+        check(1'b0, "error-log report without a record");
+      end else begin
+        automatic rpt_exp_t exp;
+        automatic int id;
+        exp = rpt_q.pop_front();
+        id  = exp.id;
+        check(rpt_o.l1id == events[id].l1id && rpt_o.node == exp.node, $sformatf(
+              "report L1ID %h node %0d, expected %h node %0d",
+              rpt_o.l1id,
+              rpt_o.node,
+              events[id].l1id,
+              exp.node
+              ));
+        check(rpt_o.tout == events[id].tout && rpt_o.missing == events[id].missing, $sformatf(
+              "report TOUT %0b missing %h, expected %0b %h",
+              rpt_o.tout,
+              rpt_o.missing,
+              events[id].tout,
+              events[id].missing
+              ));
+        check(rpt_o.bcmm == events[id].bcmm, $sformatf(
+              "report BCMM links %h, expected %h", rpt_o.bcmm, events[id].bcmm));
+        rpt_tout += int'(rpt_o.tout);
+        rpt_bcmm += int'(rpt_o.bcmm != '0);
+      end
+      if (rpt_event_at.size() == 0) begin
+        check(1'b0, "error-log report before its record event");
+      end else begin
+        automatic longint delay;
+        delay = cycle - rpt_event_at.pop_front();
+        if (delay > rpt_delay_max) rpt_delay_max = int'(delay);
+      end
+    end
+    if (rpt_event_at.size() != 0) begin
+      check(cycle - rpt_event_at[0] <= RptLatency, "error-log report missing after a record");
+    end
+  endfunction
 
   // ==========================================================================
   // Monitor model
@@ -1068,6 +1137,8 @@ module lrb_record_tb
     grant_q.delete();
     release_q.delete();
     event_q.delete();
+    rpt_q.delete();
+    rpt_event_at.delete();
     record_q.delete();
     notice_q.delete();
     record_ids.delete();
@@ -1092,7 +1163,8 @@ module lrb_record_tb
   function automatic bit drained();
     return pending_q.size() == 0 && popped_q.size() == 0 && record_q.size() == 0 &&
         notice_q.size() == 0 && !notice_valid_i && !rec_tvalid_o && quiet_o &&
-        release_q.size() == 0 && event_q.size() == 0 && mon_q.size() == 0 && !mon_tvalid_o;
+        release_q.size() == 0 && event_q.size() == 0 && mon_q.size() == 0 && !mon_tvalid_o &&
+        rpt_q.size() == 0;
   endfunction
 
   task automatic wait_drained(int limit = 200000);
@@ -1625,6 +1697,9 @@ module lrb_record_tb
     check(records_out > 0, "records seen");
     if (errors == 0) begin
       $display("lrb_record_tb: %0d records, %0d notices", records_out, notices_out);
+      $display(
+          "lrb_record_tb: %0d reports, %0d with TOUT, %0d with BCMM, up to %0d cycles after the record event",
+          rpt_seen, rpt_tout, rpt_bcmm, rpt_delay_max);
       $display("LRB-TEST PASS %s checks=%0d", name, checks);
     end else begin
       $display("LRB-TEST FAIL %s checks=%0d errors=%0d", name, checks, errors);
