@@ -656,28 +656,34 @@ endtask
 
 task automatic test_log_codes();
   reset_block();
+  order_reset();
   calibrate_time();
   enable_nodes(8);
   apb_write(REG_TIMEOUT, 32'd3000);
 
   log_receive_errors(32'h0000_0300);
   log_drain();
+  log_order("receive and assembly errors");
   log_compare("receive and assembly errors");
 
   log_late_fresh(32'h0000_0314);
   log_drain();
+  log_order("late fragment");
   log_compare("late fragment");
 
   log_window_drop(32'h0500_0100);
   log_drain();
+  log_order("window drop");
   log_compare("window drop");
 
   log_decision_errors(32'h0500_0102);
   log_drain();
+  log_order("decision discards");
   log_compare("decision discards");
 
   log_overdue_errors(32'h0500_0103);
   log_drain();
+  log_order("overdue events");
   log_compare("overdue events");
 
   check_codes_seen('{ERR_GARBAGE, ERR_SHORT, ERR_MARKER, ERR_HDR_SIZE, ERR_VERSION, ERR_SRC_ID,
@@ -696,6 +702,7 @@ task automatic log_fifo_overflow(logic [L1ID_W-1:0] first);
   loose_last = first + CFG.slots + 51;
   fifo_overflow(first);
   log_drain();
+  log_order("FIFO overrun");
   log_compare("FIFO overrun");
   $display("tb: %0d entries of the overrun link accepted unpredicted", loose_popped);
   check_codes_seen('{ERR_FIFO_FULL, ERR_FIFO_OVF});
@@ -827,6 +834,7 @@ task automatic test_log_overflow();
   int unsigned short_kept[LINKS];
   bit range_broken;
   reset_block();
+  order_reset();
   calibrate_time();
   enable_nodes(4);
   u_farm.latency_mean = 100;
@@ -864,6 +872,7 @@ task automatic test_log_overflow();
   for (int k = 1; k < LINKS; k++) if (short_kept[k] > short_kept[k-1]) range_broken = 1'b1;
   tb_check(!range_broken, "a short report was kept on a link above one whose report was lost");
   $display("tb: one burst: %0d entries written, %0d lost", entries, lost);
+  log_order("one burst");
   log_compare("one burst", 1'b1, lost);
 
   // Many bursts: the log fills and keeps its oldest entries

@@ -1002,6 +1002,7 @@ module lrb_tb_top;
   `include "lrb_tb_vote_tests.svh"
   `include "lrb_tb_sweep_tests.svh"
   `include "lrb_tb_logcode_tests.svh"
+  `include "lrb_tb_logorder_tests.svh"
 `ifdef LRB_ROIB_R
   `include "lrb_tb_req_tests.svh"
 `endif
@@ -1038,6 +1039,7 @@ module lrb_tb_top;
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else if (is_logcode_test(test_name)) run_logcode_test(test_name);
+    else if (is_logorder_test(test_name)) run_logorder_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
