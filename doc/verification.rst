@@ -8,7 +8,8 @@ manifests ``dv/**/tests.txt``. This document covers the formal proofs of
 8 pages, 2 nodes, 4 decision entries) the properties that simulation misses
 most easily, the line and branch coverage of ``make coverage``, and the
 tests of decision forwarding under load, register wait states, the decision
-sweep's pass time and the assertions of the top level and the assembler.
+sweep's pass time, the assertions of the top level and the assembler, and
+the directed checks of the window edges and the error log.
 
 1 Formal proofs
 ===============
@@ -1109,3 +1110,105 @@ ahead of the others, and fragments with DOFL in their own first status word,
 with data first and with status first. Each log entry's code, link and L1ID
 is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
+
+7 Window edges and error-log order
+==================================
+
+7.1 Window edges and queued slots
+---------------------------------
+
+The assembler testbench judges every decision against its own model of the
+sequence and slot rules of interface specification section 5, whose window
+is computed by plain subtraction. Three scenarios drive the edges that no
+other scenario reached. Each runs at the reduced size and again at full size
+(the second name) or the formal size.
+
+.. list-table:: Window edge scenarios
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``assemble_seq_window_edge``, ``assemble_seq_window_edge16``
+     - Fresh links send G plus the slot count and G minus the slot count,
+       which must wait for the vote and be dropped when they lapse, and G
+       plus or minus one less, which must be placed at once
+   * - ``assemble_seq_window_ecr``, ``assemble_seq_window_ecr16``
+     - Fresh links send the first L1ID of the next ECR block past its first
+       slot count and one deep inside that block, which must be dropped, and
+       the last L1ID of the first slot count, which must be placed and move G
+   * - ``assemble_queued_wait``, ``assemble_queued_wait_formal``
+     - Every slot is closed complete while the record builder takes none.
+       An event a slot count newer than the oldest must wait on every link
+       until the slot of the oldest is released, and then leave complete
+       after the others
+
+The three faults below were applied to copies of the RTL by hand and are
+rows M41 to M43 of ``dv/mutants/table.tsv``. Each was killed by the model's
+checks of the tests named in its row (``scripts/run_mutants M41 M42 M43``),
+while ``assemble_seq_outside``, ``assemble_seq_two_ecr``, ``assemble_ecr128``,
+``assemble_seq_lost_ecr`` and ``assemble_random_reduced`` passed on each of
+the three copies.
+
+.. list-table:: Faults at the window edges
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Row
+     - Unit
+     - Fault
+   * - M41
+     - ``lrb_assemble_seq_cmp``
+     - An L1ID exactly the slot count above a reference is taken as inside
+       its window
+   * - M42
+     - ``lrb_assemble_seq_cmp``
+     - Any L1ID of the next ECR block is taken as its start
+   * - M43
+     - ``lrb_assemble_rules``
+     - A fragment opens a slot still queued with an older tag
+
+7.2 Unit reports to the error log
+---------------------------------
+
+The link receiver and record builder benches check the report port of their
+unit in every test. The link receiver model expects a ``GARBAGE`` report for
+the first word of each run discarded while hunting, a ``SHORT`` report for a
+fragment of fewer than five stored words and a ``FIFO_FULL`` report for the
+first word of a fragment lost to a full FIFO, each with the L1ID of the last
+stored header (zero after reset), in word order and within four cycles of
+its word. The record builder model expects one report per record, in record
+order and within two cycles of the record's event output, with its L1ID,
+node, TOUT bit, missing links and the BCMM links of the majority rule of
+interface specification section 6.3. Both benches showed their reports two
+cycles after the word and in the cycle of the record event (``make test``).
+
+7.3 Order of the error log
+--------------------------
+
+``top_log_order`` drives all sixteen links directly, each starting within
+three cycles of the others, with garbage, short fragments, header faults and
+BCID faults, and unknown decisions in between. The links, the assembler, the
+record builder and the decision table then report in the same and adjacent
+cycles. The log is popped in six spells, each after the block is quiet.
+
+The entries of each spell are grouped into reports by source and time, and
+the round robin of interface specification section 14.3 is replayed over
+these reports, starting from source 0 after the pin reset and from the last
+source served before the spell. Section 14.3 does not state the cycle from a
+report to the first write that may serve it, or whether a cycle passes
+between two reports. The replay is therefore made for one to four cycles and
+for zero or one cycle between reports, and a pair is kept only if it gives
+the popped order exactly in every spell of the test. The test fails when no
+pair is left. ``top_log_codes`` and the first burst of ``top_log_overflow``
+replay their log in the same way.
+
+In ``top_log_order`` every pair with no cycle between reports gave the
+popped order exactly, and the pairs with one cycle failed, so the order is
+fixed by section 14.3 for this traffic whatever the first cycle of a write.
+Of the 598 reports replayed, 320 shared their cycle with a report of another
+source (116 of them with the assembler, the record builder or the decision
+table), 340 choices were made among several waiting reports, and 167
+reports were passed by a newer one (``make test``). A copy of the RTL with
+the fault of row M35 (``lrb_errlog``) failed every spell of ``top_log_order``
+and passed ``top_log_codes``.
