@@ -1195,17 +1195,12 @@ cycles. The log is popped in six spells, each after the block is quiet.
 The entries of each spell are grouped into reports by source and time, and
 the round robin of interface specification section 14.3 is replayed over
 these reports, starting from source 0 after the pin reset and from the last
-source served before the spell. Section 14.3 does not state the cycle from a
-report to the first write that may serve it, or whether a cycle passes
-between two reports. The replay is therefore made for one to four cycles and
-for zero or one cycle between reports, and a pair is kept only if it gives
-the popped order exactly in every spell of the test. The test fails when no
-pair is left. ``top_log_codes`` and the first burst of ``top_log_overflow``
-replay their log in the same way.
+source served before the spell. A report takes part in the turn from the
+second cycle after its time, and no cycle passes between two reports, as
+section 14.3 states. The test fails at the first report served out of that
+turn. ``top_log_codes`` and the first burst of ``top_log_overflow`` replay
+their log in the same way.
 
-In ``top_log_order`` every pair with no cycle between reports gave the
-popped order exactly, and the pairs with one cycle failed, so the order is
-fixed by section 14.3 for this traffic whatever the first cycle of a write.
 Of the 598 reports replayed, 320 shared their cycle with a report of another
 source (116 of them with the assembler, the record builder or the decision
 table), 340 choices were made among several waiting reports, and 167

@@ -16,13 +16,11 @@ typedef struct {
   int unsigned count;
 } order_report_t;
 
-// Section 14.3 leaves two timings open: the cycles from a report to the
-// first write that may serve it, and whether a cycle passes between two
-// reports. Each pair below is replayed, and the pairs that give the popped
-// order exactly are kept over the whole test, as one design has one pair.
-localparam int unsigned ORDER_DELAY_MIN = 1;
-localparam int unsigned ORDER_DELAY_MAX = 4;
-localparam int unsigned ORDER_GAPS = 2;
+// Section 14.3: a report takes part in the turn from the second cycle after
+// its time, and no cycle passes between two reports.
+localparam int unsigned ORDER_DELAY_MIN = 2;
+localparam int unsigned ORDER_DELAY_MAX = 2;
+localparam int unsigned ORDER_GAPS = 1;
 
 bit order_pair_ok[ORDER_DELAY_MAX+1][ORDER_GAPS];
 int unsigned order_last = LOG_SOURCES - 1;
