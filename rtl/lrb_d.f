@@ -40,6 +40,7 @@ rtl/lrb_node_counters.sv
 rtl/lrb_flush.sv
 rtl/lrb_csr_apb.sv
 rtl/lrb_csr.sv
+rtl/lrb_robreq_queue.sv
 rtl/lrb_robreq_regs.sv
 rtl/lrb_robreq_map.sv
 rtl/lrb_robreq_merge.sv

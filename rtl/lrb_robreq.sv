@@ -84,10 +84,10 @@ module lrb_robreq
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  lrb_fifo #(
+  lrb_robreq_queue #(
       .DEPTH (InDepth),
       .data_t(beat_t)
-  ) u_in_fifo (
+  ) u_in_queue (
       .clk_i       (clk_i),
       .rst_ni      (dp_rst_ni),
       .push_valid_i(in_push),
