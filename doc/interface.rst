@@ -1275,6 +1275,66 @@ can leave mapping behind the record stream, and the requests follow later.
 A request stream held off by ``req_tready_i`` fills the request queue, stops
 the merging, fills the input queue and then holds the record stream.
 
+The last request of a record is accepted within a drain bound that follows
+from the pipeline. The mapping takes the queued beats of the records in
+order, and a record starts its mapping only when its merge vector is free,
+that is once the walk of the record two ahead of it has ended. The walk takes
+the records in order. It visits one word of 64 ROBs per cycle, from the
+lowest, among the words that hold a requested ROB or lie just below one, and
+the requests leave at one per cycle behind it. Records are numbered in
+the order of the record stream, and a beat or request counts in the cycle in
+which it is accepted. The terms of the bound for record r are listed below.
+
+.. list-table:: Terms of the drain bound
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Term
+     - Meaning
+   * - L(r)
+     - Cycle in which the last beat of record r is accepted
+   * - m(b)
+     - Mapping cycles of a queued beat b: 2 when it holds three or four RoI
+       words, otherwise 1. RoI words past ``ROI_LIMIT`` still count
+   * - M(r)
+     - Sum of m(b) over the queued beats of record r
+   * - A(r)
+     - Mapping lag of record r: the largest value, over its queued beats b,
+       of the sum of m over b and the queued beats after it, less the number
+       of beats of the record that follow b on the record stream
+   * - N(r)
+     - Number of requests of record r (section 9.4)
+   * - v(i)
+     - Number of visited words below the word that holds P of request i. A
+       word of 64 ROBs (ROB 64u to 64u + 63) is visited when it or the word
+       above it holds a requested ROB
+   * - W(r)
+     - Walk cycles: the largest value of ``v(i) + N(r) - i`` over the
+       requests i = 0 to N(r) - 1 of record r in ascending order of P, and 0
+       when the record requests no ROB
+
+T(r) bounds the last mapping cycle of record r, and X(r) the cycle in which
+its last request is accepted:
+
+* ``T(r) = max(L(r) + A(r), T(r-1) + M(r), X(r-2) + M(r))``
+* ``X(r) = max(T(r) + 17 + W(r), X(r-1) + 10 + W(r))``
+
+The constants are pipeline depths. A request from the first visited word is
+accepted 11 cycles after its walk starts, and 18 cycles after the last
+mapping cycle when the walk starts at once. A walk that waits for the
+previous one starts no later than the cycle in which the previous record's
+last request is accepted. A record whose first beat is accepted after X of every earlier record
+finds the builder idle, and the terms of the earlier records are left out.
+Its drain is then at most ``A(r) + 17 + W(r)`` cycles from its last beat.
+The bound holds under the conditions below.
+
+* ``req_tready_i`` is high from the first beat of the first record that
+  found the builder idle.
+* ``REQ_CTRL.ENABLE`` is 1 and ``ROB_SPACE``, ``ROI_LIMIT`` and
+  ``LINK_SEL[k]`` are not written while the records are in the builder.
+* No ``TABLE_DATA`` access, clear pass or pending server table write takes a
+  table port or holds the walk (section 9.8), and no flush is under way.
+
 9.8 Table access under traffic
 ------------------------------
 

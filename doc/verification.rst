@@ -8,7 +8,8 @@ manifests ``dv/**/tests.txt``. This document covers the formal proofs of
 8 pages, 2 nodes, 4 decision entries) the properties that simulation misses
 most easily, the line and branch coverage of ``make coverage``, and the
 tests of decision forwarding under load, register wait states, the decision
-sweep's pass time and the assertions of the top level and the assembler.
+sweep's pass time, the assertions of the top level and the assembler, and the
+drain bound of the request builder.
 
 1 Formal proofs
 ===============
@@ -1109,3 +1110,145 @@ ahead of the others, and fragments with DOFL in their own first status word,
 with data first and with status first. Each log entry's code, link and L1ID
 is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
+
+7 Request builder drain
+=======================
+
+7.1 Checks
+----------
+
+The drain bound of interface specification section 9.7 is checked for every
+record by the unit testbench of the request builder
+(``dv/unit/robreq/lrb_robreq_tb.sv``), with the request stream ready in
+every cycle. The testbench forms each term itself. The mapping cycles and the
+mapping lag come from the record beats that it builds, and the requests, the
+visited words and the walk cycles from its own request model of the tables
+and registers that it wrote. It takes L(r) and the cycle of every accepted
+request from its record driver and its request sink, evaluates T(r) and X(r)
+in record order, and fails a record whose last request is accepted after
+X(r). No term is read from the design. The recursion starts again at every
+record whose first beat is accepted after X of the record before it.
+
+The two scenarios are listed below.
+
+.. list-table:: Drain bound scenarios
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Scenario
+     - Load
+   * - ``robreq_throughput``
+     - 300 records at exponential spacing with a mean of 480 cycles, 16
+       links, 8 to 48 data words per fragment, every data word an RoI word,
+       13 to 24 ROBs per map entry and 12 ROBs per server. The record stream
+       is valid whenever a beat is queued
+   * - ``robreq_drain``
+     - Eight phases of 30 records, queued back to back in even phases and
+       up to 800 cycles apart in odd ones. The phases rotate through four
+       server tables: spans of 2 to 12 ROBs, with map entries of 40 to 127
+       ROBs and at most 6 data words per fragment, so that the walk limits
+       the drain, then spans of random length up to 64, broken tables with
+       long spans and servers on several spans, and spans of 20 to 64 ROBs,
+       these three with 0 to 30 ROBs per map entry and 0 to 48 data words.
+       Fragments carry 0 to 2 status words before or after the data, so
+       beats hold one to four RoI words. Each phase draws the ROB space
+       below 2,048 with a chance of one in three, ``ROI_LIMIT`` from 1 to
+       40 with one in four, and a record stream valid in 40 to 99 % of
+       cycles with one in two
+
+7.2 Results
+-----------
+
+``robreq_throughput`` runs at ten seeds, one line of
+``dv/unit/robreq/tests.txt`` each, and ``robreq_drain`` at seed 5. The
+figures below were measured by ``make test`` on the simulator. The margin
+is the least difference between X(r) and the cycle of the last request over
+all records of the run.
+
+.. list-table:: Drain of the throughput runs (``make test``)
+   :header-rows: 1
+   :widths: 28 8 14 16 22 12
+
+   * - Test
+     - Seed
+     - Requests per event
+     - Longest drain (cycles)
+     - Drain of the last record, equal to its bound (cycles)
+     - Margin
+   * - ``robreq_throughput``
+     - 4
+     - 170.6
+     - 437
+     - 428
+     - 0
+   * - ``robreq_throughput_s5``
+     - 5
+     - 170.5
+     - 439
+     - 297
+     - 0
+   * - ``robreq_throughput_s6``
+     - 6
+     - 170.6
+     - 451
+     - 270
+     - 0
+   * - ``robreq_throughput_s7``
+     - 7
+     - 170.5
+     - 438
+     - 408
+     - 0
+   * - ``robreq_throughput_s8``
+     - 8
+     - 170.5
+     - 438
+     - 261
+     - 0
+   * - ``robreq_throughput_s9``
+     - 9
+     - 170.5
+     - 437
+     - 258
+     - 0
+   * - ``robreq_throughput_s10``
+     - 10
+     - 170.6
+     - 438
+     - 347
+     - 0
+   * - ``robreq_throughput_s11``
+     - 11
+     - 170.6
+     - 436
+     - 260
+     - 0
+   * - ``robreq_throughput_s12``
+     - 12
+     - 170.5
+     - 440
+     - 265
+     - 0
+   * - ``robreq_throughput_s13``
+     - 13
+     - 170.5
+     - 439
+     - 333
+     - 0
+
+In ``robreq_drain`` the longest drain was 4,498 cycles, in the phase of
+back-to-back walk-bound records, and the margin was 0 in five of the eight
+phases. Both scenarios also passed at seeds 1 to 30 (``scripts/run_tests
+--seed``) and under ``make test SIM=verilator``, where the simulator's own
+seed draws other traffic.
+
+While the input queue of the builder was a plain FIFO, whose head stays
+empty for a cycle when a push meets a read of its RAM in flight, 7 of the
+48 runs at seeds 1 to 24 missed the bound by one cycle. The queue of
+``lrb_robreq_queue`` puts such a push into its output stage behind the read
+data, and its assertion ``a_head_valid`` checks that the head is valid
+whenever the queue holds a beat. A fault planted in a copy of
+``lrb_robreq_walk``, which let the walk issue a word only while fewer than
+three words were on their way to the piece stage, failed ``robreq_drain`` on
+15 records by 1 to 5 cycles and passed ``robreq_throughput`` (``make test``
+on the copy).

@@ -15,6 +15,10 @@ module lrb_robreq_tb
   localparam int Piece = PIECE_ROBS;
   localparam int Watchdog = 3_000_000;
 
+  // Pipeline depths of the drain bound
+  localparam int DrainAfterMap = 17;
+  localparam int DrainAfterWalk = 10;
+
   localparam bit [11:0] REQ_CTRL = 12'h000;
   localparam bit [11:0] REQ_STATUS = 12'h004;
   localparam bit [11:0] ROB_SPACE = 12'h008;
@@ -158,15 +162,19 @@ module lrb_robreq_tb
   int                 rec_start                 [$];
   int                 rec_count                 [$];
   bit                 rec_enabled               [$];
+  int                 rec_map_cycles            [$];
+  int                 rec_map_lag               [$];
   bit          [31:0] roi_words                 [$];
   int                 roi_links                 [$];
   roi_beat_t          beats_q                   [$];
   int unsigned        next_l1id = 32'h0100_0000;
 
-  // Requests of record r for a given server table, in ROB order
+  // Requests of record r for a given server table, in ROB order, and the
+  // walk term of the drain bound
   function automatic void predict(input int r, input bit [7:0] servers[Robs], ref req_beat_t out[$],
-                                  output bit span_err);
+                                  output bit span_err, output int walk);
     bit                 wanted        [Robs];
+    int                 piece_first   [   $];
     bit                 served        [ 256];
     int unsigned        space;
     int                 mapped;
@@ -176,6 +184,7 @@ module lrb_robreq_tb
     bit          [63:0] bitmap;
     out.delete();
     span_err = 1'b0;
+    walk = 0;
     if (!rec_enabled[r]) return;
     space  = effective_space();
     mapped = (rec_count[r] > int'(limit_model)) ? int'(limit_model) : rec_count[r];
@@ -211,6 +220,7 @@ module lrb_robreq_tb
         if (start_virtual || served[servers[start]]) span_err = 1'b1;
         served[servers[start]] = 1'b1;
         out.push_back(beat);
+        piece_first.push_back(start);
       end
       if (boundary || virtual_start || (rob == 0)) begin
         start = rob;
@@ -221,6 +231,31 @@ module lrb_robreq_tb
         bitmap[rob-start] = 1'b1;
       end
     end
+
+    // Words visited by the walk, and the requests left from each
+    begin
+      bit visited      [Robs / Piece];
+      int visited_below[Robs / Piece];
+      int count;
+      for (int u = 0; u < Robs / Piece; u++) begin
+        for (int i = 0; i < Piece; i++) begin
+          if (wanted[Piece*u+i]) begin
+            visited[u] = 1'b1;
+            if (u > 0) visited[u-1] = 1'b1;
+          end
+        end
+      end
+      count = 0;
+      for (int u = 0; u < Robs / Piece; u++) begin
+        visited_below[u] = count;
+        if (visited[u]) count++;
+      end
+      foreach (piece_first[i]) begin
+        int term;
+        term = visited_below[piece_first[i]/Piece] + out.size() - i;
+        if (term > walk) walk = term;
+      end
+    end
   endfunction
 
   // Builds one record as the record stream presents it, and its RoI words
@@ -229,6 +264,9 @@ module lrb_robreq_tb
     rec_hdr0_t hdr;
     int        start;
     int        count;
+    int        first_beat;
+    int        map_cycles;
+    int        map_lag;
     hdr      = rec_hdr0_t'({rnd(), rnd(), rnd(), rnd()});
     hdr.l1id = next_l1id;
     hdr.kind = KIND_RECORD;
@@ -239,6 +277,7 @@ module lrb_robreq_tb
     rec_enabled.push_back(enable_model);
     start = roi_words.size();
     count = 0;
+    first_beat = beats_q.size();
 
     beats_q.push_back('{data: BEAT_W'(hdr), roi: '0, link: '0, first: 1'b1, last: 1'b0});
     beats_q.push_back('{data: {rnd(), rnd(), rnd(), rnd()}, roi: '0, link: '0, first: 1'b0,
@@ -278,6 +317,23 @@ module lrb_robreq_tb
     beats_q[beats_q.size()-1].last = 1'b1;
     rec_start.push_back(start);
     rec_count.push_back(count);
+
+    // Mapping cycles of the queued beats, two RoI words per cycle, and the
+    // most the mapping can trail the last beat
+    map_cycles = 0;
+    map_lag    = 0;
+    for (int b = beats_q.size() - 1; b >= first_beat; b--) begin
+      int words;
+      words = $countones(beats_q[b].roi);
+      if ((words > 0) || beats_q[b].first || beats_q[b].last) begin
+        map_cycles += (words > 2) ? 2 : 1;
+        if (map_cycles - (beats_q.size() - 1 - b) > map_lag) begin
+          map_lag = map_cycles - (beats_q.size() - 1 - b);
+        end
+      end
+    end
+    rec_map_cycles.push_back(map_cycles);
+    rec_map_lag.push_back(map_lag);
   endfunction
 
   // ==========================================================================
@@ -288,6 +344,8 @@ module lrb_robreq_tb
   longint rec_stall_cycles = 0;
   longint rec_beats_sent = 0;
   longint last_beat_cycle = 0;
+  longint rec_begin_cycle      [$];
+  longint rec_end_cycle        [$];
 
   initial begin
     forever begin
@@ -307,7 +365,11 @@ module lrb_robreq_tb
           side.last  = beat.last;
           rec_data   = beat.data;
           rec_beats_sent++;
-          if (beat.last) last_beat_cycle = cycle;
+          if (beat.first) rec_begin_cycle.push_back(cycle);
+          if (beat.last) begin
+            last_beat_cycle = cycle;
+            rec_end_cycle.push_back(cycle);
+          end
         end
       end
     end
@@ -321,6 +383,7 @@ module lrb_robreq_tb
   req_beat_t got_q              [$];
   int        requests_seen = 0;
   longint    last_req_cycle = 0;
+  longint    req_cycle          [$];
 
   always @(posedge clk) begin
     if (dp_rst_n && req_tvalid && req_tready) begin
@@ -329,6 +392,7 @@ module lrb_robreq_tb
       got_q.push_back(beat);
       requests_seen++;
       last_req_cycle = cycle;
+      req_cycle.push_back(cycle);
       check(req_tlast, "request without TLAST");
       check(req_tdest == beat.server, "TDEST differs from the server field");
       check(beat.zero == 1'b0, "request bit 63 set");
@@ -349,7 +413,8 @@ module lrb_robreq_tb
     for (int r = first; r < last; r++) begin
       req_beat_t want     [$];
       bit        span_err;
-      predict(r, srv_model, want, span_err);
+      int        walk;
+      predict(r, srv_model, want, span_err, walk);
       if (span_err) span_err_model = 1'b1;
       foreach (want[i]) begin
         if (got_q.size() == 0) begin
@@ -375,6 +440,73 @@ module lrb_robreq_tb
         end
       end
       checked_records++;
+    end
+  endtask
+
+  // Drain bound of each record with the request stream ready. The builder
+  // must be idle before record first, whose requests open req_cycle.
+  longint drain_worst = 0;
+  longint drain_slack = 0;
+  longint drain_last = 0;
+  longint bound_last = 0;
+
+  task automatic check_drain(input int first, input int last);
+    longint map_end;
+    longint map_end_prev;
+    longint bound_prev;
+    longint bound_prev2;
+    int     taken;
+    taken        = 0;
+    map_end_prev = 0;
+    bound_prev   = 0;
+    bound_prev2  = 0;
+    drain_worst  = 0;
+    drain_slack  = 1_000_000;
+    check(rec_end_cycle.size() >= last, "record end missing for the drain bound");
+    for (int r = first; r < last && r < rec_end_cycle.size(); r++) begin
+      req_beat_t want     [$];
+      bit        span_err;
+      int        walk;
+      longint    bound;
+      predict(r, srv_model, want, span_err, walk);
+
+      // A record that starts after every earlier bound finds the builder idle
+      if ((r == first) || (rec_begin_cycle[r] > bound_prev)) begin
+        map_end_prev = -1_000_000;
+        bound_prev   = -1_000_000;
+        bound_prev2  = -1_000_000;
+      end
+      map_end = rec_end_cycle[r] + rec_map_lag[r];
+      if (map_end_prev + rec_map_cycles[r] > map_end) map_end = map_end_prev + rec_map_cycles[r];
+      if (bound_prev2 + rec_map_cycles[r] > map_end) map_end = bound_prev2 + rec_map_cycles[r];
+      bound = map_end + DrainAfterMap + walk;
+      if (bound_prev + DrainAfterWalk + walk > bound) bound = bound_prev + DrainAfterWalk + walk;
+      if (want.size() > 0) begin
+        longint seen;
+        if (taken + want.size() > req_cycle.size()) begin
+          check(1'b0, $sformatf("record %0d: requests missing for the drain bound", r));
+          break;
+        end
+        seen = req_cycle[taken+want.size()-1];
+        taken += want.size();
+        check(seen <= bound, $sformatf(
+              "record %0d: last request %0d cycles after its last beat, bound %0d (%0d requests, walk %0d, %0d mapping cycles, lag %0d)",
+              r,
+              seen - rec_end_cycle[r],
+              bound - rec_end_cycle[r],
+              want.size(),
+              walk,
+              rec_map_cycles[r],
+              rec_map_lag[r]
+              ));
+        if (seen - rec_end_cycle[r] > drain_worst) drain_worst = seen - rec_end_cycle[r];
+        drain_last = seen - rec_end_cycle[r];
+        bound_last = bound - rec_end_cycle[r];
+        if (bound - seen < drain_slack) drain_slack = bound - seen;
+      end
+      map_end_prev = map_end;
+      bound_prev2  = bound_prev;
+      bound_prev   = bound;
     end
   endtask
 
@@ -815,8 +947,9 @@ module lrb_robreq_tb
         req_beat_t want     [$];
         bit        span_err;
         bit        same;
+        int        walk;
         if (v > version) servers[write_rob[v-1]] = write_server[v-1];
-        predict(r, servers, want, span_err);
+        predict(r, servers, want, span_err, walk);
         same = (got_q.size() >= want.size());
         for (int i = 0; i < want.size() && same; i++) same = (got_q[i] == want[i]);
         if (same && (got_q.size() > want.size())) begin
@@ -935,7 +1068,66 @@ module lrb_robreq_tb
         rec_stall_cycles, cycle - start, 100.0 * rec_stall_cycles / (cycle - start),
         last_req_cycle - last_beat_cycle);
     check(real'(total_requests) / events > 150.0, "fewer requests per event than the target load");
-    check(last_req_cycle - last_beat_cycle < 400, "requests lag the records");
+    check_drain(0, rec_l1id.size());
+    $display(
+        "lrb_robreq_tb: longest drain %0d cycles, least margin to the bound %0d cycles, last record %0d cycles against a bound of %0d",
+        drain_worst, drain_slack, drain_last, bound_last);
+  endtask
+
+  // Drain bound under loads that stress each of its terms, requests ready
+  task automatic test_drain(input int phases, input int records);
+    int first;
+    wait_clear();
+    set_enable(1'b1);
+    p_req_ready = 100;
+    first = 0;
+    for (int phase = 0; phase < phases; phase++) begin
+      int shape;
+      longint gap;
+      shape = phase % 4;
+      case (shape)
+        0: layout_even(int'(pick(2, 12)));
+        1: layout_random_spans();
+        2: layout_broken();
+        default: layout_even(int'(pick(20, 64)));
+      endcase
+      load_servers(layout);
+      write_reg(TABLE_ADDR, 32'h0);
+      for (int index = 0; index < MapEntries; index++) begin
+        map_entry_t entry;
+        entry.first = ROB_W'(rnd());
+        entry.count = (shape == 0) ? ROB_COUNT_W'(pick(40, 127)) : ROB_COUNT_W'(pick(0, 30));
+        write_reg(TABLE_DATA, {9'b0, entry.count, 5'b0, entry.first});
+        map_model[index] = entry;
+      end
+      for (int k = 0; k < LINKS; k++) begin
+        link_sel_t sel;
+        sel = '0;
+        sel.pos_w = 4'd12;
+        set_selector(k, sel);
+      end
+      set_space((pick(0, 2) == 0) ? pick(300, 2047) : 2048);
+      set_limit((pick(0, 3) == 0) ? pick(1, 40) : 2047);
+      p_rec = (pick(0, 1) == 0) ? 100 : int'(pick(40, 99));
+      gap   = (phase % 2 == 0) ? 0 : longint'(pick(50, 400));
+      for (int n = 0; n < records; n++) begin
+        if (shape == 0) make_record(int'(pick(5, 30)), 0, 6, 1'b1);
+        else make_record(int'(pick(20, 100)), 0, 48, 1'b1);
+        if (gap > 0) repeat (int'(pick(0, 2 * gap))) @(posedge clk);
+      end
+      drain(400);
+      check_drain(first, rec_l1id.size());
+      $display(
+          "lrb_robreq_tb: phase %0d, %0d records, longest drain %0d cycles, least margin to the bound %0d cycles",
+          phase, rec_l1id.size() - first, drain_worst, drain_slack);
+      compare_records(first, rec_l1id.size());
+      first = rec_l1id.size();
+      check(got_q.size() == 0, $sformatf("%0d requests beyond the model", got_q.size()));
+      got_q.delete();
+      req_cycle.delete();
+      write_reg(REQ_STATUS, 32'h1);
+      span_err_model = 1'b0;
+    end
   endtask
 
   // Latency of an isolated record
@@ -996,6 +1188,11 @@ module lrb_robreq_tb
       rec_start.delete();
       rec_count.delete();
       rec_enabled.delete();
+      rec_map_cycles.delete();
+      rec_map_lag.delete();
+      rec_begin_cycle.delete();
+      rec_end_cycle.delete();
+      req_cycle.delete();
       roi_words.delete();
       roi_links.delete();
       checked_records = 0;
@@ -1010,6 +1207,7 @@ module lrb_robreq_tb
         "robreq_resets":        test_resets();
         "robreq_throughput":    test_throughput(300);
         "robreq_latency":       test_latency();
+        "robreq_drain":         test_drain(8, 30);
         default:                $fatal(1, "lrb_robreq_tb: unknown scenario %s", scenarios[i]);
       endcase
       $display("lrb_robreq_tb: %s done, %0d records compared", scenarios[i], checked_records);
