@@ -950,10 +950,13 @@ ignored.
      - ``DEC_WRONG_NODE``
 
 One decision is accepted per cycle, except in the cycles that section 8.3
-gives to the sweep and to a retry. Decisions leave in the order they were
-accepted, with forced accepts merged between them. The decision output has an
-eight-entry FIFO, and the table pipeline takes no decision while the FIFO and
-the decisions still in the table pipeline would exceed it.
+gives to allocations, the sweep and retries, which section 8.5 bounds.
+Decisions leave in the order they were accepted, with forced accepts merged
+between them. The decision output has an eight-entry FIFO. Outside a flush
+the table pipeline takes a decision or a retry only while the FIFO and the
+decisions and retries still in the table pipeline hold fewer than six beats.
+The last two entries are kept for the decisions that a flush finds in the
+input stage.
 
 Decisions enter through a two-entry input stage, which adds one cycle ahead
 of the table pipeline. TREADY on the decision input is a register of that
@@ -964,6 +967,14 @@ first entry, the next one fills the second entry, and TREADY falls in the
 cycle after that. It rises again in the cycle after the table pipeline takes
 a decision from the stage. Decisions in the stage are checked in the order
 they were accepted on the port.
+
+When a flush begins, TREADY falls at once, and the decisions already held in
+the stage (at most two) are still taken by the table pipeline, one per cycle
+after any allocation. Each is checked, counted in ``DEC_IN`` and in the
+counter of its result, and logged, exactly as outside a flush. A forwarded one
+frees its entry and returns its credit, and its output beat is discarded with
+the other decisions not yet presented (section 11). The flush waits until the
+stage is empty.
 
 The epoch is the ``EPOCH`` register when the record is dispatched. Each flush
 increments it, so a decision from a run that ended in a flush never matches an
@@ -1081,6 +1092,10 @@ timed from one read of pair 0 by the sweep to the next.
      - At most 3N / 4 + 257 cycles plus one cycle per allocation. At
        N = 16,384 with allocations at most once every six cycles (section
        7) this is 15,058 cycles or 31.4 us
+   * - Every entry overdue and every node dead, force-accept mode, the
+       decision output taking every beat, no decision and no allocation
+     - 3N / 4 cycles, as a retry enters every three cycles and each retry
+       gives the sweep two reads. 12,288 cycles or 25.6 us at N = 16,384
 
 The requirement is a pass of at most 16,320 cycles (34 us). The same bound
 holds between any two reads of one entry, and it is shorter than one time
@@ -1110,6 +1125,46 @@ output FIFO or the notice buffer, for fresh candidates beyond the selection
 latency after the previous retry, or for a flush, adds one cycle to the
 bound. An overdue entry is acted on once. It can meet a decision at any
 point, and section 12 gives the outcome.
+
+8.5 Decision input acceptance
+-----------------------------
+
+The table pipeline takes no decision from the input stage in a cycle that
+goes to an allocation, to a sweep read while the sweep lag is 512 or more, or
+to a retry, nor while the output FIFO has no room (section 8.2). Between two
+decisions taken, the rules of section 8.3 give the sweep at most four such
+reads and retries at most one. The output FIFO lacks room only after the
+decision output has held a beat, and while the output takes a beat in every
+cycle that it presents one, the FIFO lacks room for at most one cycle. While
+the table has a free entry, allocations come at least six cycles apart
+(section 7).
+
+Outside a flush, TREADY of the decision input therefore obeys the bounds
+listed below. In them, a is the number of allocations and h the number of
+cycles in which the decision output presented a beat that was not taken,
+both counted over the cycles of the bound and the cycle before them. V is a
+number of consecutive cycles in which TVALID of the decision input is high.
+
+.. list-table:: Decision input acceptance
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+   * - Cycles in a row with TREADY low
+     - At most 7 + a + h
+   * - The same, with the decision output taking every beat in the cycle it
+       is presented
+     - At most 6 + a, so at most 8 with allocations six cycles apart
+   * - Decisions accepted in V cycles, with the decision output taking
+       every beat and no retry entering the table pipeline
+     - At least (V - a - 10) / 3. With allocations six cycles apart this is
+       about 28 % of V in a long run
+   * - Decisions accepted in V cycles, with the decision output taking
+       every beat
+     - At least (V - a - 19) / 6. With allocations six cycles apart this is
+       about 14 % of V in a long run
+
+During a flush TREADY stays low until the datapath reset ends (section 11).
 
 9 Request stream
 ================
@@ -1382,8 +1437,9 @@ as below.
    but not yet presented are discarded. On the monitor stream no new copy is
    presented, a copy whose first beat has been presented runs to TLAST, and
    copies still queued are discarded by the datapath reset. Decisions held in
-   the decision input stage (at most two, section 8.2) are also discarded by
-   the datapath reset, unchecked and not counted in ``DEC_IN``.
+   the decision input stage (at most two) are checked, counted and logged
+   before the datapath reset, and a forwarded one is discarded with the
+   decisions queued (section 8.2).
 3. The datapath is reset for four cycles and leaves reset.
 4. ``STATUS.FLUSH_DONE`` is set, ``CTRL.FLUSH`` reads zero again and
    ``EPOCH`` is incremented.
@@ -1479,6 +1535,9 @@ below.
    * - A reassignment and a change of the new node's enable or credit limit
      - A change made before the cycle in which the node is charged keeps the
        node from being chosen. A later change takes no credit back
+   * - A flush and decisions held in the decision input stage
+     - Each held decision is checked, counted and logged before the datapath
+       reset. A forwarded one is not presented (section 8.2)
 
 13 Registers
 ============
@@ -2099,8 +2158,9 @@ to be held or written. The log never stalls a unit.
 
 The pin reset empties the log, clears ``LOG_LOST`` and ``TIME`` and drops the
 held reports. A flush changes none of them, so the errors that led to a flush
-can still be read after it. While the datapath is in reset its units report
-nothing. Reads of the log registers and writes to ``LOG_POP`` in the first
+can still be read after it. A decision that a flush finds in the decision
+input stage is reported like any other (section 8.2). While the datapath is in
+reset its units report nothing. Reads of the log registers and writes to ``LOG_POP`` in the first
 cycle after either reset work as at any other time.
 
 15 Per-node counters
