@@ -51,6 +51,7 @@ module lrb_decide
   localparam int unsigned BankDepth = Handles / 2;
   localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned OutDepth = 8;
+  localparam int unsigned StageDepth = 2;
   localparam int unsigned NoticeDepth = 2;
   localparam int unsigned QueueDepth = 32;
   localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
@@ -202,14 +203,18 @@ module lrb_decide
 
   assign dec_in = dec_word_t'(dec_in_tdata_i);
 
-  // Every decision or retry in the pipeline may still need an output entry
+  // Every decision or retry in the pipeline may still need an output entry.
+  // The last entries are kept for the decisions that a flush finds in the
+  // input stage, which are still checked and counted under quiesce.
   assign in_flight = 2'(read_valid_q && ((read_q.kind == OP_DECIDE) || read_q.retry)) +
       2'(check_valid_q && ((check_q.kind == OP_DECIDE) || check_q.retry)) +
       2'(write_valid_q && ((write_q.kind == OP_DECIDE) || (write_q.result == RES_FORCE)));
-  assign out_room = (32'(out_count) + 32'(in_flight)) < OutDepth;
+  assign out_room = (32'(out_count) + 32'(in_flight)) <
+      (quiesce_i ? OutDepth : (OutDepth - StageDepth));
 
-  // Allocations win the pipeline entry, as they come at most once a record
-  assign dec_in_tready_o = !quiesce_i && !alloc_take && out_room && !dec_hold;
+  // Allocations win the pipeline entry, as they come at most once a record.
+  // Quiesce holds the sweep and retries, so the stage drains behind it.
+  assign dec_in_tready_o = !alloc_take && out_room && !dec_hold;
   assign dec_take = dec_in_tvalid_i && dec_in_tready_o;
 
   lrb_decide_sweep #(
@@ -696,7 +701,8 @@ module lrb_decide
       quiet_o    <= 1'b0;
     end else begin
       out_held_q <= dec_out_tvalid_o && !dec_out_tready_i;
-      quiet_o <= !(read_valid_q || check_valid_q || alloc_take || dec_take || dec_out_tvalid_o);
+      quiet_o <= !(read_valid_q || check_valid_q || alloc_take || dec_in_tvalid_i ||
+          dec_out_tvalid_o);
     end
   end
 
@@ -796,9 +802,23 @@ module lrb_decide
   ))
   else $error("lrb_decide: output beat dropped or changed before it was taken");
 
-  a_quiesce_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_i |-> !dec_in_tready_o)
-  else $error("lrb_decide: decision accepted under quiesce");
+  a_quiesce_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quiesce_i |-> !dec_hold && !sweep_issue && !retry_issue)
+  else $error("lrb_decide: sweep or retry under quiesce");
+
+  // Outside a flush the input stage always finds its room in the output FIFO
+  a_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !quiesce_i && (dec_take || retry_issue) |->
+      (32'(out_count) + 32'(in_flight) + StageDepth) < OutDepth)
+  else $error("lrb_decide: table entry with no room kept for the input stage");
+
+  a_quiet_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_i && $past(
+      quiesce_i
+  ) && quiet_o |-> !read_valid_q && !check_valid_q)
+  else $error("lrb_decide: quiet with an operation in the table pipeline");
 
   a_one_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_take && dec_take))

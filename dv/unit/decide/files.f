@@ -7,11 +7,15 @@ rtl/lrb_decide_handles.sv
 rtl/lrb_decide_queue.sv
 rtl/lrb_decide_sweep.sv
 rtl/lrb_decide.sv
+rtl/lrb_skid.sv
+dv/unit/decide/lrb_decide_accept_mon.sv
 dv/unit/decide/lrb_decide_tb.sv
 dv/unit/decide/lrb_decide_tb_formal.sv
 dv/unit/decide/lrb_decide_tb_reduced.sv
+dv/unit/decide/lrb_decide_tb_stage.sv
 dv/unit/decide/lrb_decide_sweep_tb.sv
 dv/unit/decide/lrb_decide_sweep_tb_small.sv
 dv/unit/decide/lrb_decide_sweep_tb_pass.sv
 dv/unit/decide/lrb_decide_sweep_tb_reduced.sv
 dv/unit/decide/lrb_decide_sweep_tb_full.sv
+dv/unit/decide/lrb_decide_sweep_tb_stage.sv

@@ -6,7 +6,8 @@
 module lrb_decide_sweep_tb
   import lrb_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_FORMAL
+    parameter cfg_t CFG   = CFG_FORMAL,
+    parameter bit   STAGE = 1'b0
 );
 
   localparam int Nodes = CFG.nodes;
@@ -99,6 +100,43 @@ module lrb_decide_sweep_tb
   logic                    credit_avail;
   node_stat_t [ Nodes-1:0] node_stat;
 
+  // Unit side of the decision input, behind the stage of the top if STAGE
+  logic                    take_valid;
+  logic                    take_ready;
+  logic       [      63:0] take_data;
+
+  if (STAGE) begin : g_stage
+    lrb_skid #(
+        .data_t(logic [63:0])
+    ) u_stage (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .hold_i     (1'b0),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(take_valid),
+        .out_ready_i(take_ready),
+        .out_data_o (take_data)
+    );
+  end else begin : g_direct
+    assign take_valid = in_valid;
+    assign in_ready   = take_ready;
+    assign take_data  = in_data;
+  end
+
+  lrb_decide_accept_mon u_accept (
+      .clk_i      (clk),
+      .rst_ni     (rst_n && STAGE),
+      .quiesce_i  (1'b0),
+      .in_valid_i (in_valid),
+      .in_ready_i (in_ready),
+      .alloc_i    (alloc_valid && alloc_ready),
+      .retry_i    (u_decide.retry_issue),
+      .out_valid_i(out_valid),
+      .out_ready_i(out_ready)
+  );
+
   lrb_dispatch #(
       .CFG(CFG)
   ) u_dispatch (
@@ -139,9 +177,9 @@ module lrb_decide_sweep_tb
       .alloc_ready_o          (alloc_ready),
       .alloc_req_i            (alloc_req),
       .alloc_rsp_o            (alloc_rsp),
-      .dec_in_tvalid_i        (in_valid),
-      .dec_in_tready_o        (in_ready),
-      .dec_in_tdata_i         (in_data),
+      .dec_in_tvalid_i        (take_valid),
+      .dec_in_tready_o        (take_ready),
+      .dec_in_tdata_i         (take_data),
       .dec_out_tvalid_o       (out_valid),
       .dec_out_tready_i       (out_ready),
       .dec_out_tdata_o        (out_data),
@@ -523,8 +561,8 @@ module lrb_decide_sweep_tb
           void'(grants.pop_front());
         end
       end
-      if (in_valid && in_ready) begin
-        accepted.push_back(in_data);
+      if (take_valid && take_ready) begin
+        accepted.push_back(take_data);
       end
 
       // A reassignment charges its new node in the cycle the node is chosen
@@ -1313,14 +1351,14 @@ module lrb_decide_sweep_tb
     pending = int'(u_decide.head_handle);
     check(ent[pending].valid, "pending entry not in use");
 
-    // The output filled by forwarded decisions
+    // The output filled by forwarded decisions, to six beats outside a flush
     for (int h = 0; h < m_fresh; h++) begin
       if (ent[h].valid && (h != pending) && (handle_result[h] == -1)) begin
         send(current_word(h, 4'd4));
       end
     end
     wait_cycles(100);
-    check(!in_ready && (exp_out.size() >= 8), $sformatf(
+    check(!in_ready && (exp_out.size() >= 6), $sformatf(
           "output not filled: %0d outputs waiting", exp_out.size()));
 
     // No other node left: forced once the output has room, notices held
@@ -1735,6 +1773,101 @@ module lrb_decide_sweep_tb
              count[RES_FORCED], taken, worst_wait);
   endtask
 
+  // The same in force-accept mode, which gives the longest pass of this load:
+  // a retry every three cycles, each giving the sweep two reads. Held, the
+  // notice stream is stopped and the decision output takes half its beats.
+  task automatic test_all_overdue_force(input bit held);
+    int    taken;
+    int    longest;
+    string what;
+    what = held ? "every entry overdue, force mode, streams held" :
+        "every entry overdue, force mode";
+    set_config(MODE_FORCE, 4000, 2, 1);
+    set_nodes('1, Handles / Nodes);
+    fill(Handles);
+    check((m_fresh == Handles) && (m_used == Handles), $sformatf(
+          "table holds %0d of %0d entries", m_used, Handles));
+
+    wait_boundary(0);
+    if (held) begin
+      notice_ready_pct = 0;
+      out_ready_pct    = 50;
+    end
+    full_starts.delete();
+    set_config(MODE_FORCE, 1, 2, 1);
+    start_bound();
+    wait_count(RES_FORCED, Handles, 12 * Handles + 4 * PassLimit, taken);
+    check(count[RES_FORCED] == Handles, $sformatf(
+          "%0d of %0d overdue entries forced", count[RES_FORCED], Handles));
+    check(count[RES_REASSIGNED] == 0, "reassignment in force mode");
+    for (int n = 0; n < Nodes; n++) begin
+      check(!alive[n], $sformatf("node %0d alive after its forced accepts", n));
+    end
+    check_passes(what, 2);
+
+    // Passes that ran while retries entered every three cycles reach the
+    // figure of the specification, 3N / 4
+    longest = 0;
+    for (int i = 1; i < full_starts.size(); i++) begin
+      if (full_starts[i] - full_starts[i-1] > longest) begin
+        longest = full_starts[i] - full_starts[i-1];
+      end
+    end
+    if (!held) begin
+      check((longest >= 3 * Handles / 4 - 4) && (longest <= 3 * Handles / 4 + 4), $sformatf(
+            "%s: longest pass %0d cycles, %0d by the specification", what, longest, 3 * Handles / 4
+            ));
+    end
+    bound_from = -1;
+    notice_ready_pct = 100;
+    out_ready_pct = 100;
+    wait_drained(1000);
+    check(m_used == 0, "entries left after every entry was forced");
+    $display("lrb_decide_sweep_tb: %s: %0d forced in %0d cycles, longest wait %0d", what,
+             count[RES_FORCED], taken, worst_wait);
+  endtask
+
+  // A decision input valid in every cycle, with records at the pick rate,
+  // judged by the acceptance bounds of the specification: first with nothing
+  // overdue, then with the dispatched entries forced, each time with the
+  // decision output taking every beat and then only some.
+  task automatic test_accept();
+    int start;
+    set_config(MODE_FORCE, 4000, 2, 200);
+    set_nodes('1, Handles / Nodes);
+    grant_pct = 100;
+    flood = 1'b1;
+    records_wanted = Handles / 2;
+    wait_cycles(6000);
+    out_ready_pct = 60;
+    wait_cycles(3000);
+    out_ready_pct = 100;
+    wait_cycles(3000);
+    check(u_accept.lowest_share < 1.0, "no long run of TVALID without retries");
+    check(count[RES_FORCED] == 0, "forced accept before the entries were overdue");
+
+    // Every entry dispatched so far overdue, while records go on
+    wait_boundary(0);
+    set_config(MODE_FORCE, 1, 2, 200);
+    start = cycle;
+    while ((count[RES_FORCED] < 64) && (cycle - start < 4 * PassLimit)) begin
+      @(posedge clk);
+    end
+    wait_cycles(6000);
+    out_ready_pct = 60;
+    wait_cycles(3000);
+    out_ready_pct = 100;
+    wait_cycles(3000);
+    check(count[RES_FORCED] > 1000, $sformatf("%0d forced under the flood", count[RES_FORCED]));
+    check(u_accept.lowest_share_retry < 1.0, "no long run of TVALID with retries");
+    records_wanted = 0;
+    flood = 1'b0;
+    set_config(MODE_FORCE, 0, 2, 200);
+    wait_drained(4 * PassLimit);
+    $display("lrb_decide_sweep_tb: %0d flood words, %0d records, %0d forced", flood_count, m_fresh,
+             count[RES_FORCED]);
+  endtask
+
   // Eight nodes of 64 credits die with their events overdue while the table
   // is full. Every other node has four free credits, so all 512 events move.
   task automatic test_dead_eight(input bit held);
@@ -2041,6 +2174,9 @@ module lrb_decide_sweep_tb
       "decide_sweep_pass": test_pass();
       "decide_sweep_all_overdue": test_all_overdue(1'b0);
       "decide_sweep_all_overdue_held": test_all_overdue(1'b1);
+      "decide_sweep_all_overdue_force": test_all_overdue_force(1'b0);
+      "decide_sweep_all_overdue_force_held": test_all_overdue_force(1'b1);
+      "decide_sweep_accept": test_accept();
       "decide_sweep_dead_eight": test_dead_eight(1'b0);
       "decide_sweep_dead_eight_held": test_dead_eight(1'b1);
       "decide_sweep_flood_full": test_flood_full(1'b0);
@@ -2053,6 +2189,11 @@ module lrb_decide_sweep_tb
     endcase
 
     wait_cycles(4);
+    if (STAGE) begin
+      u_accept.report("lrb_decide_sweep_tb");
+      checks += u_accept.checks;
+      errors += u_accept.errors;
+    end
     if ((errors == 0) && (checks > 0)) begin
       $display("LRB-TEST PASS %s checks=%0d", name, checks);
     end else begin

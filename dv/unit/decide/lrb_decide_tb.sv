@@ -6,7 +6,8 @@
 module lrb_decide_tb
   import lrb_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_FULL
+    parameter cfg_t CFG   = CFG_FULL,
+    parameter bit   STAGE = 1'b0
 );
 
   localparam int unsigned Handles = CFG.handles;
@@ -74,6 +75,46 @@ module lrb_decide_tb
   logic                    quiet;
   logic       [HANDLE_W:0] used;
   dec_evt_t                evt;
+  dec_rpt_t                rpt;
+
+  // Unit side of the decision input. With STAGE set, the two-entry stage of
+  // the top sits in front, held by quiesce as the top holds it.
+  logic                    take_valid;
+  logic                    take_ready;
+  logic       [      63:0] take_data;
+
+  if (STAGE) begin : g_stage
+    lrb_skid #(
+        .data_t(logic [63:0])
+    ) u_stage (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .hold_i     (quiesce),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(take_valid),
+        .out_ready_i(take_ready),
+        .out_data_o (take_data)
+    );
+  end else begin : g_direct
+    assign take_valid = in_valid;
+    assign in_ready   = take_ready;
+    assign take_data  = in_data;
+  end
+
+  // Judged only behind the stage, whose TREADY the bounds are about
+  lrb_decide_accept_mon u_accept (
+      .clk_i      (clk),
+      .rst_ni     (rst_n && STAGE),
+      .quiesce_i  (quiesce),
+      .in_valid_i (in_valid),
+      .in_ready_i (in_ready),
+      .alloc_i    (alloc_valid && alloc_ready),
+      .retry_i    (u_dut.retry_issue),
+      .out_valid_i(out_valid),
+      .out_ready_i(out_ready)
+  );
 
   lrb_decide #(
       .CFG(CFG)
@@ -85,9 +126,9 @@ module lrb_decide_tb
       .alloc_ready_o          (alloc_ready),
       .alloc_req_i            (alloc_req),
       .alloc_rsp_o            (alloc_rsp),
-      .dec_in_tvalid_i        (in_valid),
-      .dec_in_tready_o        (in_ready),
-      .dec_in_tdata_i         (in_data),
+      .dec_in_tvalid_i        (take_valid),
+      .dec_in_tready_o        (take_ready),
+      .dec_in_tdata_i         (take_data),
       .dec_out_tvalid_o       (out_valid),
       .dec_out_tready_i       (out_ready),
       .dec_out_tdata_o        (out_data),
@@ -108,7 +149,8 @@ module lrb_decide_tb
       .quiesce_i              (quiesce),
       .quiet_o                (quiet),
       .used_o                 (used),
-      .evt_o                  (evt)
+      .evt_o                  (evt),
+      .rpt_o                  (rpt)
   );
 
   // ===========================================================================
@@ -178,6 +220,10 @@ module lrb_decide_tb
   int                  allocs = 0;
   issued_t             live                      [      $];
   bit           [63:0] sent                      [      $];
+  bit           [63:0] taken_words               [      $];
+  int                  port_accepts = 0;
+  int                  unit_takes = 0;
+  int                  reports = 0;
 
   function automatic void model_reset();
     for (int h = 0; h < int'(Handles); h++) begin
@@ -196,6 +242,7 @@ module lrb_decide_tb
     quiet_armed = 1'b0;
     live.delete();
     sent.delete();
+    taken_words.delete();
   endfunction
 
   function automatic int next_handle();
@@ -311,12 +358,17 @@ module lrb_decide_tb
       if (alloc_valid && alloc_ready) begin
         model_alloc();
       end
-      if (quiesce) begin
+      if (STAGE && quiesce) begin
         check(!in_ready, "dec_in_tready high under quiesce");
       end
       if (in_valid && in_ready) begin
+        port_accepts++;
+      end
+      if (take_valid && take_ready) begin
         check(!(alloc_valid && alloc_ready), "decision and allocation accepted together");
-        model_decide(in_data);
+        model_decide(take_data);
+        taken_words.push_back(take_data);
+        unit_takes++;
       end
 
       // Output beats
@@ -351,6 +403,16 @@ module lrb_decide_tb
       // Events, one per decision in acceptance order
       check(!evt.forced && !evt.reassigned, "forced or reassigned event without a sweep");
       if (evt.dec_in) begin
+        reports++;
+        check(taken_words.size() > 0, "decision report with no decision taken");
+        if (taken_words.size() > 0) begin
+          check(
+              (rpt.l1id == taken_words[0][31:0]) && (rpt.node == taken_words[0][53:46]) &&
+                (rpt.evt == evt),
+              $sformatf(
+              "report L1ID %h node %0d, decision word %h", rpt.l1id, rpt.node, taken_words[0]));
+          void'(taken_words.pop_front());
+        end
         check(exp_res.size() > 0, "decision event with no decision accepted");
         if (exp_res.size() > 0) begin
           check(
@@ -379,7 +441,8 @@ module lrb_decide_tb
         check(!evt.dec_in && !ret_valid && !out_valid, "activity while quiet under quiesce");
       end
       quiesce_seen = quiesce;
-      quiet_armed  = quiesce && quiet && !(in_valid && in_ready) && !(alloc_valid && alloc_ready);
+      quiet_armed  = quiesce && quiet && !(take_valid && take_ready) &&
+          !(alloc_valid && alloc_ready);
 
     end
   end
@@ -409,7 +472,7 @@ module lrb_decide_tb
       in_valid <= 1'b0;
     end
     if (!(rst_n && in_valid && !in_ready)) begin
-      if ((dec_queue.size() > 0) && ($urandom_range(99) >= in_gap_pct)) begin
+      if ((dec_queue.size() > 0) && (STAGE || !quiesce) && ($urandom_range(99) >= in_gap_pct)) begin
         in_valid <= 1'b1;
         in_data  <= dec_queue[0];
       end else begin
@@ -886,6 +949,136 @@ module lrb_decide_tb
     end
   endtask
 
+  // Flush of the top: quiesce, wait for quiet, then the datapath reset. Every
+  // decision accepted on the port must be reported before the unit is quiet,
+  // those still in the input stage when quiesce rose included.
+  task automatic flush_unit(output int in_stage);
+    int waited;
+    in_stage = port_accepts - unit_takes;
+    quiesce <= 1'b1;
+    @(posedge clk);
+    out_ready_pct = 100;
+
+    // The sequencer samples quiet two cycles after quiesce rises
+    repeat (2) @(posedge clk);
+    waited = 0;
+    while (!quiet && (waited < 40)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quiet, "not quiet 42 cycles after quiesce");
+    check(port_accepts == unit_takes, $sformatf(
+          "%0d decisions accepted on the port, %0d taken by the unit when quiet",
+          port_accepts,
+          unit_takes
+          ));
+    check(port_accepts == reports, $sformatf(
+          "%0d decisions accepted on the port, %0d reported when quiet", port_accepts, reports));
+    check(exp_res.size() == 0, $sformatf(
+          "%0d decision results still owed when quiet", exp_res.size()));
+
+    cfg.epoch <= cfg.epoch + 1'b1;
+    reset_unit(4, 1'b0);
+    quiesce <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // The output held with its FIFO at the limit kept outside a flush, then
+  // one or two decisions placed in the input stage as the flush begins: one
+  // to forward and one stale.
+  task automatic flush_with_stage(input int held);
+    int             in_stage;
+    int             earlier    [5];
+    issued_t        issued;
+    bit      [63:0] stale_word;
+
+    for (int i = 0; i < 12; i++) begin
+      alloc($urandom, 8'($urandom));
+    end
+    wait_allocs(100);
+    out_ready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 6; i++) begin
+      send_live(1'b0);
+    end
+    repeat (20) @(posedge clk);
+    check(port_accepts == unit_takes, "decision left in the stage with room in the FIFO");
+    check(in_ready, "TREADY low with the stage empty");
+
+    for (int r = 0; r < 5; r++) begin
+      earlier[r] = count[r];
+    end
+    send_live(1'b0);
+    if (held == 2) begin
+      issued = live[0];
+      stale_word =
+          word(issued.l1id + 1, issued.handle, issued.node, 3'd0, 4'd1, issued.epoch, 1'b0);
+      send(stale_word);
+    end
+    repeat (10) @(posedge clk);
+    check(dec_queue.size() == 0, "decisions not accepted into the stage");
+    check(port_accepts - unit_takes == held, $sformatf(
+          "%0d decisions in the stage, %0d placed", port_accepts - unit_takes, held));
+    check(!in_ready == (held == 2), $sformatf("TREADY %0b with %0d in the stage", in_ready, held));
+
+    flush_unit(in_stage);
+    check(in_stage == held, $sformatf("%0d in the stage as the flush began", in_stage));
+    check(count[RES_FORWARD] - earlier[RES_FORWARD] == 1, "stage decision not forwarded");
+    check(count[RES_STALE] - earlier[RES_STALE] == held - 1, "stage decision not found stale");
+    $display("lrb_decide_tb: flush with %0d decisions in the input stage, all reported", held);
+  endtask
+
+  // Flushes at random points of a decision stream, with the output held now
+  // and then, so that the stage holds zero, one or two decisions
+  task automatic flush_random(input int rounds);
+    int seen[3];
+    int in_stage;
+    for (int k = 0; k < 3; k++) begin
+      seen[k] = 0;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 0; i < 16; i++) begin
+        alloc($urandom, 8'($urandom));
+      end
+      wait_allocs(100);
+      out_ready_pct = $urandom_range(100);
+      in_gap_pct = $urandom_range(30);
+      for (int i = 0; i < 24; i++) begin
+        if ((live.size() > 0) && ($urandom_range(3) != 0)) begin
+          send_live(1'b0);
+        end else begin
+          send({$urandom, $urandom});
+        end
+      end
+      repeat ($urandom_range(40)) @(posedge clk);
+      flush_unit(in_stage);
+      check((in_stage >= 0) && (in_stage <= 2), $sformatf("%0d decisions in the stage", in_stage));
+      if ((in_stage >= 0) && (in_stage <= 2)) begin
+        seen[in_stage]++;
+      end
+      in_gap_pct = 0;
+    end
+    $display("lrb_decide_tb: %0d flushes with none, %0d with one, %0d with two in the stage",
+             seen[0], seen[1], seen[2]);
+    check(seen[2] > 0, "no random flush found two decisions in the stage");
+  endtask
+
+  task automatic test_flush_stage();
+    flush_with_stage(1);
+    flush_with_stage(2);
+    flush_random(60);
+
+    // The unit works on after the flushes
+    for (int i = 0; i < 20; i++) begin
+      alloc($urandom, 8'($urandom));
+    end
+    wait_allocs(100);
+    while (live.size() > 0) begin
+      send_live(1'b0);
+    end
+    wait_drained(400);
+  endtask
+
   task automatic test_random(input int steps);
     int action;
     int quiesce_left = 0;
@@ -1034,11 +1227,17 @@ module lrb_decide_tb
       "decide_recycle", "decide_recycle_formal": test_recycle();
       "decide_epoch": test_epoch();
       "decide_quiesce": test_quiesce();
+      "decide_flush_stage": test_flush_stage();
       "decide_random", "decide_random_reduced", "decide_random_formal": test_random(6000);
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase
 
     repeat (4) @(posedge clk);
+    if (STAGE) begin
+      u_accept.report("lrb_decide_tb");
+      checks += u_accept.checks;
+      errors += u_accept.errors;
+    end
     if ((errors == 0) && (checks > 0)) begin
       $display("LRB-TEST PASS %s checks=%0d", name, checks);
     end else begin
