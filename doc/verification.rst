@@ -985,6 +985,13 @@ The loads and the longest pass measured by ``make test`` are listed below.
    * - ``decide_sweep_all_overdue_held``
      - The same with notice room held off
      - 9,558
+   * - ``decide_sweep_all_overdue_force``
+     - The same in force-accept mode, a retry every three cycles
+     - 12,288
+   * - ``decide_sweep_all_overdue_force_held``
+     - The same with notice room held off and the decision output taking
+       half its beats
+     - 12,288
    * - ``decide_sweep_dead_eight``
      - Eight nodes of 64 credits die, their 512 events move
      - 8,261
@@ -1005,6 +1012,11 @@ The loads and the longest pass measured by ``make test`` are listed below.
    * - ``top_sweep_dead_eight_held``
      - Eight silent nodes of 64 credits, record stream held for two passes
      - 12,288
+
+``decide_sweep_all_overdue_force`` also requires its longest pass to lie
+within four cycles of the 3N / 4 of the specification's pass table, and it
+took 12,288 cycles. Held, the decision output took a random half of its beats,
+which still left room for a forced accept every three cycles.
 
 ``decide_sweep_overdue_max`` moves the decision clock of the unit (the flop
 ``clock_q``) ahead, so that entries reach age 4,094 with ``OVERDUE`` at 4,095
@@ -1109,3 +1121,75 @@ ahead of the others, and fragments with DOFL in their own first status word,
 with data first and with status first. Each log entry's code, link and L1ID
 is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
+
+7 Decision input
+================
+
+7.1 Flush with decisions in the input stage
+-------------------------------------------
+
+``decide_flush_stage`` runs ``lrb_decide`` behind a copy of the two-entry
+input stage of the top (``lrb_skid``, held by quiesce), which the unit
+testbench instantiates when its parameter ``STAGE`` is set. A flush is
+played as the top plays it: quiesce rises, the testbench waits for quiet and
+then resets the unit with a new epoch. When the unit is quiet, every
+decision accepted on the port must have been taken by the unit and reported,
+with its result as the testbench's model of the table predicts and with the
+L1ID and node of its word in the report that the error log takes. The
+decisions in the stage are counted from the port handshakes and the unit's
+takes. The cases run are listed below.
+
+.. list-table:: Flushes of decide_flush_stage
+   :header-rows: 1
+
+   * - Case
+     - Stage as the flush begins
+   * - Output held with the FIFO at six beats, one decision to forward
+     - One decision, forwarded and reported
+   * - The same with a stale decision behind it
+     - Two decisions, TREADY low, one forwarded and one stale
+   * - 60 flushes at random points of a stream of live and random words,
+       the output ready 0 to 100 % of cycles
+     - None in 17 flushes, one in 26, two in 17 (seed 14)
+
+A copy of ``lrb_decide`` that leaves the stage held under quiesce, as the
+unit did before, failed the test at its first random flush (45 decisions
+accepted, 44 taken when quiet). ``decide_quiesce`` also runs behind the stage now.
+
+7.2 Acceptance of the decision input
+------------------------------------
+
+The checker ``lrb_decide_accept_mon`` judges TREADY of the stage against
+the acceptance table of section 8.5 of the interface specification, counting
+allocations and output beats held over each run and the cycle before it.
+Every run of TREADY low is judged when it ends. Runs of TVALID high are
+judged in every cycle over windows that open when TVALID rises and every 128
+cycles after, and each window lives for 4,096 cycles. A window is judged only
+while no output beat was held in it, by the retry-free bound while no retry
+entered and by the general one otherwise. Flush cycles are not judged. The
+checker runs in ``decide_quiesce`` and ``decide_flush_stage`` and in
+``decide_sweep_accept``, which runs the full-size sweep testbench behind the
+stage with the decision input valid in every cycle and records at the pick
+rate of the dispatcher: first with nothing overdue, then with the dispatched
+entries forced in force-accept mode, each time with the output taking every
+beat and then 60 % of them.
+
+.. list-table:: Acceptance measured by decide_sweep_accept (make test)
+   :header-rows: 1
+
+   * - Quantity
+     - Bound of the specification
+     - Measured
+   * - TREADY low, cycles in a row
+     - 7 + a + h, 6 + a with every beat taken
+     - 7, with every beat taken
+   * - Lowest share accepted over a window of 256 cycles or more, no retry
+     - (V - a - 10) / 3
+     - 27.4 %
+   * - The same with retries
+     - (V - a - 19) / 6
+     - 13.5 %
+
+A copy of ``lrb_decide_sweep`` that raised the sweep lag by three instead of
+two for each lost cycle failed ``decide_sweep_accept`` on the retry-free
+bound (10 decisions accepted in 49 valid cycles with 8 allocations).
