@@ -1135,9 +1135,9 @@ to a retry, nor while the output FIFO has no room (section 8.2). Between two
 decisions taken, the rules of section 8.3 give the sweep at most four such
 reads and retries at most one. The output FIFO lacks room only after the
 decision output has held a beat, and while the output takes a beat in every
-cycle that it presents one, the FIFO lacks room for at most one cycle. While
-the table has a free entry, allocations come at least six cycles apart
-(section 7).
+cycle that it presents one, the FIFO lacks room for at most one cycle. At
+full size, while the table has a free entry, allocations come at least six
+cycles apart, one cycle after their picks (section 7).
 
 Outside a flush, TREADY of the decision input therefore obeys the bounds
 listed below. In them, a is the number of allocations and h the number of
