@@ -36,8 +36,12 @@ table 1 of the same document.
 2 Configurations
 ================
 
-All sizes come from one configuration. The builds and their sizes are listed
-in the table below.
+All sizes come from one configuration. The shipped builds, RoIB-D and
+RoIB-R, have the full size. The reduced builds are the same two designs at
+the size that ``make pnr`` lays out, because the full size is far past
+40,000 cells. The formal configuration is the size at which the
+formal proofs run. The sizes of every configuration are listed in the table
+below.
 
 .. list-table:: Configurations
    :header-rows: 1
@@ -64,12 +68,31 @@ in the table below.
      - 16
    * - Nodes
      - 256
-     - 256
+     - 16
      - 2
    * - Decision entries
      - 16,384
      - 1,024
      - 4
+
+The reduced builds take the four figures that the requirements set for
+layout: 4 links, 64 KB of pages, 64 slots and 1,024 decisions. The link FIFO keeps its
+full depth, because it is sized by the link latency and the skid margin,
+which do not change with the link count. The node count is cut from 256 to
+16, because the dispatcher's per-node state and its selection tree grow with
+the node count while the reduced build holds only 1,024 decisions. Sixteen
+nodes at 64 credits each let all 1,024 decisions be outstanding, with the
+same 64 credits per node that 16,384 decisions need at full size. At the
+reset default of three credits, 48 decisions can be outstanding in the
+reduced builds.
+
+Fields that carry a node number keep their full width of eight bits in every
+configuration (TDEST, the header's node field and the decision word), and
+the upper bits are zero for the nodes that exist. ``NODE_CFG``,
+``NODE_STAT`` and the per-node counters exist for the configured nodes only
+(section 13). A decision word that names a node at or above the node count
+never matches a decision entry, so it is discarded by the checks of section
+8.2 like any other decision that names the wrong node.
 
 3 Ports
 =======
@@ -855,8 +878,9 @@ eligible when it is enabled, alive and below its credit limit. Every node is
 disabled at reset. The load of a node is its outstanding count times the cost
 ``floor(4096 / weight)``. Each record goes to an eligible node of lowest
 load, ties to the lowest node number, as seen by a selection pipeline of
-``ceil(log2(nodes) / 2) + 1`` cycles (five at 256 nodes). The pipeline
-registers the eligibility and the load of every node at its input. The load
+``ceil(log2(nodes) / 2) + 1`` cycles (five at 256 nodes, three at 16).
+The pipeline registers the eligibility and the load of every node at its
+input. The load
 follows the outstanding count by one cycle, so every node enters the
 pipeline as it stood in one cycle. After a pick the next pick waits for that
 latency, so picks come at most once every six cycles at full size. The
@@ -1091,7 +1115,8 @@ unit, so the sweep reads every entry at every age. An entry at ``OVERDUE``
 ----------
 
 Decisions outstanding are bounded by the number of entries and by the sum of
-the nodes' credit limits. The reset default of three credits allows 768.
+the nodes' credit limits. The reset default of three credits allows 768 at
+full size.
 Software raises the credits to use the table: 16,384 outstanding at 1 MHz
 needs 64 per node.
 
@@ -1493,7 +1518,10 @@ in section 13.2. A transfer that starts while the registers are still in
 reset is held with PREADY low until they leave it (two cycles after
 ``rst_ni`` rises) and is then performed.
 Counters are 32 bits and wrap. The per-node counters are cleared by a flush
-and every other counter survives it. The register map is listed below.
+and every other counter survives it. ``NODE_CFG[n]``, ``NODE_STAT[n]`` and
+the per-node counters exist for n below the node count (256 at full size, 16
+in the reduced builds). For any higher n their addresses are unmapped, so a
+read or write there completes with PSLVERR. The register map is listed below.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -801,8 +801,8 @@ stays well inside the limit of 1,200 s per test.
    * - ``top_fwd_flood_reduced``
      - Reduced RoIB-D
      - At once, held for 50 to 400 us
-     - As ``top_fwd_flood``, with 1,024 handles, so that freed handles
-       are issued again under the flood
+     - As ``top_fwd_flood``, with 16 nodes and 1,024 handles, so that
+       freed handles are issued again under the flood
 
 3.2 Checks
 ----------
@@ -890,19 +890,19 @@ These four tests are the longest runs of ``make coverage``.
      - 79 s
      - 471 s
    * - ``top_fwd_flood_reduced``
-     - 2,682 of 3,000 (89.4 %)
-     - 401
-     - 89.0 %
+     - 3,000 of 3,000 (100 %)
+     - 357
+     - 86.7 %
      - 2 cycles
-     - 63 s
-     - 306 s
+     - 15 s
+     - not rerun with 16 nodes
 
 No test forced a decision or sent a notice, and BUSY and XOFF never rose in
 any of them. Because ties of load go to the lowest node number, records
 reached 133 of the 256 nodes in the load tests and every node in the flood
-tests, which hold up to about 400 answers. ``top_fwd_load_r`` checked 340,272 requests against the
+tests (256 at full size, 16 in the reduced build), which hold up to about 400 answers. ``top_fwd_load_r`` checked 340,272 requests against the
 request model. The longest runs of valid cycles on the decision input were
-544 cycles in ``top_fwd_flood`` and 559 in ``top_fwd_flood_reduced``.
+544 cycles in ``top_fwd_flood`` and 563 in ``top_fwd_flood_reduced``.
 
 4 Register wait states
 ======================

@@ -960,7 +960,7 @@ module lrb_tb_top;
       tb_check(value === want, $sformatf("register 0x%04h reads %0d, model %0d", addr, value, want
                ));
     end
-    for (int n = 0; n < (all_nodes ? NODES : 32); n++) begin
+    for (int n = 0; n < ((all_nodes || NODES < 32) ? NODES : 32); n++) begin
       logic [15:0] addr;
       addr = REG_NODE_STAT + 16'(4 * n);
       apb_read(addr, value);
