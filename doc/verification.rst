@@ -1109,3 +1109,56 @@ ahead of the others, and fragments with DOFL in their own first status word,
 with data first and with status first. Each log entry's code, link and L1ID
 is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
+
+7 RAM wrappers
+==============
+
+The one-write one-read RAM wrapper keeps arrays of up to 4,096 bits in flops
+and tiles larger ones onto the register-file macros when synthesis reads it.
+An array whose entries are at most 32 bits wide is folded: the largest power
+of two of entries that fits in the 64-bit macro word shares one word, each
+entry in its own lane, and a write sets the bit mask of its lane only. The
+lane of a read is registered with its tile, so the read data is one AND-OR
+behind the macro outputs. Both forms keep the port behaviour of the flops,
+including a read of the address written in the same cycle, which returns the
+old entry.
+
+The wrapper testbench (``wrappers``, ``wrappers_seed2`` and
+``wrappers_random`` on the flops, ``wrappers_macro`` with the macros and
+their models in ``dv/unit/wrappers/macros``) drives random traffic into each
+harness and checks every read against a model of its own. A quarter of the
+reads aim at the address written in the same cycle and a quarter at another
+entry of its aligned group, the entries that can share one macro word, which
+the testbench derives from the entry width alone. Every harness must see a
+read and a write of one address in the same cycle, and every harness of
+entries up to 32 bits a checked read of a written neighbour in the cycle of
+a write to its group. The harnesses are listed below.
+
+.. list-table:: RAM wrapper harnesses
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Depth x width
+     - Form with the macros
+   * - 16 x 8
+     - Flops
+   * - 200 x 70, 48 x 100, 32 x 150
+     - Two tiles in width of each macro shape
+   * - 1,100 x 40
+     - Nine tiles in depth, the last one part used
+   * - 1,100 x 13
+     - Four entries a word, three tiles, the last one part used
+   * - 1,024 x 10
+     - Four entries a word, two tiles (page next pointers and free list,
+       handle free list of the reduced build)
+   * - 8,192 x 13
+     - Four entries a word, 16 tiles (page next pointers and free list at
+       full size)
+   * - 16,384 x 14
+     - Four entries a word, 32 tiles (handle free list at full size)
+   * - 256 x 17
+     - Two entries a word, one tile
+
+Three one-line faults of the folded path, applied to a copy, were each
+caught by ``wrappers_macro``: a full write mask, a lane select not held
+between reads, and a read lane taken from the write address.

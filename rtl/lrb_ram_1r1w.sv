@@ -27,6 +27,44 @@ module lrb_ram_1r1w #(
 `endif
   localparam bit UseMacro = Synthesis && (Bits > FlopLimit);
 
+  // Macros in depth for a number of lanes
+  function automatic int unsigned tiles(int unsigned depth, int unsigned lanes,
+                                        int unsigned tile_depth);
+    int unsigned rows;
+    rows = (depth + lanes - 1) / lanes;
+    return (rows + tile_depth - 1) / tile_depth;
+  endfunction
+
+  // Entries per macro word. Entries of at most half the macro width are
+  // folded into one word, as many as fit, in a power of two so that the
+  // lane is the low address bits. The count is then halved while that costs
+  // no further macro.
+  function automatic int unsigned fold(int unsigned depth, int unsigned width,
+                                       int unsigned tile_depth, int unsigned tile_width);
+    int unsigned lanes;
+    int unsigned halved;
+    int unsigned full;
+    lanes = 1;
+    if (2 * width > tile_width) begin
+      return 1;
+    end
+    for (int i = 0; i < 6; i++) begin
+      if (2 * lanes * width <= tile_width) begin
+        lanes = 2 * lanes;
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      if (lanes > 1) begin
+        halved = tiles(depth, lanes / 2, tile_depth);
+        full   = tiles(depth, lanes, tile_depth);
+        if (halved == full) begin
+          lanes = lanes / 2;
+        end
+      end
+    end
+    return lanes;
+  endfunction
+
   if (!UseMacro) begin : g_flops
 
     // ---------------------------------------------------------------------------
@@ -58,39 +96,83 @@ module lrb_ram_1r1w #(
     localparam int unsigned TileDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned DepthTiles = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned WidthTiles = (WIDTH + TileWidth - 1) / TileWidth;
+
+    // Entries per macro word
+    localparam int unsigned Lanes = fold(DEPTH, WIDTH, TileDepth, TileWidth);
+    localparam int unsigned LaneBits = $clog2(Lanes);
+    localparam int unsigned Rows = (DEPTH + Lanes - 1) / Lanes;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned WordWidth = Lanes * WIDTH;
+
+    localparam int unsigned DepthTiles = (Rows + TileDepth - 1) / TileDepth;
+    localparam int unsigned WidthTiles = (WordWidth + TileWidth - 1) / TileWidth;
     localparam int unsigned PadWidth = WidthTiles * TileWidth;
     localparam int unsigned SelectWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+    localparam int unsigned Sources = DepthTiles * Lanes;
 
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
     logic [TileAddrWidth-1:0] tile_waddr;
     logic [TileAddrWidth-1:0] tile_raddr;
-    logic [  SelectWidth-1:0] write_select;
-    logic [  SelectWidth-1:0] read_select;
-    logic [   DepthTiles-1:0] read_hit;
-    logic [   DepthTiles-1:0] read_hit_q;
-    logic [     PadWidth-1:0] wdata_padded;
-    logic [     PadWidth-1:0] tile_rdata   [DepthTiles];
-    logic [     PadWidth-1:0] read_data;
+    logic [SelectWidth-1:0] write_select;
+    logic [SelectWidth-1:0] read_select;
+    logic [Lanes-1:0] write_lane;
+    logic [Lanes-1:0] read_lane;
+    logic [DepthTiles-1:0] read_hit;
+    logic [Sources-1:0] read_source;
+    logic [Sources-1:0] read_source_q;
+    logic [PadWidth-1:0] wdata_padded;
+    logic [PadWidth-1:0] wmask_padded;
+    logic [PadWidth-1:0] tile_rdata[DepthTiles];
+    logic [WIDTH-1:0] read_data;
 
-    assign tile_waddr   = TileAddrWidth'(waddr_i);
-    assign tile_raddr   = TileAddrWidth'(raddr_i);
-    assign wdata_padded = PadWidth'(wdata_i);
+    assign write_row  = RowWidth'(waddr_i >> LaneBits);
+    assign read_row   = RowWidth'(raddr_i >> LaneBits);
+    assign tile_waddr = TileAddrWidth'(write_row);
+    assign tile_raddr = TileAddrWidth'(read_row);
 
     if (DepthTiles > 1) begin : g_select
-      assign write_select = SelectWidth'(waddr_i >> TileAddrWidth);
-      assign read_select  = SelectWidth'(raddr_i >> TileAddrWidth);
+      assign write_select = SelectWidth'(write_row >> TileAddrWidth);
+      assign read_select  = SelectWidth'(read_row >> TileAddrWidth);
     end else begin : g_no_select
       assign write_select = '0;
       assign read_select  = '0;
     end
 
-    // The tile select follows the data out of the macro by one cycle. It is
-    // kept one-hot, so the read data is an AND-OR over the tiles with no
-    // select decode behind the macro clock-to-output.
+    // Each entry is a lane of the macro word. A write sets only the bit mask
+    // of its own lane, so the other entries of the word keep their contents.
+    if (Lanes > 1) begin : g_lanes
+      assign write_lane = Lanes'(1) << waddr_i[LaneBits-1:0];
+      assign read_lane  = Lanes'(1) << raddr_i[LaneBits-1:0];
+    end else begin : g_one_lane
+      assign write_lane = 1'b1;
+      assign read_lane  = 1'b1;
+    end
+
+    always_comb begin
+      wdata_padded = '0;
+      wmask_padded = '0;
+      for (int l = 0; l < int'(Lanes); l++) begin
+        wdata_padded[l*WIDTH+:WIDTH] = wdata_i;
+        wmask_padded[l*WIDTH+:WIDTH] = {WIDTH{write_lane[l]}};
+      end
+    end
+
+    // The tile and lane of a read follow the data out of the macro by one
+    // cycle. They are kept as one one-hot select, so the read data is one
+    // AND-OR over tiles and lanes with no decode behind the macro
+    // clock-to-output.
+    always_comb begin
+      for (int d = 0; d < int'(DepthTiles); d++) begin
+        for (int l = 0; l < int'(Lanes); l++) begin
+          read_source[d*Lanes+l] = read_hit[d] && read_lane[l];
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        read_hit_q <= read_hit;
+        read_source_q <= read_source;
       end
     end
 
@@ -113,7 +195,7 @@ module lrb_ram_1r1w #(
               .wen_in   (tile_we),
               .waddr_in (tile_waddr),
               .wdata_in (wdata_padded[w*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
+              .wmask_in (wmask_padded[w*TileWidth+:TileWidth])
           );
         end else if (TileDepth == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -125,7 +207,7 @@ module lrb_ram_1r1w #(
               .wen_in   (tile_we),
               .waddr_in (tile_waddr),
               .wdata_in (wdata_padded[w*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
+              .wmask_in (wmask_padded[w*TileWidth+:TileWidth])
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -137,7 +219,7 @@ module lrb_ram_1r1w #(
               .wen_in   (tile_we),
               .waddr_in (tile_waddr),
               .wdata_in (wdata_padded[w*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
+              .wmask_in (wmask_padded[w*TileWidth+:TileWidth])
           );
         end
       end
@@ -147,11 +229,14 @@ module lrb_ram_1r1w #(
     always_comb begin
       read_data = '0;
       for (int d = 0; d < int'(DepthTiles); d++) begin
-        read_data = read_data | (tile_rdata[d] & {PadWidth{read_hit_q[d]}});
+        for (int l = 0; l < int'(Lanes); l++) begin
+          read_data = read_data |
+              (tile_rdata[d][l*WIDTH+:WIDTH] & {WIDTH{read_source_q[d*Lanes+l]}});
+        end
       end
     end
 
-    assign rdata_o = read_data[WIDTH-1:0];
+    assign rdata_o = read_data;
 
   end
 

@@ -8,7 +8,7 @@ module lrb_wrappers_tb;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned ResetAt = 2100;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
-  localparam int unsigned Harnesses = 22;
+  localparam int unsigned Harnesses = 27;
 
   typedef struct packed {
     logic [63:0] payload;
@@ -75,11 +75,60 @@ module lrb_wrappers_tb;
   // Nine tiles, the last one part used, for the one-hot tile select
   tb_ram_1r1w #(
       .DEPTH(1100),
-      .WIDTH(13)
+      .WIDTH(40)
   ) u_ram_1r1w_tiles (
+      .clk_i   (clk),
+      .checks_o(checks[22]),
+      .errors_o(errors[22])
+  );
+
+  // Entries folded into macro words: four to a word over three tiles, the
+  // last one part used
+  tb_ram_1r1w #(
+      .DEPTH(1100),
+      .WIDTH(13)
+  ) u_ram_1r1w_fold_part (
       .clk_i   (clk),
       .checks_o(checks[21]),
       .errors_o(errors[21])
+  );
+
+  // Folded arrays of the reduced and full-size builds: page next pointers
+  // and free list, handle free list, slot open time
+  tb_ram_1r1w #(
+      .DEPTH(1024),
+      .WIDTH(10)
+  ) u_ram_1r1w_fold_reduced (
+      .clk_i   (clk),
+      .checks_o(checks[23]),
+      .errors_o(errors[23])
+  );
+
+  tb_ram_1r1w #(
+      .DEPTH(8192),
+      .WIDTH(13)
+  ) u_ram_1r1w_fold_pages (
+      .clk_i   (clk),
+      .checks_o(checks[24]),
+      .errors_o(errors[24])
+  );
+
+  tb_ram_1r1w #(
+      .DEPTH(16384),
+      .WIDTH(14)
+  ) u_ram_1r1w_fold_handles (
+      .clk_i   (clk),
+      .checks_o(checks[25]),
+      .errors_o(errors[25])
+  );
+
+  tb_ram_1r1w #(
+      .DEPTH(256),
+      .WIDTH(17)
+  ) u_ram_1r1w_fold_stamps (
+      .clk_i   (clk),
+      .checks_o(checks[26]),
+      .errors_o(errors[26])
   );
 
   tb_ram_1p #(
@@ -270,6 +319,16 @@ module lrb_wrappers_tb;
     wait (cycle == int'(Cycles));
     @(posedge clk);
 
+    u_ram_1r1w_small.finish();
+    u_ram_1r1w_128.finish();
+    u_ram_1r1w_64.finish();
+    u_ram_1r1w_32.finish();
+    u_ram_1r1w_tiles.finish();
+    u_ram_1r1w_fold_part.finish();
+    u_ram_1r1w_fold_reduced.finish();
+    u_ram_1r1w_fold_pages.finish();
+    u_ram_1r1w_fold_handles.finish();
+    u_ram_1r1w_fold_stamps.finish();
     u_fifo_1.finish();
     u_fifo_4.finish();
     u_fifo_5.finish();
