@@ -177,34 +177,15 @@ endtask
 // Checks
 // ============================================================================
 
-function automatic void fwd_report(string name, int unsigned events_n);
+// Exactly one decision for every record, every one forwarded
+function automatic void fwd_check_decisions(int unsigned events_n);
   longint unsigned wrong;
   longint unsigned missing;
   longint unsigned outputs;
-  int unsigned nodes_used;
-  wrong      = 0;
-  missing    = 0;
-  outputs    = 0;
-  nodes_used = 0;
+  wrong   = 0;
+  missing = 0;
+  outputs = 0;
   foreach (fwd_out_count[x]) outputs += fwd_out_count[x];
-  for (int n = 0; n < NODES; n++) if (u_farm.node_received[n] > 0) nodes_used++;
-
-  $display(
-      "tb: %0d records, %0d decisions forwarded, %0d forced, %0d forwarded while records flowed",
-      model.records.size(), fwd_forwarded, fwd_forced, fwd_flowing);
-  $display("tb: at most %0d decision entries in use, decision input valid in %0d cycles",
-           fwd_in_use_max, fwd_valid_cycles);
-  $display("tb: %0d accepted, longest wait for TREADY %0d cycles, longest valid run %0d cycles",
-           fwd_accepted, fwd_stall_max, fwd_burst_max);
-  $display("tb: BUSY high in %0d of %0d cycles, XOFF on %.4f%% of link cycles", fwd_busy_cycles,
-           fwd_cycles, 100.0 * fwd_xoff_cycles / (fwd_cycles > 0 ? fwd_cycles * LINKS : 1));
-  $display("tb: records reached %0d of %0d nodes", nodes_used, NODES);
-  $display("LRB-FIGURE %s.forwarded_while_flowing %0d", name, fwd_flowing);
-  $display("LRB-FIGURE %s.max_entries_in_use %0d", name, fwd_in_use_max);
-  $display("LRB-FIGURE %s.accept_pct %.1f", name,
-           100.0 * fwd_accepted / (fwd_valid_cycles > 0 ? fwd_valid_cycles : 1));
-
-  // Exactly one decision for every record
   tb_check(model.records.size() == events_n, $sformatf(
            "%0d records of %0d events", model.records.size(), events_n));
   foreach (model.records[i]) begin
@@ -236,6 +217,45 @@ function automatic void fwd_report(string name, int unsigned events_n);
       model.block_count[BC_DEC_FORWARDED],
       model.records.size()
       ));
+endfunction
+
+// Acceptance of the decision input with the output always ready
+function automatic void fwd_check_acceptance();
+  tb_check(
+      fwd_stall_max <= STALL_LIMIT, $sformatf(
+      "a presented decision waited %0d cycles for TREADY, limit %0d", fwd_stall_max, STALL_LIMIT));
+  tb_check(fwd_accepted * 100 >= ACCEPT_PCT_MIN * fwd_valid_cycles, $sformatf(
+           "decision input accepted in %0d of %0d valid cycles, at least %0d%% expected",
+           fwd_accepted,
+           fwd_valid_cycles,
+           ACCEPT_PCT_MIN
+           ));
+endfunction
+
+function automatic void fwd_figures(string name);
+  int unsigned nodes_used;
+  nodes_used = 0;
+  for (int n = 0; n < NODES; n++) if (u_farm.node_received[n] > 0) nodes_used++;
+
+  $display(
+      "tb: %0d records, %0d decisions forwarded, %0d forced, %0d forwarded while records flowed",
+      model.records.size(), fwd_forwarded, fwd_forced, fwd_flowing);
+  $display("tb: at most %0d decision entries in use, decision input valid in %0d cycles",
+           fwd_in_use_max, fwd_valid_cycles);
+  $display("tb: %0d accepted, longest wait for TREADY %0d cycles, longest valid run %0d cycles",
+           fwd_accepted, fwd_stall_max, fwd_burst_max);
+  $display("tb: BUSY high in %0d of %0d cycles, XOFF on %.4f%% of link cycles", fwd_busy_cycles,
+           fwd_cycles, 100.0 * fwd_xoff_cycles / (fwd_cycles > 0 ? fwd_cycles * LINKS : 1));
+  $display("tb: records reached %0d of %0d nodes", nodes_used, NODES);
+  $display("LRB-FIGURE %s.forwarded_while_flowing %0d", name, fwd_flowing);
+  $display("LRB-FIGURE %s.max_entries_in_use %0d", name, fwd_in_use_max);
+  $display("LRB-FIGURE %s.accept_pct %.1f", name,
+           100.0 * fwd_accepted / (fwd_valid_cycles > 0 ? fwd_valid_cycles : 1));
+endfunction
+
+function automatic void fwd_report(string name, int unsigned events_n);
+  fwd_figures(name);
+  fwd_check_decisions(events_n);
 
   // Forwarding under load
   tb_check(fwd_flowing > 0 && fwd_flowing * 100 >= FLOWING_PCT_MIN * model.records.size(),
@@ -250,16 +270,7 @@ function automatic void fwd_report(string name, int unsigned events_n);
            "at most %0d decision entries in use, at least %0d expected", fwd_in_use_max, IN_USE_MIN
            ));
 
-  // Acceptance of the decision input with the output always ready
-  tb_check(
-      fwd_stall_max <= STALL_LIMIT, $sformatf(
-      "a presented decision waited %0d cycles for TREADY, limit %0d", fwd_stall_max, STALL_LIMIT));
-  tb_check(fwd_accepted * 100 >= ACCEPT_PCT_MIN * fwd_valid_cycles, $sformatf(
-           "decision input accepted in %0d of %0d valid cycles, at least %0d%% expected",
-           fwd_accepted,
-           fwd_valid_cycles,
-           ACCEPT_PCT_MIN
-           ));
+  fwd_check_acceptance();
 endfunction
 
 // ============================================================================

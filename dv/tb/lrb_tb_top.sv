@@ -1007,6 +1007,7 @@ module lrb_tb_top;
 `endif
   `include "lrb_tb_fwd_tests.svh"
   `include "lrb_tb_regbound_tests.svh"
+  `include "lrb_tb_decide_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1032,6 +1033,7 @@ module lrb_tb_top;
     else run_test(test_name);
 `else
     if (is_sweep_test(test_name)) run_sweep_test(test_name);
+    else if (is_decide_test(test_name)) run_decide_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
