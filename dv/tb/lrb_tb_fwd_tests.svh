@@ -28,9 +28,21 @@ localparam int unsigned FLOOD_HOLD_MAX = 192_000;
 localparam longint unsigned FLOW_WINDOW = 2_048;
 localparam int unsigned FLOWING_PCT_MIN = 75;
 localparam int unsigned IN_USE_MIN = 50;
-localparam int unsigned STALL_LIMIT = 32;
-localparam int unsigned ACCEPT_PCT_MIN = 33;
 localparam int unsigned FLOOD_BURST_MIN = 256;
+
+// Decision input acceptance outside a flush, interface specification
+// section 8.5. A run of L cycles with TREADY low is at most LOW_RUN_HELD +
+// a + h, or LOW_RUN_TAKEN + a with no output beat held (h = 0), and V valid
+// cycles with no output beat held and no retry accept at least
+// (V - a - SHARE_OFFSET) / SHARE_DIVISOR decisions. Allocations (a) are not
+// seen at the ports, so each bound takes the most that section 7 allows,
+// one every ALLOC_SPACING cycles over the cycles of the bound and the cycle
+// before them.
+localparam int unsigned ALLOC_SPACING = 6;
+localparam int unsigned LOW_RUN_HELD = 7;
+localparam int unsigned LOW_RUN_TAKEN = 6;
+localparam int unsigned SHARE_DIVISOR = 3;
+localparam int unsigned SHARE_OFFSET = 10;
 
 // ============================================================================
 // Port watch
@@ -48,6 +60,18 @@ longint unsigned fwd_stall = 0;
 longint unsigned fwd_stall_max = 0;
 longint unsigned fwd_burst = 0;
 longint unsigned fwd_burst_max = 0;
+longint unsigned fwd_low_run = 0;
+longint unsigned fwd_low_held = 0;
+longint unsigned fwd_low_max = 0;
+longint unsigned fwd_low_runs = 0;
+longint unsigned fwd_low_over = 0;
+longint unsigned fwd_share_index = 0;
+longint unsigned fwd_share_accepted = 0;
+longint fwd_share_peak = 0;
+bit fwd_share_open = 1'b0;
+longint fwd_share_margin = -1;
+longint unsigned fwd_share_over = 0;
+bit fwd_out_held_before = 1'b0;
 longint unsigned fwd_busy_cycles = 0;
 longint unsigned fwd_xoff_cycles = 0;
 longint unsigned fwd_cycles = 0;
@@ -100,8 +124,83 @@ always @(posedge clk) begin
     end
 
     if (dec_out_tvalid === 1'b1 && dec_out_tready === 1'b1) fwd_decision_out(dec_out_tdata);
+    if (!flush_active) fwd_acceptance_bounds();
   end
 end
+
+function automatic longint unsigned allocations_within(longint unsigned cycles);
+  return (cycles + ALLOC_SPACING - 1) / ALLOC_SPACING;
+endfunction
+
+// Runs of TREADY low, and every window of valid cycles with no output beat
+// held, judged as they end. A window of V cycles from prefix s to prefix e
+// meets the share bound when G(e) - G(s) >= -(6 + 6 * SHARE_OFFSET), with
+// G(i) = 6 * SHARE_DIVISOR * K(i) - 5i and K(i) the decisions accepted in
+// the first i cycles, which is the bound multiplied out with a at most
+// (V + 6) / 6. The highest G of the allowed starts is kept.
+function automatic void fwd_acceptance_bounds();
+  bit out_held;
+  longint limit;
+  longint level;
+  out_held = dec_out_tvalid === 1'b1 && dec_out_tready !== 1'b1;
+
+  // TREADY low runs
+  if (dec_in_tready !== 1'b1) begin
+    if (fwd_low_run == 0) fwd_low_held = fwd_out_held_before;
+    fwd_low_run++;
+    if (out_held) fwd_low_held++;
+  end else if (fwd_low_run > 0) begin
+    limit = (fwd_low_held == 0) ? LOW_RUN_TAKEN + allocations_within(fwd_low_run + 1) :
+        LOW_RUN_HELD + allocations_within(fwd_low_run + 1) + fwd_low_held;
+    fwd_low_runs++;
+    if (fwd_low_run > fwd_low_max) fwd_low_max = fwd_low_run;
+    if (fwd_low_run > limit) begin
+      if (fwd_low_over == 0) begin
+        model.fail($sformatf(
+                   "TREADY of the decision input low for %0d cycles with %0d output cycles held, bound %0d",
+                   fwd_low_run,
+                   fwd_low_held,
+                   limit
+                   ));
+      end
+      fwd_low_over++;
+    end
+    fwd_low_run = 0;
+  end
+
+  // Acceptance share over windows of valid cycles
+  if (dec_in_tvalid === 1'b1) begin
+    if (fwd_share_index == 0) begin
+      fwd_share_accepted = 0;
+      fwd_share_open = !fwd_out_held_before;
+      fwd_share_peak = 0;
+    end
+    fwd_share_index++;
+    if (dec_in_tready === 1'b1) fwd_share_accepted++;
+    level = longint'(6 * SHARE_DIVISOR * fwd_share_accepted) - 5 * longint'(fwd_share_index);
+    if (out_held) begin
+      fwd_share_open = 1'b0;
+    end else begin
+      if (fwd_share_open) begin
+        if (fwd_share_margin < 0 || level - fwd_share_peak + 6 + 6 * SHARE_OFFSET < fwd_share_margin)
+          fwd_share_margin = level - fwd_share_peak + 6 + 6 * SHARE_OFFSET;
+        if (level - fwd_share_peak < -longint'(6 + 6 * SHARE_OFFSET)) begin
+          if (fwd_share_over == 0) begin
+            model.fail($sformatf(
+                       "decision input accepted too few in a window of valid cycles ending at cycle %0d",
+                       cycle));
+          end
+          fwd_share_over++;
+        end
+      end
+      if (!fwd_share_open || level > fwd_share_peak) fwd_share_peak = level;
+      fwd_share_open = 1'b1;
+    end
+  end else begin
+    fwd_share_index = 0;
+  end
+  fwd_out_held_before = out_held;
+endfunction
 
 // ============================================================================
 // Traffic
@@ -219,16 +318,17 @@ function automatic void fwd_check_decisions(int unsigned events_n);
       ));
 endfunction
 
-// Acceptance of the decision input with the output always ready
+// Acceptance of the decision input against section 8.5, judged while it ran
 function automatic void fwd_check_acceptance();
-  tb_check(
-      fwd_stall_max <= STALL_LIMIT, $sformatf(
-      "a presented decision waited %0d cycles for TREADY, limit %0d", fwd_stall_max, STALL_LIMIT));
-  tb_check(fwd_accepted * 100 >= ACCEPT_PCT_MIN * fwd_valid_cycles, $sformatf(
-           "decision input accepted in %0d of %0d valid cycles, at least %0d%% expected",
-           fwd_accepted,
-           fwd_valid_cycles,
-           ACCEPT_PCT_MIN
+  tb_check(fwd_low_over == 0, $sformatf(
+           "%0d of %0d runs of TREADY low above their bound, longest %0d cycles",
+           fwd_low_over,
+           fwd_low_runs,
+           fwd_low_max
+           ));
+  tb_check(fwd_share_over == 0, $sformatf(
+           "%0d windows of valid cycles with fewer decisions accepted than their bound",
+           fwd_share_over
            ));
 endfunction
 
@@ -244,11 +344,14 @@ function automatic void fwd_figures(string name);
            fwd_in_use_max, fwd_valid_cycles);
   $display("tb: %0d accepted, longest wait for TREADY %0d cycles, longest valid run %0d cycles",
            fwd_accepted, fwd_stall_max, fwd_burst_max);
+  $display("tb: %0d runs of TREADY low, longest %0d cycles, least share margin %0d", fwd_low_runs,
+           fwd_low_max, fwd_share_margin);
   $display("tb: BUSY high in %0d of %0d cycles, XOFF on %.4f%% of link cycles", fwd_busy_cycles,
            fwd_cycles, 100.0 * fwd_xoff_cycles / (fwd_cycles > 0 ? fwd_cycles * LINKS : 1));
   $display("tb: records reached %0d of %0d nodes", nodes_used, NODES);
   $display("LRB-FIGURE %s.forwarded_while_flowing %0d", name, fwd_flowing);
   $display("LRB-FIGURE %s.max_entries_in_use %0d", name, fwd_in_use_max);
+  $display("LRB-FIGURE %s.tready_low_max %0d", name, fwd_low_max);
   $display("LRB-FIGURE %s.accept_pct %.1f", name,
            100.0 * fwd_accepted / (fwd_valid_cycles > 0 ? fwd_valid_cycles : 1));
 endfunction
