@@ -134,17 +134,205 @@ task automatic test_fwd_handle_reuse(string name);
 endtask
 
 // ============================================================================
+// top_flush_dec_stage
+// ============================================================================
+
+// Output FIFO beats that the table fills before it leaves decisions in the
+// input stage, and the stage depth
+localparam int unsigned STAGE_FIFO_BEATS = 6;
+localparam int unsigned STAGE_DEPTH = 2;
+
+longint unsigned stage_out_beats = 0;
+
+always @(posedge clk) begin
+  if (dec_out_tvalid === 1'b1 && dec_out_tready === 1'b1) stage_out_beats++;
+end
+
+// Block counters of the decision input against the model
+task automatic check_decision_counters(string where);
+  int unsigned index[5];
+  index = '{BC_DEC_IN, BC_DEC_FORWARDED, BC_DEC_STALE, BC_DEC_DUPLICATE, BC_DEC_WRONG_NODE};
+  foreach (index[i]) begin
+    logic [31:0] value;
+    apb_read(REG_BLOCK_CNT + 16'(4 * index[i]), value);
+    tb_check(value == model.block_count[index[i]], $sformatf(
+             "%s: %s reads %0d, model %0d",
+             where,
+             block_counter_name(
+                 index[i]
+             ),
+             value,
+             model.block_count[index[i]]
+             ));
+  end
+endtask
+
+task automatic check_node_counter(string where, int unsigned node, int unsigned counter);
+  logic [31:0] value;
+  apb_read(node_counter_addr(node, counter), value);
+  tb_check(value == model.log.node_counter(node, counter), $sformatf(
+           "%s: node %0d counter %s reads %0d, model %0d",
+           where,
+           node,
+           node_counter_name(
+               counter
+           ),
+           value,
+           model.log.node_counter(
+               node, counter
+           )
+           ));
+endtask
+
+task automatic wait_decisions_taken();
+  while (u_farm.out_q.size() > 0 || dec_in_tvalid === 1'b1) @(posedge clk);
+  repeat (8) @(posedge clk);
+endtask
+
+// Records of `count` small events, from position `first` of the model's list
+task automatic stage_records(logic [L1ID_W-1:0] l1id, int unsigned count, int unsigned first);
+  for (int unsigned i = 0; i < count; i++) send_event(l1id + i, fixed_opts(4, 1, 1));
+  wait_records(first + count);
+  tb_check(model.records.size() == first + count, $sformatf(
+           "%0d records, expected %0d", model.records.size(), first + count));
+endtask
+
+// With the decision output held, the table takes answers up to the FIFO
+// room, then `extra` more decisions wait in the input stage
+task automatic fill_stage(int unsigned first, logic [DEC_DATA_W-1:0] extra[$]);
+  u_dec_sink.ready_pct = 0;
+  for (int unsigned i = 0; i < STAGE_FIFO_BEATS; i++) begin
+    u_farm.send_decision(decision_word(model.records[first+i], 4'b0001));
+  end
+  wait_decisions_taken();
+  tb_check(dec_in_tready === 1'b1, $sformatf(
+           "decision input TREADY low after %0d decisions with the output held", STAGE_FIFO_BEATS));
+  foreach (extra[i]) u_farm.send_decision(extra[i]);
+  wait_decisions_taken();
+  tb_check(dec_in_tready === (extra.size() < STAGE_DEPTH), $sformatf(
+           "decision input TREADY %0b with %0d decisions in the input stage",
+           dec_in_tready,
+           extra.size()
+           ));
+endtask
+
+// Decisions in the input stage as a flush begins are checked, counted and
+// logged before the datapath reset. The decision output holds the flush open
+// while the counters are read. Two decisions, then one, wait in the stage
+// behind a held decision output, then a flush meets a stream of decisions.
+task automatic test_flush_dec_stage();
+  logic [DEC_DATA_W-1:0] extra[$];
+  dec_word_t word;
+  rec_info_t duplicate_of;
+  rec_info_t stale_of;
+  rec_info_t forwarded;
+  logic [31:0] value;
+  longint unsigned beats_before;
+  longint unsigned dec_in_before;
+  int unsigned taken;
+  bit err;
+  reset_block();
+  calibrate_time();
+  farm_silent();
+  enable_nodes(4, 16);
+
+  // Two in the stage: a duplicate of the first answer and an answer
+  stage_records(32'h0000_0A00, STAGE_FIFO_BEATS + 1, 0);
+  duplicate_of = model.records[0];
+  forwarded = model.records[STAGE_FIFO_BEATS];
+  extra = '{
+      decision_word(duplicate_of, 4'b0001), decision_word(forwarded, 4'b0011)
+  };
+  beats_before = stage_out_beats;
+  fill_stage(0, extra);
+  apb_write(REG_CTRL, 32'h1);
+  repeat (64) @(posedge clk);
+  tb_check(flush_active && dec_out_tvalid === 1'b1, "flush not held by the presented decision");
+  check_decision_counters("two in the stage, flush held");
+  check_node_counter("two in the stage, flush held", duplicate_of.node, NC_DUPLICATE);
+  check_node_counter("two in the stage, flush held", forwarded.node, NC_FORWARDED);
+  u_dec_sink.ready_pct = 100;
+  wait_datapath_out();
+  tb_check(stage_out_beats - beats_before == 1, $sformatf(
+           "%0d decisions presented with the output held, one expected", stage_out_beats - beats_before
+           ));
+  repeat (300) @(posedge clk);
+  check_decision_counters("two in the stage, after the flush");
+  log_drain();
+  log_compare("two in the stage");
+  check_quiet_registers(1'b0);
+
+  // One in the stage: an answer with a stepped generation, left behind once
+  // the output takes one beat
+  stage_records(32'h0000_0B00, STAGE_FIFO_BEATS + 1, model.records.size());
+  stale_of = model.records[model.records.size()-1];
+  forwarded = model.records[model.records.size()-2];
+  word = dec_word_t'(decision_word(stale_of, 4'b0001));
+  word.gen = word.gen + 1'b1;
+  extra = '{decision_word(forwarded, 4'b0001), word};
+  beats_before = stage_out_beats;
+  fill_stage(model.records.size() - STAGE_FIFO_BEATS - 1, extra);
+  @(negedge clk);
+  u_dec_sink.ready_pct = 100;
+  @(negedge clk);
+  u_dec_sink.ready_pct = 0;
+  repeat (4) @(posedge clk);
+  tb_check(stage_out_beats - beats_before == 1, $sformatf(
+           "%0d decisions taken by the output, one released", stage_out_beats - beats_before));
+  tb_check(dec_in_tready === 1'b1, "decision input TREADY low after one decision left the stage");
+  apb_write(REG_CTRL, 32'h1);
+  repeat (64) @(posedge clk);
+  tb_check(flush_active, "flush not held by the presented decision");
+  check_decision_counters("one in the stage, flush held");
+  check_node_counter("one in the stage, flush held", stale_of.node, NC_STALE);
+  u_dec_sink.ready_pct = 100;
+  wait_datapath_out();
+  tb_check(stage_out_beats - beats_before == 2, $sformatf(
+           "%0d decisions presented with the output held, two expected", stage_out_beats - beats_before
+           ));
+  repeat (300) @(posedge clk);
+  log_drain();
+  log_compare("one in the stage");
+  check_quiet_registers(1'b0);
+
+  // A flush written into a stream of answers, every fourth from the wrong
+  // node
+  stage_records(32'h0000_0C00, 32, model.records.size());
+  for (int unsigned i = model.records.size() - 32; i < model.records.size(); i++) begin
+    word = dec_word_t'(decision_word(model.records[i], 4'b0001));
+    if (i % 4 == 3) word.node = NODE_W'(model.records[i].node + 1);
+    u_farm.send_decision(word);
+  end
+  dec_in_before = model.block_count[BC_DEC_IN];
+  while (model.block_count[BC_DEC_IN] < dec_in_before + 13) @(posedge clk);
+  @(negedge clk);
+  direct_access(1'b1, REG_CTRL, 32'h1, value, err);
+  tb_check(!err, "CTRL.FLUSH write failed");
+  wait_datapath_out();
+  taken = model.block_count[BC_DEC_IN] - dec_in_before;
+  $display("tb: %0d of 32 decisions accepted before the flush", taken);
+  tb_check(taken > 13 && taken < 32, $sformatf(
+           "%0d of 32 decisions accepted around the flush", taken));
+  farm_forget();
+  repeat (300) @(posedge clk);
+  log_drain();
+  log_compare("flush in a stream");
+  check_quiet_registers(1'b0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
 function automatic bit is_decide_test(string name);
-  return name inside {"top_sweep_force_all_overdue", "top_fwd_handle_reuse"};
+  return name inside {"top_sweep_force_all_overdue", "top_fwd_handle_reuse", "top_flush_dec_stage"};
 endfunction
 
 task automatic run_decide_test(string name);
   case (name)
     "top_sweep_force_all_overdue": test_sweep_force_all_overdue();
     "top_fwd_handle_reuse":        test_fwd_handle_reuse(name);
+    "top_flush_dec_stage":         test_flush_dec_stage();
     default:                       $fatal(1, "tb: no decision test named %s", name);
   endcase
 endtask
