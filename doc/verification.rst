@@ -771,9 +771,20 @@ The flood tests let the nodes answer at once but hold their answers back for
 decision input is valid in every cycle until the held answers are taken.
 The record stream's TREADY is random in these tests.
 
+``top_fwd_handle_reuse`` issues every handle of the full-size table at
+least twice. Its events have one data word on two links and arrive as fast
+as the links carry them, about one every 14 cycles. Every node answers after
+a fixed 300,000 cycles, which is longer than the 16,384 records take to fill
+the table, so the table is full before the first answer returns. From then
+on each answer frees one entry and a waiting record takes it, whatever order
+the free list keeps. The test sends 33,792 events, 1,024 more than twice the
+table, so that every handle of the first round is freed while records still
+wait.
+
 The tests are listed below. Each runs 3,000 events, except
 ``top_fwd_load_r``, which runs 2,000 so that its run under ``make coverage``
-stays well inside the limit of 1,200 s per test.
+stays well inside the limit of 1,200 s per test, and
+``top_fwd_handle_reuse``.
 
 .. list-table:: Forwarding tests
    :header-rows: 1
@@ -803,6 +814,11 @@ stays well inside the limit of 1,200 s per test.
      - At once, held for 50 to 400 us
      - As ``top_fwd_flood``, with 1,024 handles, so that freed handles
        are issued again under the flood
+   * - ``top_fwd_handle_reuse``
+     - RoIB-D
+     - 300,000 cycles, fixed
+     - Records and decisions out always ready, table full from the first
+       answer on
 
 3.2 Checks
 ----------
@@ -830,22 +846,32 @@ and requires the decisions to leave in the order they were accepted.
      - More than zero and at least 75 % of the records
    * - Decision entries in use at the peak, from the model
      - At least 50
-   * - Longest wait of a presented decision for TREADY
-     - 32 cycles
-   * - Cycles in which the decision input accepts, of those in which it
-       is valid
-     - At least 33 %
+   * - Every run of TREADY low on the decision input
+     - 6 + a cycles with no output beat held, 7 + a + h otherwise
+   * - Decisions accepted in every window of V valid cycles with no output
+       beat held
+     - At least (V - a - 10) / 3
    * - BUSY during the load tests
      - Never asserted
    * - Longest run of valid cycles on the decision input in the flood
        tests
      - At least 256 cycles
 
-The specification gives no numeric bound on TREADY of the decision input.
-The two limits on acceptance follow from section 8.3 of the interface
-specification, by which the sweep takes a table cycle ahead of a presented
-decision only while its lag count is 256, and they leave room for a
-registered TREADY.
+   * - Issues of each handle, from the handle field of the record headers,
+       in ``top_fwd_handle_reuse``
+     - At least two, with all 16,384 entries in use at the peak
+
+The two limits on acceptance are the bounds of section 8.5 of the interface
+specification, which hold outside a flush. In them, h is the number of
+cycles in which the decision output held a presented beat, counted over the
+run and the cycle before it, and a is the number of allocations over the
+same cycles. Allocations are not seen at the ports, so a is taken as the
+most that section 7 allows, one every six cycles, which is the loosest
+reading of the bound. A window of valid cycles is judged only when the
+output took every beat over it and the cycle before it, and the tests
+assert that no entry fell overdue, so no retry entered the table pipeline.
+Every run and every window is judged while the test runs, and the longest
+run and the least margin of any window are reported.
 
 3.3 Results
 -----------
@@ -903,6 +929,45 @@ reached 133 of the 256 nodes in the load tests and every node in the flood
 tests, which hold up to about 400 answers. ``top_fwd_load_r`` checked 340,272 requests against the
 request model. The longest runs of valid cycles on the decision input were
 544 cycles in ``top_fwd_flood`` and 559 in ``top_fwd_flood_reduced``.
+
+3.4 Decisions held at a flush
+-----------------------------
+
+``top_flush_dec_stage`` places decisions in the decision input stage as a
+flush begins. Section 8.2 of the interface specification has the table
+pipeline take decisions only while the output FIFO and the table pipeline
+hold fewer than six beats, so with the decision output held, six answers
+are taken and the next two wait in the stage, and TREADY falls. The test
+runs the three cases below in one reset, and the held output beat keeps each
+flush open while the counters are read.
+
+.. list-table:: Cases of top_flush_dec_stage
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - Two in the stage
+     - Six answers, then a duplicate of the first and an answer. TREADY is
+       low before ``CTRL.FLUSH`` is written
+   * - One in the stage
+     - Six answers, then an answer and one with its generation stepped
+       (stale). The output takes one beat, the answer leaves the stage and
+       TREADY rises before ``CTRL.FLUSH`` is written
+   * - A stream of answers
+     - 32 answers, every fourth naming the wrong node, presented back to
+       back with the output always ready. ``CTRL.FLUSH`` is written once 13
+       are accepted
+
+The reference model checks and counts every decision in the cycle it is
+accepted on the port, as section 8.2 requires of the decisions that a flush
+finds in the stage. While the flush is held, ``DEC_IN`` and the counters of
+each result are read against the model, with the per-node ``FORWARDED``,
+``DISC_DUPLICATE`` and ``DISC_STALE`` of the nodes concerned. After each
+flush the test requires that only the presented beat left the decision
+output, pops the error log and compares every entry with the model
+(``DEC_DUPLICATE``, ``DEC_STALE`` and ``DEC_WRONG_NODE`` entries), and
+compares every block counter with the model.
 
 4 Register wait states
 ======================
@@ -1005,6 +1070,14 @@ The loads and the longest pass measured by ``make test`` are listed below.
    * - ``top_sweep_dead_eight_held``
      - Eight silent nodes of 64 credits, record stream held for two passes
      - 12,288
+   * - ``top_sweep_force_all_overdue``
+     - As ``top_sweep_all_overdue``, in force-accept mode
+     - 12,288
+
+In force-accept mode a retry needs no candidates and enters every three
+cycles, so ``top_sweep_force_all_overdue`` gives the sweep the fewest reads
+of any load without decisions. It forced the 16,384 entries in 49,219
+cycles and timed three passes.
 
 ``decide_sweep_overdue_max`` moves the decision clock of the unit (the flop
 ``clock_q``) ahead, so that entries reach age 4,094 with ``OVERDUE`` at 4,095
