@@ -1957,6 +1957,9 @@ package lrb_tb_pkg;
       log.dispatched(node);
     endfunction
 
+    // Checked and counted in the cycle it is accepted on the port. A decision
+    // that a flush finds in the input stage is still checked, counted and
+    // logged, so the flush needs no case of its own here.
     function void decision_in(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
       dec_word_t   word;
       dec_word_t   out;
