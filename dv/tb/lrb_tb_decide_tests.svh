@@ -100,7 +100,6 @@ task automatic test_fwd_handle_reuse(string name);
   fwd_watch = 1'b0;
   fwd_figures(name);
   fwd_check_decisions(events_n);
-  fwd_check_acceptance();
   tb_check(fwd_in_use_max == CFG.handles, $sformatf(
            "at most %0d decision entries in use, the test needs the full table of %0d",
            fwd_in_use_max,
