@@ -862,7 +862,9 @@ and requires the decisions to leave in the order they were accepted.
      - At least two, with all 16,384 entries in use at the peak
 
 The two limits on acceptance are the bounds of section 8.5 of the interface
-specification, which hold outside a flush. In them, h is the number of
+specification, which hold outside a flush. They are judged in the four
+tests of the table above, which never fill the decision table, and not in
+``top_fwd_handle_reuse``, whose table is full while records wait. In them, h is the number of
 cycles in which the decision output held a presented beat, counted over the
 run and the cycle before it, and a is the number of allocations over the
 same cycles. Allocations are not seen at the ports, so a is taken as the
@@ -877,11 +879,13 @@ run and the least margin of any window are reported.
 -----------
 
 The figures below were measured by ``make test`` on the simulator, two
-tests at a time, and the run times also by ``make coverage`` in Verilator,
-while the machine carried other work (load average 15 to 28 on 8 cores).
-The Verilator builds with coverage took 353 s for ``dv/tb/tb_d.f``, 400 s
-for ``dv/tb/tb_r.f`` and 244 s for ``dv/tb/tb_reduced.f``, two at a time.
-These four tests are the longest runs of ``make coverage``.
+tests at a time, while the machine carried other work (load average 20 to
+29 on 8 cores). The run times under ``make coverage`` in Verilator are
+those of the earlier run of section 2.6, with the same stimulus, and were
+not measured again. The Verilator builds with coverage took 353 s for
+``dv/tb/tb_d.f``, 400 s for ``dv/tb/tb_r.f`` and 244 s for
+``dv/tb/tb_reduced.f``, two at a time. These four tests are the longest
+runs of ``make coverage``.
 
 .. list-table:: Results of the forwarding tests
    :header-rows: 1
@@ -891,83 +895,56 @@ These four tests are the longest runs of ``make coverage``.
      - Forwarded while records flowed
      - Peak entries in use
      - Accepted of valid cycles
-     - Longest wait for TREADY
+     - Longest run of TREADY low
      - Run time, ``make test``
      - Run time, ``make coverage``
    * - ``top_fwd_load``
-     - 2,866 of 3,000 (95.5 %)
-     - 131
-     - 99.8 %
-     - 1 cycle
-     - 100 s
+     - 2,844 of 3,000 (94.8 %)
+     - 138
+     - 100 %
+     - none
+     - 171 s
      - 628 s
    * - ``top_fwd_load_r``
-     - 1,854 of 2,000 (92.7 %)
-     - 132
-     - 99.9 %
-     - 1 cycle
-     - 103 s
+     - 1,874 of 2,000 (93.7 %)
+     - 131
+     - 100 %
+     - none
+     - 153 s
      - 455 s
    * - ``top_fwd_flood``
-     - 3,000 of 3,000 (100 %)
-     - 396
-     - 86.8 %
-     - 2 cycles
-     - 79 s
+     - 2,858 of 3,000 (95.3 %)
+     - 388
+     - 79.3 %
+     - 3 cycles
+     - 127 s
      - 471 s
    * - ``top_fwd_flood_reduced``
-     - 2,682 of 3,000 (89.4 %)
-     - 401
-     - 89.0 %
+     - 3,000 of 3,000 (100 %)
+     - 360
+     - 80.6 %
      - 2 cycles
-     - 63 s
+     - 70 s
      - 306 s
+   * - ``top_fwd_handle_reuse``
+     - 17,553 of 33,792 (51.9 %), not judged
+     - 16,384
+     - 100 %
+     - none
+     - 140 s
+     - not run
 
-No test forced a decision or sent a notice, and BUSY and XOFF never rose in
-any of them. Because ties of load go to the lowest node number, records
-reached 133 of the 256 nodes in the load tests and every node in the flood
-tests, which hold up to about 400 answers. ``top_fwd_load_r`` checked 340,272 requests against the
-request model. The longest runs of valid cycles on the decision input were
-544 cycles in ``top_fwd_flood`` and 559 in ``top_fwd_flood_reduced``.
-
-3.4 Decisions held at a flush
------------------------------
-
-``top_flush_dec_stage`` places decisions in the decision input stage as a
-flush begins. Section 8.2 of the interface specification has the table
-pipeline take decisions only while the output FIFO and the table pipeline
-hold fewer than six beats, so with the decision output held, six answers
-are taken and the next two wait in the stage, and TREADY falls. The test
-runs the three cases below in one reset, and the held output beat keeps each
-flush open while the counters are read.
-
-.. list-table:: Cases of top_flush_dec_stage
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Stimulus
-   * - Two in the stage
-     - Six answers, then a duplicate of the first and an answer. TREADY is
-       low before ``CTRL.FLUSH`` is written
-   * - One in the stage
-     - Six answers, then an answer and one with its generation stepped
-       (stale). The output takes one beat, the answer leaves the stage and
-       TREADY rises before ``CTRL.FLUSH`` is written
-   * - A stream of answers
-     - 32 answers, every fourth naming the wrong node, presented back to
-       back with the output always ready. ``CTRL.FLUSH`` is written once 13
-       are accepted
-
-The reference model checks and counts every decision in the cycle it is
-accepted on the port, as section 8.2 requires of the decisions that a flush
-finds in the stage. While the flush is held, ``DEC_IN`` and the counters of
-each result are read against the model, with the per-node ``FORWARDED``,
-``DISC_DUPLICATE`` and ``DISC_STALE`` of the nodes concerned. After each
-flush the test requires that only the presented beat left the decision
-output, pops the error log and compares every entry with the model
-(``DEC_DUPLICATE``, ``DEC_STALE`` and ``DEC_WRONG_NODE`` entries), and
-compares every block counter with the model.
+No test forced a decision or sent a notice. BUSY and XOFF never rose in the
+first four, while in ``top_fwd_handle_reuse`` the full table raised BUSY in
+389,480 of 914,462 cycles and XOFF on 15.2 % of link cycles. Because ties of
+load go to the lowest node number, records reached 139 and 132 of the 256
+nodes in the load tests and every node in the other tests.
+``top_fwd_load_r`` checked 340,390 requests against the request model. The
+longest runs of valid cycles on the decision input were 660 cycles in
+``top_fwd_flood`` and 563 in ``top_fwd_flood_reduced``, and every run of
+TREADY low in them met 6 + a with no output beat held. In
+``top_fwd_handle_reuse`` the table was full from the first answer on, and
+each of the 16,384 handles was issued at least twice.
 
 4 Register wait states
 ======================
@@ -1095,9 +1072,10 @@ which still left room for a forced accept every three cycles.
 ``clock_q``) ahead, so that entries reach age 4,094 with ``OVERDUE`` at 4,095
 and, in a second step, fall overdue across the wrap of the clock. Every such
 entry must be forced within one pass and 512 cycles of its age reaching
-``OVERDUE``. Both top-level tests took about one minute each in the default simulator
-and about 4.3 minutes each in Verilator, its build included
-(``make test SIM=verilator``), on a shared machine.
+``OVERDUE``. The first two top-level tests took about one minute each in
+the default simulator and about 4.3 minutes each in Verilator, its build
+included (``make test SIM=verilator``), on a shared machine.
+``top_sweep_force_all_overdue`` took 49 s and 368 s, its build included.
 
 6 Assertions
 ============
@@ -1228,6 +1206,45 @@ takes. The cases run are listed below.
 A copy of ``lrb_decide`` that leaves the stage held under quiesce, as the
 unit did before, failed the test at its first random flush (45 decisions
 accepted, 44 taken when quiet). ``decide_quiesce`` also runs behind the stage now.
+
+At the top level, ``top_flush_dec_stage`` places decisions in the decision
+input stage as a flush begins. Section 8.2 of the interface specification has the table
+pipeline take decisions only while the output FIFO and the table pipeline
+hold fewer than six beats, so with the decision output held, six answers
+are taken and the next two wait in the stage, and TREADY falls. The test
+runs the three cases below in one reset, and the held output beat keeps each
+flush open while the counters are read.
+
+.. list-table:: Cases of top_flush_dec_stage
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - Two in the stage
+     - Six answers, then a duplicate of the first and an answer. TREADY is
+       low before ``CTRL.FLUSH`` is written
+   * - One in the stage
+     - Six answers, then an answer and one with its generation stepped
+       (stale). The output takes one beat, the answer leaves the stage and
+       TREADY rises before ``CTRL.FLUSH`` is written
+   * - A stream of answers
+     - 32 answers, every fourth naming the wrong node, presented back to
+       back with the output always ready. ``CTRL.FLUSH`` is written once 13
+       are accepted
+
+The reference model checks and counts every decision in the cycle it is
+accepted on the port, as section 8.2 requires of the decisions that a flush
+finds in the stage. While the flush is held, ``DEC_IN`` and the counters of
+each result are read against the model, with the per-node ``FORWARDED``,
+``DISC_DUPLICATE`` and ``DISC_STALE`` of the nodes concerned. After each
+flush the test requires that only the presented beat left the decision
+output, pops the error log and compares every entry with the model
+(``DEC_DUPLICATE``, ``DEC_STALE`` and ``DEC_WRONG_NODE`` entries), and
+compares every block counter with the model. On the RTL from before the
+stage was checked at a flush, the test failed twice: TREADY stayed high with
+eight decisions behind the held output, and after the flush in the stream
+``DEC_IN`` and ``DEC_FORWARDED`` read one below the model (``make test``).
 
 7.2 Acceptance of the decision input
 ------------------------------------
