@@ -79,12 +79,12 @@ task automatic test_fwd_handle_reuse(string name);
   load_setup(1'b0);
   set_links(LINKS'(2'b11));
   u_farm.latency_dist = LAT_FIXED;
-  u_farm.latency_min  = 0;
+  u_farm.latency_min = 0;
   u_farm.latency_mean = REUSE_LATENCY;
 
   // Traffic, with the table filling counted as it happens
   full_seen = 0;
-  full_now  = 1'b0;
+  full_now = 1'b0;
   fork
     send_small_events(events_n, 32'h0C00_0000, 8'h5C);
     while (model.emitted < events_n) begin
@@ -208,11 +208,10 @@ task automatic fill_stage(int unsigned first, logic [DEC_DATA_W-1:0] extra[$]);
            "decision input TREADY low after %0d decisions with the output held", STAGE_FIFO_BEATS));
   foreach (extra[i]) u_farm.send_decision(extra[i]);
   wait_decisions_taken();
-  tb_check(dec_in_tready === (extra.size() < STAGE_DEPTH), $sformatf(
-           "decision input TREADY %0b with %0d decisions in the input stage",
-           dec_in_tready,
-           extra.size()
-           ));
+  tb_check(
+      dec_in_tready === (extra.size() < STAGE_DEPTH), $sformatf(
+      "decision input TREADY %0b with %0d decisions in the input stage", dec_in_tready, extra.size()
+      ));
 endtask
 
 // Decisions in the input stage as a flush begins are checked, counted and
@@ -239,9 +238,7 @@ task automatic test_flush_dec_stage();
   stage_records(32'h0000_0A00, STAGE_FIFO_BEATS + 1, 0);
   duplicate_of = model.records[0];
   forwarded = model.records[STAGE_FIFO_BEATS];
-  extra = '{
-      decision_word(duplicate_of, 4'b0001), decision_word(forwarded, 4'b0011)
-  };
+  extra = '{decision_word(duplicate_of, 4'b0001), decision_word(forwarded, 4'b0011)};
   beats_before = stage_out_beats;
   fill_stage(0, extra);
   apb_write(REG_CTRL, 32'h1);
@@ -252,9 +249,10 @@ task automatic test_flush_dec_stage();
   check_node_counter("two in the stage, flush held", forwarded.node, NC_FORWARDED);
   u_dec_sink.ready_pct = 100;
   wait_datapath_out();
-  tb_check(stage_out_beats - beats_before == 1, $sformatf(
-           "%0d decisions presented with the output held, one expected", stage_out_beats - beats_before
-           ));
+  tb_check(
+      stage_out_beats - beats_before == 1, $sformatf(
+      "%0d decisions presented with the output held, one expected", stage_out_beats - beats_before
+      ));
   repeat (300) @(posedge clk);
   check_decision_counters("two in the stage, after the flush");
   log_drain();
@@ -286,9 +284,10 @@ task automatic test_flush_dec_stage();
   check_node_counter("one in the stage, flush held", stale_of.node, NC_STALE);
   u_dec_sink.ready_pct = 100;
   wait_datapath_out();
-  tb_check(stage_out_beats - beats_before == 2, $sformatf(
-           "%0d decisions presented with the output held, two expected", stage_out_beats - beats_before
-           ));
+  tb_check(
+      stage_out_beats - beats_before == 2, $sformatf(
+      "%0d decisions presented with the output held, two expected", stage_out_beats - beats_before
+      ));
   repeat (300) @(posedge clk);
   log_drain();
   log_compare("one in the stage");

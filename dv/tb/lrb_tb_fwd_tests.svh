@@ -188,7 +188,8 @@ function automatic void fwd_acceptance_bounds();
           if (fwd_share_over == 0) begin
             model.fail($sformatf(
                        "decision input accepted too few in a window of valid cycles ending at cycle %0d",
-                       cycle));
+                       cycle
+                       ));
           end
           fwd_share_over++;
         end
@@ -326,10 +327,10 @@ function automatic void fwd_check_acceptance();
            fwd_low_runs,
            fwd_low_max
            ));
-  tb_check(fwd_share_over == 0, $sformatf(
-           "%0d windows of valid cycles with fewer decisions accepted than their bound",
-           fwd_share_over
-           ));
+  tb_check(
+      fwd_share_over == 0, $sformatf(
+      "%0d windows of valid cycles with fewer decisions accepted than their bound", fwd_share_over
+      ));
 endfunction
 
 function automatic void fwd_figures(string name);
