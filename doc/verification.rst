@@ -1231,7 +1231,8 @@ flush open while the counters are read.
    * - A stream of answers
      - 32 answers, every fourth naming the wrong node, presented back to
        back with the output always ready. ``CTRL.FLUSH`` is written once 13
-       are accepted
+       are accepted. The answer left presented through the flush is
+       accepted after it with a handle not yet issued (unknown)
 
 The reference model checks and counts every decision in the cycle it is
 accepted on the port, as section 8.2 requires of the decisions that a flush
@@ -1240,8 +1241,11 @@ each result are read against the model, with the per-node ``FORWARDED``,
 ``DISC_DUPLICATE`` and ``DISC_STALE`` of the nodes concerned. After each
 flush the test requires that only the presented beat left the decision
 output, pops the error log and compares every entry with the model
-(``DEC_DUPLICATE``, ``DEC_STALE`` and ``DEC_WRONG_NODE`` entries), and
-compares every block counter with the model. On the RTL from before the
+(``DEC_DUPLICATE``, ``DEC_STALE``, ``DEC_WRONG_NODE`` and ``DEC_UNKNOWN``
+entries), and compares every block counter with the model. The first two
+cases also require the model to have forwarded seven answers and
+found the one duplicate or stale decision, so that a case that misses its
+stimulus fails. On the RTL from before the
 stage was checked at a flush, the test failed twice: TREADY stayed high with
 eight decisions behind the held output, and after the flush in the stream
 ``DEC_IN`` and ``DEC_FORWARDED`` read one below the model (``make test``).

@@ -166,6 +166,32 @@ task automatic check_decision_counters(string where);
   end
 endtask
 
+// Results the model gave the decisions of one case, so that a case that
+// misses its stimulus fails
+function automatic void check_case_results(string where, longint unsigned counts_at_start[],
+                                           int unsigned forwarded, int unsigned stale,
+                                           int unsigned duplicate);
+  longint unsigned seen[3];
+  seen[0] = model.block_count[BC_DEC_FORWARDED] - counts_at_start[BC_DEC_FORWARDED];
+  seen[1] = model.block_count[BC_DEC_STALE] - counts_at_start[BC_DEC_STALE];
+  seen[2] = model.block_count[BC_DEC_DUPLICATE] - counts_at_start[BC_DEC_DUPLICATE];
+  tb_check(seen[0] == forwarded && seen[1] == stale && seen[2] == duplicate, $sformatf(
+           "%s: %0d forwarded, %0d stale and %0d duplicate, the case sends %0d, %0d and %0d",
+           where,
+           seen[0],
+           seen[1],
+           seen[2],
+           forwarded,
+           stale,
+           duplicate
+           ));
+endfunction
+
+function automatic void snapshot_counts(ref longint unsigned counts_at_start[]);
+  counts_at_start = new[BLOCK_COUNTERS];
+  foreach (counts_at_start[c]) counts_at_start[c] = model.block_count[c];
+endfunction
+
 task automatic check_node_counter(string where, int unsigned node, int unsigned counter);
   logic [31:0] value;
   apb_read(node_counter_addr(node, counter), value);
@@ -227,6 +253,7 @@ task automatic test_flush_dec_stage();
   logic [31:0] value;
   longint unsigned beats_before;
   longint unsigned dec_in_before;
+  longint unsigned counts_at_start[];
   int unsigned taken;
   bit err;
   reset_block();
@@ -240,6 +267,7 @@ task automatic test_flush_dec_stage();
   forwarded = model.records[STAGE_FIFO_BEATS];
   extra = '{decision_word(duplicate_of, 4'b0001), decision_word(forwarded, 4'b0011)};
   beats_before = stage_out_beats;
+  snapshot_counts(counts_at_start);
   fill_stage(0, extra);
   apb_write(REG_CTRL, 32'h1);
   repeat (64) @(posedge clk);
@@ -255,20 +283,22 @@ task automatic test_flush_dec_stage();
       ));
   repeat (300) @(posedge clk);
   check_decision_counters("two in the stage, after the flush");
+  check_case_results("two in the stage", counts_at_start, STAGE_FIFO_BEATS + 1, 0, 1);
   log_drain();
   log_compare("two in the stage");
   check_quiet_registers(1'b0);
 
   // One in the stage: an answer with a stepped generation, left behind once
   // the output takes one beat
-  stage_records(32'h0000_0B00, STAGE_FIFO_BEATS + 1, model.records.size());
+  stage_records(32'h0000_0B00, STAGE_FIFO_BEATS + 2, model.records.size());
   stale_of = model.records[model.records.size()-1];
   forwarded = model.records[model.records.size()-2];
   word = dec_word_t'(decision_word(stale_of, 4'b0001));
   word.gen = word.gen + 1'b1;
   extra = '{decision_word(forwarded, 4'b0001), word};
   beats_before = stage_out_beats;
-  fill_stage(model.records.size() - STAGE_FIFO_BEATS - 1, extra);
+  snapshot_counts(counts_at_start);
+  fill_stage(model.records.size() - STAGE_FIFO_BEATS - 2, extra);
   @(negedge clk);
   u_dec_sink.ready_pct = 100;
   @(negedge clk);
@@ -282,6 +312,7 @@ task automatic test_flush_dec_stage();
   tb_check(flush_active, "flush not held by the presented decision");
   check_decision_counters("one in the stage, flush held");
   check_node_counter("one in the stage, flush held", stale_of.node, NC_STALE);
+  check_node_counter("one in the stage, flush held", forwarded.node, NC_FORWARDED);
   u_dec_sink.ready_pct = 100;
   wait_datapath_out();
   tb_check(
@@ -291,6 +322,7 @@ task automatic test_flush_dec_stage();
   repeat (300) @(posedge clk);
   log_drain();
   log_compare("one in the stage");
+  check_case_results("one in the stage", counts_at_start, STAGE_FIFO_BEATS + 1, 1, 0);
   check_quiet_registers(1'b0);
 
   // A flush written into a stream of answers, every fourth from the wrong
