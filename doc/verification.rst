@@ -939,7 +939,9 @@ first four, while in ``top_fwd_handle_reuse`` the full table raised BUSY in
 389,480 of 914,462 cycles and XOFF on 15.2 % of link cycles. Because ties of
 load go to the lowest node number, records reached 139 and 132 of the 256
 nodes in the load tests and every node in the other tests.
-``top_fwd_load_r`` checked 340,390 requests against the request model. The
+``top_fwd_handle_reuse`` took 258 s in Verilator without coverage (``make
+test SIM=verilator``, its build reused). ``top_fwd_load_r`` checked 340,390
+requests against the request model. The
 longest runs of valid cycles on the decision input were 660 cycles in
 ``top_fwd_flood`` and 563 in ``top_fwd_flood_reduced``, and every run of
 TREADY low in them met 6 + a with no output beat held. In
@@ -1249,6 +1251,8 @@ stimulus fails. On the RTL from before the
 stage was checked at a flush, the test failed twice: TREADY stayed high with
 eight decisions behind the held output, and after the flush in the stream
 ``DEC_IN`` and ``DEC_FORWARDED`` read one below the model (``make test``).
+On the present RTL it passes in the default simulator in 8 s and in
+Verilator in 94 s, its build included (``make test SIM=verilator``).
 
 7.2 Acceptance of the decision input
 ------------------------------------
