@@ -34,8 +34,8 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test test-long elab model mutants coverage formal synth pnr format format-check \
-        tool-versions clean print-tools
+.PHONY: all ci lint test test-long elab model mutants coverage formal synth synth-unit pnr format \
+        format-check tool-versions clean print-tools
 
 all: ci
 
@@ -131,6 +131,15 @@ synth:
 	  $(SYNTH_CMD) $$build $$args || failed="$$failed $$build"; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "synth FAILED:$$failed"; exit 1; fi
+
+# One unit alone at the full configuration: make synth-unit UNIT=lrb_dispatch
+UNIT ?=
+
+synth-unit:
+	@if [[ -z "$(UNIT)" || ! -f syn/unit/$(UNIT).f ]]; then \
+	  echo "synth-unit: set UNIT to a unit with a file list in syn/unit"; exit 1; \
+	fi
+	SYN_UNIT=1 $(SYNTH_CMD) unit_$(UNIT) $(UNIT) syn/unit/$(UNIT).f
 
 # Layout of the reduced builds with its sign-off checks, equivalence of each
 # routed netlist and the netlist test, outside continuous integration

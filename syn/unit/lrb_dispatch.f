@@ -1,0 +1,3 @@
+rtl/lrb_pkg.sv
+rtl/lrb_cost_table.sv
+rtl/lrb_dispatch.sv
