@@ -849,23 +849,107 @@ all links deliver together at one word per cycle.
 7 Dispatch
 ==========
 
+7.1 Nodes and load
+------------------
+
 Each node has an enable, a weight (1 to 15, zero read as one), a credit limit
 (0 to 255, 3 at reset), an outstanding count and an alive flag. A node is
 eligible when it is enabled, alive and below its credit limit. Every node is
 disabled at reset. The load of a node is its outstanding count times the cost
-``floor(4096 / weight)``. Each record goes to an eligible node of lowest
-load, ties to the lowest node number, as seen by a selection pipeline of
-``ceil(log2(nodes) / 2) + 1`` cycles (five at 256 nodes). The pipeline
-registers the eligibility and the load of every node at its input. The load
-follows the outstanding count by one cycle, so every node enters the
-pipeline as it stood in one cycle. After a pick the next pick waits for that
-latency, so picks come at most once every six cycles at full size. The
-selection never uses a view that misses an earlier pick, and a node at its
-credit limit, or disabled, in the cycle of the pick never receives the
-record. When no node is eligible, records wait. A reassignment (section
-8.3) counts as a pick for the selection latency, and records wait while a
-reassignment is pending. The new node of a reassignment is held to the same
-rule as a record: it is eligible in the cycle in which it is charged.
+``floor(4096 / weight)``. Each record goes to the eligible node of lowest
+load, ties to the lowest node number, as seen by the scan of section 7.2.
+When no node is eligible, records wait.
+
+7.2 Scan
+--------
+
+A scan reads the nodes in groups of L consecutive nodes, one group per
+cycle, and keeps the lowest and second lowest eligible node of each pass. A
+pass reads groups 0 to G - 1 in G consecutive cycles, group g holding nodes
+g x L to g x L + L - 1, and the next pass follows at once. In the cycle in
+which a group is read, each of its nodes is taken with its enable, alive
+flag, credit limit, outstanding count and weight as they stand in that cycle.
+A pick or a reassignment in a cycle counts in the outstanding count from the
+next cycle, as does a credit return. The lowest and second lowest nodes of a
+pass (its choice) are offered from the R-th cycle after the cycle in which
+its last group was read, until the choice of the next pass replaces them.
+The figures of each configuration are listed below.
+
+.. list-table:: Scan figures
+   :header-rows: 1
+
+   * - Nodes
+     - L (nodes per group)
+     - G (groups per pass)
+     - R (cycles to the choice)
+     - Picks at most once every
+   * - 256 (full size)
+     - 16
+     - 16
+     - 5
+     - 22 cycles
+   * - 16
+     - 16
+     - 1
+     - 5
+     - 7 cycles
+   * - 5
+     - 8
+     - 1
+     - 5
+     - 7 cycles
+   * - 2
+     - 2
+     - 1
+     - 4
+     - 6 cycles
+
+In general L is the smaller of 16 and the node count rounded up to a power
+of two, G is ``ceil(nodes / L)`` and R is ``ceil(log2(L) / 2) + 3``. Group
+slots beyond the last node are never chosen.
+
+A record pick or a reassignment in cycle t discards the offered choice and
+every pass with a group read in cycle t + 1 or earlier. The next pass reads
+group 0 in cycle t + 2, so its choice counts the pick, and a reassignment's
+credit returned with a miss one cycle after the move (section 8.3). No choice
+is offered from cycle t + 1 until that pass completes, G + R + 1 cycles after
+the pick. A credit return, a death, a revival and a configuration change
+discard nothing.
+
+The state behind an offered choice was therefore read between R and
+R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly 5
+at 16 nodes). A node whose load fell, or which became eligible, in that time
+is seen by a later pass.
+
+The scan was chosen over a tournament tree updated along the path of each
+changed node. Sixteen nodes a cycle need one compare tree over 16 group
+slots and a multiplier per slot, and the loads are formed from the counts
+and weights as they are read, so no load is stored per node. A tree would hold
+a best and second node for each of its 255 inner points and still needs a
+pass of its own after a weight change. At full size a choice is needed once
+per record, at least three beats and about 170 on average at one million
+events per second, against one pick in 22 cycles.
+
+7.3 Grant
+---------
+
+In every cycle in which a choice is offered, its lowest node is offered for
+a record (a grant) if it is eligible in that cycle and no reassignment is
+pending or moving. A record that is ready takes the grant in the same cycle,
+and its node is charged. A node that is disabled, dead or at its credit
+limit in the cycle of the grant never receives the record, whatever the age
+of the loads behind the choice. If the lowest node has lost its eligibility
+since it was read, no record is granted until a later pass offers another
+choice.
+
+A record that waits for a node is granted in the first cycle that meets the
+conditions above. While no configuration changes, no node dies and some
+eligible node keeps spare credit, the lowest node of an offered choice is
+still eligible at the grant, because only picks and reassignments raise a
+count and each discards the passes that did not count it. Records that wait
+back to back are then picked exactly G + R + 1 cycles apart (22 at full
+size, 7 at 16 nodes), so the record stream waits on dispatch at most
+G + R + 1 cycles after the previous pick for each record.
 
 A record's node is fixed and charged at its pick, and its handle and
 dispatch time (section 8.2) are taken when its decision entry is allocated
@@ -877,14 +961,27 @@ declared dead, disabled or given a lower credit limit after the pick still
 receives the record. The record is then outstanding on that node like any
 other, and the sweep reassigns or forces it when it is overdue (section 8.3).
 
-A weight change recomputes the node's load from its outstanding count with
-one shared multiplier, so the load never drifts. An idle node takes the new
-weight at once. A busy node's load is recomputed within about fourteen
-cycles, plus about six for each other busy node whose weight changed at the
-same time. A credit limit lowered below the outstanding count takes no
-credit back. The node receives no record until its outstanding count falls
-below the new limit. Configuration written during dispatch takes effect for
-the picks that follow, within the selection latency.
+7.4 Reassignment candidates
+---------------------------
+
+The reassignment of section 8.3 takes the lowest and second lowest node of
+the offered choice as its candidates, so that the entry's own node can be
+excluded. The candidates are fresh in a cycle in which a choice is offered
+and each of its nodes is eligible in that cycle. They are not fresh from a
+record pick or a reassignment until the next pass completes (section 7.2).
+Records wait while a reassignment is pending. The new node of a reassignment
+is held to the same rule as a record: it is eligible in the cycle in which it
+is charged.
+
+7.5 Configuration changes
+-------------------------
+
+A weight, enable or credit limit change takes effect for a node at its next
+read by the scan, and an enable or credit limit change also at the grant
+check of section 7.3. No load is stored, so a weight change needs no
+recompute and never leaves a load behind. A credit limit lowered below the
+outstanding count takes no credit back. The node receives no record until
+its outstanding count falls below the new limit.
 
 8 Decision exchange
 ===================
@@ -1000,9 +1097,8 @@ acted on by a retry, which reads the entry again in a table cycle of its own.
 One retry is in flight at a time, so a retry enters at most once every three
 cycles, and in force mode with no decision waiting it enters every three
 cycles. In reassign mode a retry also waits, after the check cycle of a
-retry that reassigned or forced its entry, for one cycle less than the
-selection latency of section 7 (four cycles at full size), so that the
-credits returned by that retry have reached the dispatcher's candidates. The entry is acted on as it stands in
+retry that reassigned or forced its entry, for ``ceil(log2(nodes) / 2)``
+cycles (four at full size). The entry is acted on as it stands in
 the retry's check cycle, with the mode, ``MAX_REASSIGN`` and candidates of
 that cycle, even if ``OVERDUE`` or the mode changed after it was queued.
 
@@ -1013,26 +1109,24 @@ below zero, in each cycle in which the sweep entered. While the lag is below
 512, a retry or a decision goes ahead of the sweep, and while it is 512 or
 more the sweep goes first. When a retry and a decision both wait, they take
 the cycle in turn. In every cycle that the sweep or a retry takes ahead of a
-decision, the table pipeline takes no decision from the input stage
-(section 8.2). The sweep is ready when a
-handle has been issued and no flush is under way. A retry is ready when the
-head of the queue holds a live entry, no retry is in flight, no flush is
-under way and the output FIFO has room. In reassign mode it also needs the
-dispatcher's candidates fresh. The candidates are not fresh for the
-selection latency after a record pick or a reassignment, or while a
-candidate is no longer eligible. A retry in the table pipeline counts against
-the room of the output FIFO as a decision does, both for the retry's own
-room test and for taking a decision from the input stage.
+decision, the table pipeline takes no decision from the input stage (section
+8.2). The sweep is ready when a handle has been issued and no flush is under
+way. A retry is ready when the head of the queue holds a live entry, no retry
+is in flight, no flush is under way and the output FIFO has room. In reassign
+mode it also needs the dispatcher's candidates fresh (section 7.4). A retry in
+the table pipeline counts against the room of the output FIFO as a decision
+does, both for the retry's own room test and for taking a decision from the
+input stage.
 
 Records wait while the head of the queue holds a live entry in reassign
 mode. In the retry's check cycle the new node is chosen, the eligible node of
 lowest load other than the entry's own, ties to the lowest number, and that
 node is charged its credit in the same cycle. A node disabled, dead or at its
 credit limit in that cycle is never chosen. The candidates come from the
-selection pipeline of section 7, so a node that became eligible, or a load
-that changed by a forwarded decision, within the selection latency before the
-check cycle is not yet seen, and the entry can then be forced although that
-node is eligible. The old node's credit is returned, with a miss, one cycle
+scan of section 7.2, so a node that became eligible, or a load that changed
+by a forwarded decision, after the scan read it for the offered choice is
+not yet seen, and the entry can then be forced although that node is
+eligible. The old node's credit is returned, with a miss, one cycle
 later, so for one cycle the event holds a credit on both nodes. The entry's
 generation is incremented, its dispatch time restarts, its marks are cleared,
 the reassignment counts against ``MAX_REASSIGN`` and a reassignment notice for
@@ -1097,18 +1191,17 @@ needs 64 per node.
 
 An overdue entry is marked due at most one pass (P cycles, the pass bound of
 the configuration from the table above) after its age reaches ``OVERDUE``.
-With the decision output taking beats and the candidates fresh, a
-retry enters within 16 cycles of the previous one, so the 32 entries of a
-full queue leave it within 512 cycles. A due entry that finds the queue full
-therefore waits one more pass for each 32 entries that leave the queue ahead
-of it. An overdue entry is acted on within ``(1 + floor(A / 32)) x P + 512``
-cycles after its age reaches ``OVERDUE``, where A is the number of other
-entries that left the queue in that time, reassigned, forced or dropped. At
-full size P is 16,320 cycles, the requirement, which the pass bound of
-15,058 cycles meets. Every cycle in which the retries wait for room in the
-output FIFO or the notice buffer, for fresh candidates beyond the selection
-latency after the previous retry, or for a flush, adds one cycle to the
-bound. An overdue entry is acted on once. It can meet a decision at any
+With the decision output taking beats and the candidates fresh, a retry enters
+within 16 cycles of the previous one, so the 32 entries of a full queue leave
+it within 512 cycles. A due entry that finds the queue full therefore waits
+one more pass for each 32 entries that leave the queue ahead of it. An overdue
+entry is acted on within ``(1 + floor(A / 32)) x P + 512`` cycles after its
+age reaches ``OVERDUE``, where A is the number of other entries that left the
+queue in that time, reassigned, forced or dropped. At full size P is 16,320
+cycles, the requirement, which the pass bound of 15,058 cycles meets. Every
+cycle in which the retries wait for room in the output FIFO or the notice
+buffer, for fresh candidates (section 7.4), or for a flush, adds one cycle to
+the bound. An overdue entry is acted on once. It can meet a decision at any
 point, and section 12 gives the outcome.
 
 9 Request stream
@@ -1461,7 +1554,8 @@ below.
    * - An APB read of a table and a lookup in the same cycle
      - The read goes first and the lookup waits one cycle
    * - A weight or credit change during dispatch
-     - Takes effect within the selection latency (section 7)
+     - Takes effect at the node's next read by the scan, and an enable or
+       credit change also at the grant (section 7.5)
    * - A mask change during a fragment
      - Section 5.5
    * - A link enable change and a completion test on one slot
