@@ -26,6 +26,7 @@ rtl/lrb_record_cmd.sv
 rtl/lrb_record_mon.sv
 rtl/lrb_record.sv
 rtl/lrb_cost_table.sv
+rtl/lrb_dispatch_scan.sv
 rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
 rtl/lrb_decide_queue.sv

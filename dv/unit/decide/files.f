@@ -2,6 +2,7 @@ rtl/lrb_pkg.sv
 rtl/lrb_ram_1r1w.sv
 rtl/lrb_fifo.sv
 rtl/lrb_cost_table.sv
+rtl/lrb_dispatch_scan.sv
 rtl/lrb_dispatch.sv
 rtl/lrb_decide_handles.sv
 rtl/lrb_decide_queue.sv
