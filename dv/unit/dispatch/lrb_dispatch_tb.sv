@@ -12,14 +12,14 @@ module lrb_dispatch_tb
   localparam int unsigned Nodes = CFG.nodes;
   localparam int unsigned WatchdogCycles = 100000;
 
-  // Selection latency: ceil(log2(nodes) / 2) cycles, at least one, plus the
-  // cycle in which the leaves are registered
+  // Scan of interface specification section 7.2: L nodes a group, G groups
+  // a pass, the choice R cycles after the last read, and a pick at most
+  // every G + R + 1 cycles
   localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
-  localparam int Latency = (Levels + 1) / 2 + 1;
-
-  // Cycles within which a weight change reaches the load, plus six for each
-  // other change still pending
-  localparam int WeightSettle = Latency + 8;
+  localparam int Lanes = ((1 << Levels) < 16) ? (1 << Levels) : 16;
+  localparam int Groups = (Nodes + Lanes - 1) / Lanes;
+  localparam int ChoiceCycles = ($clog2(Lanes) + 1) / 2 + 3;
+  localparam int Spacing = Groups + ChoiceCycles + 1;
   localparam int History = 64;
 
   // ===========================================================================
@@ -120,7 +120,6 @@ module lrb_dispatch_tb
 
   // State seen in each cycle, kept for the last History cycles
   int outstanding            [  Nodes];
-  int count_before           [  Nodes];
   bit alive                  [  Nodes];
   int misses                 [  Nodes];
   int deaths = 0;
@@ -131,19 +130,12 @@ module lrb_dispatch_tb
   bit view_enable            [History] [Nodes];
   int view_credit            [History] [Nodes];
   int view_weight            [History] [Nodes];
-  int view_old_weight        [History] [Nodes];
   int view_outstanding       [History] [Nodes];
-  int view_settle            [History] [Nodes];
-  bit view_wild              [History] [Nodes];
 
-  int old_weight             [  Nodes];
-  int settle_at              [  Nodes];
-  int wild_until             [  Nodes];
-  int last_change = 0;
+  int last_take = -1000;
   int last_pick = -1000;
   int picks = 0;
-  int exact_picks = 0;
-  int loose_picks = 0;
+  int choice_cycles = 0;
   int picks_of               [  Nodes];
 
   bit in_reset_before = 1'b1;
@@ -158,8 +150,8 @@ module lrb_dispatch_tb
       alive[n]       = 1'b1;
       misses[n]      = 0;
     end
-    last_pick   = -1000;
-    last_change = cycle + 1;
+    last_pick = -1000;
+    last_take = cycle;
   endfunction
 
   function automatic bit eligible_in(input int slot, input int n);
@@ -170,79 +162,44 @@ module lrb_dispatch_tb
     return node_cfg[n].enable && alive[n] && (outstanding[n] < int'(node_cfg[n].credit));
   endfunction
 
-  // Eligible node of lowest load other than one node, on a settled view
-  function automatic int lowest_other(input int slot, input int other);
-    int best = -1;
-    int best_load = 0;
-    for (int n = 0; n < int'(Nodes); n++) begin
-      int load;
-      load = view_outstanding[slot][n] * cost(view_weight[slot][n]);
-      if ((n != other) && eligible_in(slot, n) && ((best < 0) || (load < best_load))) begin
-        best = n;
-        best_load = load;
-      end
-    end
-    return best;
+  function automatic int load_in(input int slot, input int n);
+    return view_outstanding[slot][n] * cost(view_weight[slot][n]);
   endfunction
 
-  // Eligible node of lowest load in a view, ties to the lowest number. Bit k
-  // of choice takes the old weight for the k-th node still settling.
-  function automatic int lowest(input int slot, input int choice, input int settle_from);
-    int best = -1;
-    int best_load = 0;
-    int unsettled = 0;
-    for (int n = 0; n < int'(Nodes); n++) begin
-      int weight;
-      int load;
-      weight = view_weight[slot][n];
-      if (view_settle[slot][n] > settle_from) begin
-        if (choice[unsettled]) begin
-          weight = view_old_weight[slot][n];
-        end
-        unsettled++;
-      end
-      load = view_outstanding[slot][n] * cost(weight);
-      if (eligible_in(slot, n) && ((best < 0) || (load < best_load))) begin
-        best = n;
-        best_load = load;
-      end
+  // Choice offered in cycle now: the pass whose last group was read R cycles
+  // or more before, each group with the state of its own read cycle. The
+  // first pass after a pick or move reads group 0 two cycles after it.
+  function automatic bit choice_in(input int now, output int best, output int second);
+    int first_offer;
+    int pass_start;
+    int best_load;
+    int second_load;
+    best = -1;
+    second = -1;
+    first_offer = last_take + 1 + Groups + ChoiceCycles;
+    if (now < first_offer) begin
+      return 1'b0;
     end
-    return best;
-  endfunction
-
-  function automatic int unsettled_in(input int slot, input int settle_from);
-    int count = 0;
+    pass_start = last_take + 2 + ((now - first_offer) / Groups) * Groups;
     for (int n = 0; n < int'(Nodes); n++) begin
-      if (view_settle[slot][n] > settle_from) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
-  // A pick in cycle now must be the lowest of some view no older than the
-  // selection latency, with each settling weight taken old or new.
-  function automatic bit acceptable(input int node, input int now);
-    for (int age = 0; age <= Latency; age++) begin
       int slot;
-      int unsettled;
-      slot = (now - age) % History;
-      unsettled = unsettled_in(slot, now - age);
-      if (unsettled > 4) begin
-        return 1'b1;
+      int load;
+      slot = (pass_start + n / Lanes) % History;
+      if (!eligible_in(slot, n)) begin
+        continue;
       end
-      for (int n = 0; n < int'(Nodes); n++) begin
-        if (view_wild[slot][n]) begin
-          return 1'b1;
-        end
-      end
-      for (int choice = 0; choice < (1 << unsettled); choice++) begin
-        if (lowest(slot, choice, now - age) == node) begin
-          return 1'b1;
-        end
+      load = load_in(slot, n);
+      if ((best < 0) || (load < best_load)) begin
+        second      = best;
+        second_load = best_load;
+        best        = n;
+        best_load   = load;
+      end else if ((second < 0) || (load < second_load)) begin
+        second      = n;
+        second_load = load;
       end
     end
-    return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic void record_view(input int now);
@@ -252,10 +209,7 @@ module lrb_dispatch_tb
       view_enable[slot][n]      = node_cfg[n].enable && alive[n];
       view_credit[slot][n]      = int'(node_cfg[n].credit);
       view_weight[slot][n]      = int'(node_cfg[n].weight);
-      view_old_weight[slot][n]  = old_weight[n];
       view_outstanding[slot][n] = outstanding[n];
-      view_settle[slot][n]      = settle_at[n];
-      view_wild[slot][n]        = wild_until[n] > now;
     end
   endfunction
 
@@ -273,100 +227,89 @@ module lrb_dispatch_tb
       agent_state = 0;
     end else begin
       int slot;
-      bit stable;
-      int expected;
+      bit offered;
+      int best;
+      int second;
+      bit expect_grant;
+      bit expect_ready;
       bit any_now;
       bit any_before;
 
       record_view(cycle);
       slot = cycle % History;
-      count_before = outstanding;
 
-      // Grant offered
-      if (grant_valid) begin
-        check(32'(grant_node) < Nodes, $sformatf("grant of node %0d", grant_node));
-        if (32'(grant_node) < Nodes) begin
-          check(eligible_now(int'(grant_node)), $sformatf(
-                "grant of node %0d, enable %0b, outstanding %0d, credit %0d",
-                grant_node,
-                node_cfg[grant_node].enable,
-                outstanding[grant_node],
-                node_cfg[grant_node].credit
-                ));
-        end
-        check(cycle - last_pick > Latency, $sformatf(
-              "grant %0d cycles after a pick, inside the selection latency", cycle - last_pick));
+      // Every cycle is judged against the choice of the specification
+      offered = choice_in(cycle, best, second);
+      expect_grant = offered && (best >= 0) && eligible_now(best) && !reassign_req && !move_valid;
+      expect_ready = offered && ((best < 0) || eligible_now(best)) &&
+          ((second < 0) || eligible_now(second));
+      check(grant_valid == expect_grant, $sformatf(
+            "grant_valid %0b, expected %0b (choice %0b, best %0d, second %0d)",
+            grant_valid,
+            expect_grant,
+            offered,
+            best,
+            second
+            ));
+      if (grant_valid && expect_grant) begin
+        check(int'(grant_node) == best, $sformatf(
+              "grant of node %0d, expected %0d", grant_node, best));
       end
-
-      check(!grant_valid || !(reassign_req || move_valid),
-            "grant offered with a reassignment pending or moving");
-
-      // With a view stable for the whole latency the choice is exact
-      stable = (last_change <= cycle - Latency) && (cycle - last_pick > Latency) &&
-          (unsettled_in(slot, cycle) == 0);
-      if (stable) begin
-        expected = lowest(slot, 0, cycle);
-        check(grant_valid == ((expected >= 0) && !reassign_req && !move_valid), $sformatf(
-              "grant_valid %0b with a stable view, expected node %0d", grant_valid, expected));
-        if (grant_valid && (expected >= 0)) begin
-          check(int'(grant_node) == expected, $sformatf(
-                "grant of node %0d, expected %0d", grant_node, expected));
+      check(reassign_ready == expect_ready, $sformatf(
+            "reassign_ready %0b, expected %0b (best %0d, second %0d)",
+            reassign_ready,
+            expect_ready,
+            best,
+            second
+            ));
+      if (offered) begin
+        choice_cycles++;
+        check(best_valid == (best >= 0), $sformatf(
+              "best candidate valid %0b, expected node %0d", best_valid, best));
+        if ((best >= 0) && best_valid) begin
+          check(int'(best_node) == best, $sformatf(
+                "best candidate %0d, expected %0d", best_node, best));
         end
-
-        // Both reassignment candidates, the second excluding the first
-        check(reassign_ready, "reassignment view not ready on a stable view");
-        check(best_valid == (expected >= 0), "best candidate valid");
-        if (expected >= 0) begin
-          int second;
-          second = lowest_other(slot, expected);
-          check(int'(best_node) == expected, $sformatf(
-                "best candidate %0d, expected %0d", best_node, expected));
-          check(second_valid == (second >= 0), "second candidate valid");
-          if (second >= 0) begin
-            check(int'(second_node) == second, $sformatf(
-                  "second candidate %0d, expected %0d", second_node, second));
-          end
+        check(second_valid == (second >= 0), $sformatf(
+              "second candidate valid %0b, expected node %0d", second_valid, second));
+        if ((second >= 0) && second_valid) begin
+          check(int'(second_node) == second, $sformatf(
+                "second candidate %0d, expected %0d", second_node, second));
           candidate_checks++;
         end
       end
 
-      // A ready view never offers an ineligible candidate
+      // Safety whatever the model says
+      if (grant_valid) begin
+        check(32'(grant_node) < Nodes, $sformatf("grant of node %0d", grant_node));
+        if (32'(grant_node) < Nodes) begin
+          check(eligible_now(int'(grant_node)), $sformatf(
+                "grant of node %0d, enable %0b, alive %0b, outstanding %0d, credit %0d",
+                grant_node,
+                node_cfg[grant_node].enable,
+                alive[grant_node],
+                outstanding[grant_node],
+                node_cfg[grant_node].credit
+                ));
+        end
+        check(cycle - last_take >= Spacing, $sformatf(
+              "grant %0d cycles after a pick or move", cycle - last_take));
+      end
+      check(!grant_valid || !(reassign_req || move_valid),
+            "grant offered with a reassignment pending or moving");
       if (reassign_ready) begin
         check(!best_valid || eligible_now(int'(best_node)), "ineligible best candidate");
         check(!second_valid || (eligible_now(int'(second_node)) && (second_node != best_node)),
               "ineligible or repeated second candidate");
-        check(cycle - last_pick > Latency, "reassignment view ready within the selection latency");
       end
 
       // Pick
       if (grant_valid && grant_ready && (32'(grant_node) < Nodes)) begin
-        if (!acceptable(int'(grant_node), cycle)) begin
-          for (int age = 0; age <= Latency; age++) begin
-            int old_slot;
-            old_slot = (cycle - age) % History;
-            for (int n = 0; n < int'(Nodes) && n < 8; n++) begin
-              $display("  age %0d node %0d en %0b out %0d credit %0d weight %0d old %0d settle %0d",
-                       age, n, view_enable[old_slot][n], view_outstanding[old_slot][n],
-                       view_credit[old_slot][n], view_weight[old_slot][n],
-                       view_old_weight[old_slot][n], view_settle[old_slot][n]);
-            end
-          end
-        end
-        check(acceptable(int'(grant_node), cycle), $sformatf(
-              "node %0d picked, not the lowest of any view in the last %0d cycles",
-              grant_node,
-              Latency
-              ));
-        if (stable) begin
-          exact_picks++;
-        end else begin
-          loose_picks++;
-        end
         outstanding[grant_node]++;
         picks_of[grant_node]++;
         picks++;
-        last_pick   = cycle;
-        last_change = cycle + 1;
+        last_pick = cycle;
+        last_take = cycle;
       end
 
       // Reassignment move, then the credit return with the health update
@@ -375,15 +318,13 @@ module lrb_dispatch_tb
               "move to node %0d, not eligible in the cycle it is charged", move_node));
         outstanding[move_node]++;
         moves++;
-        last_pick   = cycle;
-        last_change = cycle + 1;
+        last_take = cycle;
       end
       if (ret_valid) begin
         outstanding[ret_node]--;
-        last_change = cycle + 1;
       end
 
-      // Status, availability and the load behind each node
+      // Status and availability
       any_now = 1'b0;
       any_before = 1'b0;
       for (int n = 0; n < int'(Nodes); n++) begin
@@ -406,19 +347,6 @@ module lrb_dispatch_tb
               alive[n],
               misses[n]
               ));
-        // The load follows the count one cycle late
-        if (settle_at[n] <= cycle) begin
-          check(int'(u_dut.load_q[n]) == view_outstanding[previous][n] * cost(view_weight[slot][n]),
-                $sformatf(
-                "node %0d load %0d, expected %0d x %0d",
-                n,
-                u_dut.load_q[n],
-                view_outstanding[previous][n],
-                cost(
-                    view_weight[slot][n]
-                )
-                ));
-        end
       end
       check((credit_avail == any_now) || (credit_avail == any_before) || in_reset_before, $sformatf(
             "credit_avail %0b, eligible now %0b, previous %0b", credit_avail, any_now, any_before));
@@ -441,10 +369,6 @@ module lrb_dispatch_tb
           misses[n] = 0;
         end
       end
-      if (revive_valid || (ret_valid && ret_miss)) begin
-        last_change = cycle + 1;
-      end
-
       // Inputs for the next cycle
       drive_inputs();
     end
@@ -486,31 +410,11 @@ module lrb_dispatch_tb
   assign move_valid = agent_wait && reassign_ready && (agent_target >= 0);
   assign move_node  = 8'(agent_target);
 
-  function automatic int settling();
-    int count = 0;
-    for (int n = 0; n < int'(Nodes); n++) begin
-      if (settle_at[n] > cycle) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
   function automatic void apply_node(input node_req_t req);
-    // A node changed again while settling may show any of its recent
-    // weights until it settles.
-    if (int'(node_cfg[req.n].weight) != req.weight) begin
-      if (settle_at[req.n] > cycle) begin
-        wild_until[req.n] = cycle + 1 + WeightSettle + 6 * settling();
-      end
-      old_weight[req.n] = int'(node_cfg[req.n].weight);
-      settle_at[req.n]  = cycle + 1 + WeightSettle + 6 * settling();
-    end
     node_cfg[req.n].enable <= req.enable;
     node_cfg[req.n].credit <= 8'(req.credit);
     node_cfg[req.n].weight <= 4'(req.weight);
     node_wr_idx            <= 8'(req.n);
-    last_change = cycle + 1;
   endfunction
 
   function automatic node_req_t random_change();
@@ -669,11 +573,20 @@ module lrb_dispatch_tb
     stimulus   = 1'b0;
     ready_mode = 0;
     wait_cycles(4);
-    check(picks > cycles / (4 * (Latency + 1)), $sformatf("only %0d picks", picks));
-    check(exact_picks > 10, $sformatf("only %0d picks on a stable view", exact_picks));
+    check(picks > cycles / (8 * Spacing), $sformatf("only %0d picks", picks));
+    check(choice_cycles > cycles / (4 * Spacing), $sformatf(
+          "only %0d cycles with a choice", choice_cycles));
   endtask
 
-  // A node with three outstanding at weight 4 goes to weight 1
+  // Grant node once a full pass has read the state, with no record ready
+  task automatic expect_grant(input int n, input string what);
+    wait_cycles(2 * Groups + ChoiceCycles + 1);
+    check(grant_valid && (int'(grant_node) == n), $sformatf(
+          "%s: grant %0b of node %0d, expected node %0d", what, grant_valid, grant_node, n));
+  endtask
+
+  // A node with three outstanding at weight 4 against one with one at
+  // weight 1, then the weight of the first changes under them
   task automatic test_weight_change();
     int k;
     int j;
@@ -689,50 +602,56 @@ module lrb_dispatch_tb
       wait_cycles(1);
     end
     ready_mode = 0;
-    wait_cycles(Latency + 2);
-    check(int'(u_dut.load_q[k]) == 3 * 1024, "load at weight 4");
-
-    set_node(k, 1'b1, 3, 1);
-    wait_cycles(WeightSettle + 1);
-    check(int'(u_dut.load_q[k]) == 3 * 4096, $sformatf(
-          "load %0d after weight 4 to 1, expected %0d", u_dut.load_q[k], 3 * 4096));
-
-    // It keeps being picked correctly against a node at weight 2
-    set_node(k, 1'b1, 8, 1);
-    set_node(j, 1'b1, 8, 2);
-    wait_cycles(1);
+    set_node(k, 1'b0, 3, 4);
+    set_node(j, 1'b1, 1, 1);
+    wait_cycles(2);
     ready_mode = 1;
-    wait_cycles(120);
+    while (outstanding[j] < 1) begin
+      wait_cycles(1);
+    end
     ready_mode = 0;
-    wait_cycles(Latency + 2);
+    set_node(k, 1'b1, 8, 4);
+    set_node(j, 1'b1, 8, 1);
+    expect_grant(k, "3 x 1024 against 1 x 4096");
+    set_node(k, 1'b1, 8, 1);
+    expect_grant(j, "3 x 4096 against 1 x 4096");
+    set_node(k, 1'b1, 8, 8);
+    expect_grant(k, "3 x 512 against 1 x 4096");
+    set_node(k, 1'b1, 8, 0);
+    expect_grant(j, "3 x 4096 at weight 0 against 1 x 4096");
+    set_node(k, 1'b1, 8, 3);
+    set_node(j, 1'b1, 8, 15);
+    expect_grant(j, "3 x 1365 against 1 x 273");
+
+    // Both keep being picked correctly while they fill
+    ready_mode = 1;
+    wait_cycles(20 * Spacing);
+    ready_mode = 0;
+    wait_cycles(Spacing);
     check(picks_of[k] > 3, "node k not picked after its weight change");
-    check(outstanding[k] == 8, "node k not filled to its limit");
+    check((outstanding[k] == 8) && (outstanding[j] == 8), "nodes not filled to their limits");
     drain_node(k);
-    wait_cycles(3);
-    check(u_dut.load_q[k] == '0, $sformatf("load %0d with no credit outstanding", u_dut.load_q[k]));
+    drain_node(j);
 
     // Deep credit, so the whole outstanding count goes through the multiplier
     for (int n = 0; n < int'(Nodes); n++) begin
-      set_node(n, n == k, 255, 3);
+      set_node(n, (n == k) || (n == j), 255, 3);
     end
     wait_cycles(2);
     ready_mode = 1;
-    return_pct = 5;
+    return_pct = 1;
     stimulus   = 1'b1;
     for (int round = 0; round < 12; round++) begin
-      while (outstanding[k] < 40 + 17 * round) begin
+      while (outstanding[k] + outstanding[j] < 40 + 17 * round) begin
         wait_cycles(1);
       end
       set_node(k, 1'b1, 255, $urandom_range(15));
-      wait_cycles(WeightSettle + 2);
-      check(settle_at[k] > cycle || (int'(u_dut.load_q[k]) == count_before[k] * cost(
-            node_cfg[k].weight)), "load after a weight change at a deep count");
+      wait_cycles(2 * Spacing);
     end
     ready_mode = 0;
     stimulus   = 1'b0;
     drain_node(k);
-    wait_cycles(3);
-    check(u_dut.load_q[k] == '0, "load after draining a deep count");
+    drain_node(j);
 
     // Weight changes under traffic, single and in bursts on consecutive cycles
     random_nodes(80, (Nodes < 8) ? 40 : 6);
@@ -781,7 +700,7 @@ module lrb_dispatch_tb
     wait_cycles(50);
     check(outstanding[a] == 2, "node picked at its lowered limit");
     return_reqs.push_back(a);
-    wait_cycles(200);
+    wait_cycles(40 * Spacing);
     check(outstanding[a] == 2, "node not picked again below its lowered limit");
     ready_mode = 0;
     wait_cycles(4);
@@ -797,7 +716,7 @@ module lrb_dispatch_tb
     for (int round = 0; round < 80; round++) begin
       ready_mode = 0;
       stimulus   = 1'b0;
-      wait_cycles(Latency + 3);
+      wait_cycles(Spacing + Groups);
       while (!grant_valid) begin
         for (int n = 0; n < int'(Nodes); n++) begin
           if (!node_cfg[n].enable || (outstanding[n] >= int'(node_cfg[n].credit))) begin
@@ -849,7 +768,7 @@ module lrb_dispatch_tb
       wait_cycles(1);
     end
     ready_mode = 0;
-    wait_cycles(Latency + 2);
+    wait_cycles(Spacing);
 
     // Two misses, then a forwarded decision clears them
     miss_reqs.push_back(k);
@@ -885,11 +804,11 @@ module lrb_dispatch_tb
     wait_cycles(3);
     check(alive[k] && (misses[k] == 0), "revival with a miss in the same cycle");
     j = outstanding[k];
-    wait_cycles(3 * Latency + 6);
+    wait_cycles(3 * Spacing + 6);
     check(outstanding[k] > j, "revived node not picked");
     j = 0;
     ready_mode = 0;
-    wait_cycles(Latency + 2);
+    wait_cycles(Spacing);
 
     // Revival of another node leaves this one alone
     miss_reqs.push_back(k);
@@ -977,11 +896,8 @@ module lrb_dispatch_tb
       name = test;
     end
     for (int n = 0; n < int'(Nodes); n++) begin
-      node_cfg[n]   = '{enable: 1'b0, weight: RST_WEIGHT, credit: RST_CREDIT};
-      old_weight[n] = int'(RST_WEIGHT);
-      settle_at[n]  = 0;
-      wild_until[n] = 0;
-      picks_of[n]   = 0;
+      node_cfg[n] = '{enable: 1'b0, weight: RST_WEIGHT, credit: RST_CREDIT};
+      picks_of[n] = 0;
     end
     model_reset();
     wait_cycles(3);
@@ -1000,7 +916,8 @@ module lrb_dispatch_tb
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase
 
-    $display("lrb_dispatch_tb: %0d picks, %0d on a stable view", picks, exact_picks);
+    $display("lrb_dispatch_tb: %0d picks, %0d cycles with a choice, %0d second candidates checked",
+             picks, choice_cycles, candidate_checks);
     if ((errors == 0) && (checks > 0)) begin
       $display("LRB-TEST PASS %s checks=%0d", name, checks);
     end else begin
