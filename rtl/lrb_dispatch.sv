@@ -62,6 +62,7 @@ module lrb_dispatch
   logic                              pick;
   logic                              take;
   logic                              choice_valid;
+  logic                              choice_clean;
   logic                              best_valid;
   idx_t                              best_node;
   logic                              second_valid;
@@ -175,7 +176,9 @@ module lrb_dispatch
   // Scan
   // ===========================================================================
 
-  // A pick or a move restarts the scan, so every choice counts it
+  // A pick or a move restarts the scan, so every choice counts it. A miss
+  // only marks the choice unclean until a pass has read every node after it,
+  // so that forced accepts in a row do not hold up the records.
   lrb_dispatch_scan #(
       .CFG(CFG)
   ) u_scan (
@@ -185,7 +188,9 @@ module lrb_dispatch
       .count_i       (outstanding_q),
       .weight_i      (weight),
       .restart_i     (take),
+      .miss_i        (credit_ret_valid_i && credit_ret_miss_i),
       .choice_valid_o(choice_valid),
+      .choice_clean_o(choice_clean),
       .best_valid_o  (best_valid),
       .best_node_o   (best_node),
       .second_valid_o(second_valid),
@@ -209,10 +214,11 @@ module lrb_dispatch
   // Reassignment candidates
   // ===========================================================================
 
-  // The two lowest nodes, so that the entry's own node can be excluded. Both
-  // are checked against their state now. A move is taken in this same cycle,
-  // so the ready does not look at it.
-  assign reassign_ready_o = choice_valid && (!best_valid || eligible[best_node]) &&
+  // The two lowest nodes, so that the entry's own node can be excluded. The
+  // choice must have counted the credits that earlier retries returned with
+  // a miss, and both nodes are checked against their state now. A move is
+  // taken in this same cycle, so the ready does not look at it.
+  assign reassign_ready_o = choice_valid && choice_clean && (!best_valid || eligible[best_node]) &&
       (!second_valid || eligible[second_node]);
   assign reassign_best_valid_o = best_valid;
   assign reassign_best_o = NODE_W'(best_node);
@@ -246,6 +252,11 @@ module lrb_dispatch
   else $error("lrb_dispatch: grant before a full pass after a pick or move");
 
   // The old node's miss follows one cycle after the new node is charged
+  a_miss_candidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_ret_valid_i && credit_ret_miss_i |=> !reassign_ready_o [* RestartCycles - 1])
+  else $error("lrb_dispatch: candidates ready before a pass after a miss");
+
   a_move_paired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       move_valid_i |-> !pick && (32'(move_node_i) < Nodes) && !$past(

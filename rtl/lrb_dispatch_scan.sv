@@ -16,7 +16,9 @@ module lrb_dispatch_scan
     input  logic [   Nodes-1:0][CREDIT_W-1:0] count_i,
     input  logic [   Nodes-1:0][WEIGHT_W-1:0] weight_i,
     input  logic                              restart_i,
+    input  logic                              miss_i,
     output logic                              choice_valid_o,
+    output logic                              choice_clean_o,
     output logic                              best_valid_o,
     output logic [IdxWidth-1:0]               best_node_o,
     output logic                              second_valid_o,
@@ -54,6 +56,7 @@ module lrb_dispatch_scan
   // Position of a group in its pass
   typedef struct packed {
     logic   valid;
+    logic   clean;
     logic   first;
     logic   last;
     group_t group;
@@ -62,7 +65,7 @@ module lrb_dispatch_scan
   localparam int unsigned CandWidth = $bits(cand_t);
   localparam cand_t NoCandidate = '{idle: 1'b1, load: '0, node: '0};
   localparam pair_t NoPair = '{best: NoCandidate, second: NoCandidate};
-  localparam slot_t NoSlot = '{valid: 1'b0, first: 1'b0, last: 1'b0, group: '0};
+  localparam slot_t NoSlot = '{valid: 1'b0, clean: 1'b0, first: 1'b0, last: 1'b0, group: '0};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Node numbers are carried along, never compared
@@ -166,6 +169,7 @@ module lrb_dispatch_scan
   // a move one cycle later is counted by the next pass.
   group_t                           group_q;
   logic                             gap_q;
+  logic                             clean_q;
   slot_t                            read_slot;
   logic   [Lanes-1:0]               read_eligible;
   logic   [Lanes-1:0][CREDIT_W-1:0] read_count;
@@ -173,6 +177,7 @@ module lrb_dispatch_scan
 
   assign read_slot = '{
           valid: !gap_q,
+          clean: ((group_q == '0) || clean_q) && !miss_i,
           first: (group_q == '0),
           last: (32'(group_q) == Groups - 1),
           group: group_q
@@ -182,11 +187,16 @@ module lrb_dispatch_scan
     if (!rst_ni) begin
       group_q <= '0;
       gap_q   <= 1'b1;
+      clean_q <= 1'b0;
     end else if (restart_i) begin
       group_q <= '0;
       gap_q   <= 1'b1;
+      clean_q <= 1'b0;
     end else begin
       gap_q <= 1'b0;
+      if (!gap_q) begin
+        clean_q <= read_slot.clean;
+      end
       if (!gap_q) begin
         group_q <= read_slot.last ? '0 : group_q + 1'b1;
       end
@@ -212,6 +222,7 @@ module lrb_dispatch_scan
     end else begin
       held_slot_q       <= read_slot;
       held_slot_q.valid <= read_slot.valid && !restart_i;
+      held_slot_q.clean <= read_slot.clean;
     end
   end
 
@@ -242,6 +253,7 @@ module lrb_dispatch_scan
     end else begin
       load_slot_q       <= held_slot_q;
       load_slot_q.valid <= held_slot_q.valid && !restart_i;
+      load_slot_q.clean <= held_slot_q.clean && !miss_i;
     end
   end
 
@@ -300,6 +312,7 @@ module lrb_dispatch_scan
       end else begin
         slot_q       <= slot_in;
         slot_q.valid <= slot_in.valid && !restart_i;
+        slot_q.clean <= slot_in.clean && !miss_i;
       end
     end
 
@@ -318,6 +331,7 @@ module lrb_dispatch_scan
   pair_t pass_q;
   pair_t choice_q;
   logic  choice_valid_q;
+  logic  choice_clean_q;
 
   // The tree carries slot numbers only, and the group is added here
   always_comb begin
@@ -340,16 +354,22 @@ module lrb_dispatch_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       choice_valid_q <= 1'b0;
+      choice_clean_q <= 1'b0;
       choice_q       <= NoPair;
     end else if (restart_i) begin
       choice_valid_q <= 1'b0;
+      choice_clean_q <= 1'b0;
     end else if (group_slot.valid && group_slot.last) begin
       choice_valid_q <= 1'b1;
+      choice_clean_q <= group_slot.clean && !miss_i;
       choice_q       <= pass_pair;
+    end else if (miss_i) begin
+      choice_clean_q <= 1'b0;
     end
   end
 
   assign choice_valid_o = choice_valid_q;
+  assign choice_clean_o = choice_clean_q;
   assign best_valid_o   = !choice_q.best.idle;
   assign best_node_o    = choice_q.best.node;
   assign second_valid_o = !choice_q.second.idle;
