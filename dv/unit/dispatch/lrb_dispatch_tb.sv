@@ -133,6 +133,7 @@ module lrb_dispatch_tb
   int view_outstanding       [History] [Nodes];
 
   int last_take = -1000;
+  int last_miss = -1000;
   int last_pick = -1000;
   int picks = 0;
   int choice_cycles = 0;
@@ -151,6 +152,7 @@ module lrb_dispatch_tb
       misses[n]      = 0;
     end
     last_pick = -1000;
+    last_miss = -1000;
     last_take = cycle;
   endfunction
 
@@ -168,14 +170,16 @@ module lrb_dispatch_tb
 
   // Choice offered in cycle now: the pass whose last group was read R cycles
   // or more before, each group with the state of its own read cycle. The
-  // first pass after a pick or move reads group 0 two cycles after it.
-  function automatic bit choice_in(input int now, output int best, output int second);
+  // first pass after a pick or move reads group 0 two cycles after it, and
+  // pass_start is the cycle in which the pass read group 0.
+  function automatic bit choice_in(input int now, output int best, output int second,
+                                   output int pass_start);
     int first_offer;
-    int pass_start;
     int best_load;
     int second_load;
     best = -1;
     second = -1;
+    pass_start = 0;
     first_offer = last_take + 1 + Groups + ChoiceCycles;
     if (now < first_offer) begin
       return 1'b0;
@@ -230,6 +234,7 @@ module lrb_dispatch_tb
       bit offered;
       int best;
       int second;
+      int pass_start;
       bit expect_grant;
       bit expect_ready;
       bit any_now;
@@ -239,9 +244,12 @@ module lrb_dispatch_tb
       slot = cycle % History;
 
       // Every cycle is judged against the choice of the specification
-      offered = choice_in(cycle, best, second);
+      offered = choice_in(cycle, best, second, pass_start);
       expect_grant = offered && (best >= 0) && eligible_now(best) && !reassign_req && !move_valid;
-      expect_ready = offered && ((best < 0) || eligible_now(best)) &&
+
+      // Candidates also wait for a pass that read every node after the last
+      // credit returned with a miss
+      expect_ready = offered && (last_miss < pass_start) && ((best < 0) || eligible_now(best)) &&
           ((second < 0) || eligible_now(second));
       check(grant_valid == expect_grant, $sformatf(
             "grant_valid %0b, expected %0b (choice %0b, best %0d, second %0d)",
@@ -322,6 +330,9 @@ module lrb_dispatch_tb
       end
       if (ret_valid) begin
         outstanding[ret_node]--;
+        if (ret_miss) begin
+          last_miss = cycle;
+        end
       end
 
       // Status and availability
