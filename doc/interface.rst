@@ -967,13 +967,16 @@ other, and the sweep reassigns or forces it when it is overdue (section 8.3).
 The reassignment of section 8.3 takes the lowest and second lowest node of
 the offered choice as its candidates, so that the entry's own node can be
 excluded. The candidates are fresh in a cycle in which a choice is offered,
-its pass read group 0 in a later cycle than the last credit return with a
-miss, and each of its nodes is eligible in that cycle. They are not fresh
-from a record pick or a reassignment until the next pass completes (section
-7.2). A credit returned with a miss (section 8.3) discards nothing, and
-records are still granted from the offered choice, but the candidates wait
-for a pass that counts the return, at most 2G + R - 1 cycles after it (36 at
-full size). Records wait while a reassignment is pending. The new node of a reassignment
+its pass read group 0 in a later cycle than the last credit returned with a
+miss by a node that is alive after that miss, and each of its nodes is
+eligible in that cycle. They are not fresh from a record pick or a
+reassignment until the next pass completes (section 7.2). A credit returned
+with a miss (section 8.3) discards nothing, and records are still granted
+from the offered choice, but the candidates wait for a pass that counts the
+return, at most 2G + R - 1 cycles after it (36 at full size). A miss that
+declares its node dead, or that falls on a dead node, does not make the
+candidates wait, because a dead node is never a fresh candidate. Records
+wait while a reassignment is pending. The new node of a reassignment
 is held to the same rule as a record: it is eligible in the cycle in which it
 is charged.
 
