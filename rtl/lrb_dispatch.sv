@@ -124,6 +124,7 @@ module lrb_dispatch
   logic [      7:0] miss_count;
   logic             limit_hit;
   logic             declare_dead;
+  logic             live_miss;
 
   // The miss count and limit test are formed once, for the returning node.
   // Only the miss that takes a live node over the limit is reported, and a
@@ -132,6 +133,11 @@ module lrb_dispatch
   assign limit_hit = (miss_count >= dead_misses_i);
   assign declare_dead = credit_ret_valid_i && credit_ret_miss_i && alive_q[return_node] &&
       limit_hit && !revived[return_node];
+
+  // A miss on a node that is dead after it cannot change the candidates,
+  // which are checked for health as they are used.
+  assign live_miss = credit_ret_valid_i && credit_ret_miss_i &&
+      (revived[return_node] || (alive_q[return_node] && !limit_hit));
 
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
@@ -188,7 +194,7 @@ module lrb_dispatch
       .count_i       (outstanding_q),
       .weight_i      (weight),
       .restart_i     (take),
-      .miss_i        (credit_ret_valid_i && credit_ret_miss_i),
+      .miss_i        (live_miss),
       .choice_valid_o(choice_valid),
       .choice_clean_o(choice_clean),
       .best_valid_o  (best_valid),
@@ -254,7 +260,7 @@ module lrb_dispatch
   // The old node's miss follows one cycle after the new node is charged
   a_miss_candidates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_ret_valid_i && credit_ret_miss_i |=> !reassign_ready_o [* RestartCycles - 1])
+      live_miss |=> !reassign_ready_o [* RestartCycles - 1])
   else $error("lrb_dispatch: candidates ready before a pass after a miss");
 
   a_move_paired :

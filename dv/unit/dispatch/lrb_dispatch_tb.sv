@@ -330,9 +330,6 @@ module lrb_dispatch_tb
       end
       if (ret_valid) begin
         outstanding[ret_node]--;
-        if (ret_miss) begin
-          last_miss = cycle;
-        end
       end
 
       // Status and availability
@@ -380,6 +377,12 @@ module lrb_dispatch_tb
           misses[n] = 0;
         end
       end
+
+      // A miss matters to the candidates only on a node still alive after it
+      if (ret_valid && ret_miss && alive[ret_node]) begin
+        last_miss = cycle;
+      end
+
       // Inputs for the next cycle
       drive_inputs();
     end
