@@ -924,11 +924,16 @@ is seen by a later pass.
 The scan was chosen over a tournament tree updated along the path of each
 changed node. Sixteen nodes a cycle need one compare tree over 16 group
 slots and a multiplier per slot, and the loads are formed from the counts
-and weights as they are read, so no load is stored per node. A tree would hold
-a best and second node for each of its 255 inner points and still needs a
-pass of its own after a weight change. At full size a choice is needed once
-per record, at least three beats and about 170 on average at one million
-events per second, against one pick in 22 cycles.
+and weights as they are read, so no load is stored per node. A tree would
+hold a best and second node for each of its 255 inner points (about 14,800
+flops) and would still need a pass of its own after a weight change.
+Thirty-two nodes a cycle would halve the pass but double the compare tree
+and the multipliers. At full size a choice is needed once per record, at
+least three beats and about 170 on average at one million events per
+second, against one pick in 22 cycles. Synthesized alone at full size, the
+unit takes 31,539 cells with the scan against 128,656 with the full tree,
+and its worst path keeps +175.0 ps at 2,083 ps
+(``make synth-unit UNIT=lrb_dispatch``).
 
 7.3 Grant
 ---------
