@@ -125,19 +125,21 @@ module lrb_dispatch
   logic             limit_hit;
   logic             declare_dead;
   logic             live_miss;
+  logic             return_revived;
 
   // The miss count and limit test are formed once, for the returning node.
   // Only the miss that takes a live node over the limit is reported, and a
   // revival in the same cycle wins.
   assign miss_count = (misses_q[return_node] == 8'hFF) ? 8'hFF : misses_q[return_node] + 1'b1;
   assign limit_hit = (miss_count >= dead_misses_i);
+  assign return_revived = revive_valid_i && (revive_node_i == credit_ret_node_i);
   assign declare_dead = credit_ret_valid_i && credit_ret_miss_i && alive_q[return_node] &&
-      limit_hit && !revived[return_node];
+      limit_hit && !return_revived;
 
   // A miss on a node that is dead after it cannot change the candidates,
   // which are checked for health as they are used.
   assign live_miss = credit_ret_valid_i && credit_ret_miss_i &&
-      (revived[return_node] || (alive_q[return_node] && !limit_hit));
+      (return_revived || (alive_q[return_node] && !limit_hit));
 
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
