@@ -931,8 +931,8 @@ Thirty-two nodes a cycle would halve the pass but double the compare tree
 and the multipliers. At full size a choice is needed once per record, at
 least three beats and about 170 on average at one million events per
 second, against one pick in 22 cycles. Synthesized alone at full size, the
-unit takes 31,539 cells with the scan against 128,656 with the full tree,
-and its worst path keeps +175.0 ps at 2,083 ps
+unit takes 31,805 cells with the scan against 128,656 with the full tree,
+and its worst path keeps +165.4 ps at 2,083 ps
 (``make synth-unit UNIT=lrb_dispatch``).
 
 7.3 Grant
