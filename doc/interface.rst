@@ -914,7 +914,9 @@ group 0 in cycle t + 2, so its choice counts the pick, and a reassignment's
 credit returned with a miss one cycle after the move (section 8.3). No choice
 is offered from cycle t + 1 until that pass completes, G + R + 1 cycles after
 the pick. A credit return, a death, a revival and a configuration change
-discard nothing.
+discard nothing. After a reset of the datapath the scan starts as after a
+pick in the last cycle of the reset, so group 0 is first read in the second
+cycle out of reset.
 
 The state behind an offered choice was therefore read between R and
 R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly 5
