@@ -775,9 +775,11 @@ The record stream's TREADY is random in these tests.
 
 ``top_fwd_handle_reuse`` issues every handle of the full-size table at
 least twice. Its events have one data word on two links and arrive as fast
-as the links carry them, about one every 14 cycles. Every node answers after
-a fixed 300,000 cycles, which is longer than the 16,384 records take to fill
-the table, so the table is full before the first answer returns. From then
+as the links carry them, about one every 14 cycles, and records are picked
+at most once every 22 cycles (interface specification section 7.2). Every
+node answers after a fixed 400,000 cycles, which is longer than the 16,384
+records take to fill the table, so the table is full before the first answer
+returns. From then
 on each answer frees one entry and a waiting record takes it, whatever order
 the free list keeps. The test sends 33,792 events, 1,024 more than twice the
 table, so that every handle of the first round is freed while records still
@@ -818,7 +820,7 @@ stays well inside the limit of 1,200 s per test, and
        freed handles are issued again under the flood
    * - ``top_fwd_handle_reuse``
      - RoIB-D
-     - 300,000 cycles, fixed
+     - 400,000 cycles, fixed
      - Records and decisions out always ready, table full from the first
        answer on
 

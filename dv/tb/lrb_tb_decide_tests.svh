@@ -58,10 +58,11 @@ endtask
 // is freed while records still wait
 localparam int unsigned REUSE_EXTRA = 1024;
 
-// Node latency above the time to fill the table (about 14 cycles a record),
-// so the table fills before the first answer and every freed handle goes
-// to a waiting record, whatever order the free list keeps
-localparam int unsigned REUSE_LATENCY = 300_000;
+// Node latency above the time to fill the table (picks at most once every
+// 22 cycles at full size, section 7.2), so the table fills before the first
+// answer and every freed handle goes to a waiting record, whatever order the
+// free list keeps
+localparam int unsigned REUSE_LATENCY = 400_000;
 
 // Short events on two links at full rate into a table kept full. Every
 // handle is issued at least twice, as seen in the handle field of the
