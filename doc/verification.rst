@@ -9,8 +9,10 @@ manifests ``dv/**/tests.txt``. This document covers the formal proofs of
 most easily, the line and branch coverage of ``make coverage``, and the
 tests of decision forwarding under load, register wait states, the decision
 sweep's pass time, the assertions of the top level and the assembler, the
-directed checks of the window edges and the error log, and the drain bound
-of the request builder.
+directed checks of the window edges and the error log, the drain bound
+of the request builder, and the decision input, including the windows in
+which the reference model accepts either order of a decision and a retry or
+an allocation.
 
 1 Formal proofs
 ===============
@@ -1532,6 +1534,81 @@ beat and then 60 % of them.
 A copy of ``lrb_decide_sweep`` that raised the sweep lag by three instead of
 two for each lost cycle failed ``decide_sweep_accept`` on the retry-free
 bound (10 decisions accepted in 49 valid cycles with 8 allocations).
+
+9.3 Decisions against retries and allocations
+---------------------------------------------
+
+The reference model checks a decision in the cycle it is accepted on the
+port, a forced accept or notice in the cycle it leaves, and an allocation at
+the first beat of its record. The table applies all three in pipeline order
+(section 12 of the interface specification), and a retry or an allocation
+of one entry can enter the table pipeline ahead of a decision that the ports
+show first. Within the windows listed below the ports cannot show the order,
+and the model accepts the outcome of either order. Outside them it predicts
+exactly one outcome. The widths come from the specification only. A
+decision waits in the two-entry input stage for at most two takes, each
+behind at most four sweep reads, one retry and one cycle without output room
+(section 8.5), plus the stage cycle, 15 cycles in all. Allocations take
+cycles from the stage too, at most one per pick, which stretches those
+cycles by (L + 1) / L, where L is the selection latency of section 7 (three
+cycles at 16 nodes, five at 256). A retry is in flight for three cycles, and
+the output FIFO and the table pipeline hold at most six beats (section 8.2).
+A notice waits behind the record in progress and the three records picked
+ahead of it, each at most 3 + 16 beats per link (sections 6.1 and 7).
+
+.. list-table:: Windows of the reference model
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Event at the ports
+     - Decisions on the same handle that may follow it in the table
+     - Outcome of each order
+   * - Forced accept leaves
+     - Accepted at most S + 3 + 6 + h cycles before, where
+       S = ceil((15 + h)(L + 1) / L)
+     - Decision first: checked against the entry. Retry first: duplicate
+   * - Notice leaves
+     - Accepted at most S + 5 + 4 (3 + 16 x links) + r cycles before
+     - Decision first: checked against the entry. Retry first: checked
+       against the reassigned entry, stale for an answer of the old
+       generation
+   * - Record carrying the handle starts
+     - Accepted at or after the first beat of the third record before it
+     - Allocation second: unknown for a fresh handle, duplicate otherwise.
+       Allocation first: checked against the new entry, stale
+
+In the table, h counts the cycles since the decision was accepted in which the
+decision output held a presented beat, and r the cycles in which the record
+stream held one. When the two orders give the same result, nothing is left
+open. Otherwise the decision's discard is taken out of the counts and left
+open between the two codes. It is settled by its error-log entry when a test
+pops the log, because the entry may carry either code and its code fixes the
+outcome. Discards still open when a test compares the block counters are
+settled from ``DEC_UNKNOWN``, ``DEC_STALE``, ``DEC_DUPLICATE`` and
+``DEC_WRONG_NODE``. The model requires that each open discard take one of its
+two codes and that the four counters then equal its counts exactly, and
+every later prediction uses the codes so chosen. A decision that the model
+forwarded within the window of a later forced accept or notice of its entry
+must have been checked after the retry, because in the other order the
+retry finds the entry free. The model then withdraws the forwarded beat, which
+must not have left yet, and restores the entry. A discard that the other
+order would have forwarded is not modelled. Its word would have to name the
+next generation and the new node of a reassignment, or a record not yet
+presented, and no node model sends one. A copy of the model whose counters
+were offset by one stale discard failed ``top_decision_flood`` at seed 3 with
+no order of its 25 open discards fitting the counters.
+
+``top_decision_flood`` and its seeded rows ``top_decision_flood_s2`` to
+``top_decision_flood_s4`` (seeds 3, 7 and 28) run on the reduced build. The
+test has no full-size row. With a model that judged every decision in the
+order the ports show, seeds 3, 6 and 28 of seeds 1 to 40 failed on the
+present RTL with ``DEC_UNKNOWN`` one below the model and ``DEC_STALE`` one
+above it, a fresh handle named by a flood word between its allocation and
+the first beat of its record, while seed 46 passed. With the windows above,
+seeds 1 to 46 all pass (``scripts/run_tests --seed``, the
+runner of ``make test``). Each run left 1 to 84 discards open, and only seed 46
+left one open against a retry. Seed 46 also passes in Verilator
+(``make test T=top_decision_flood SIM=verilator``).
 
 10 RAM wrappers
 ===============

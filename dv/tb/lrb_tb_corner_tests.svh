@@ -726,7 +726,8 @@ endtask
 
 function automatic bit is_corner_test(string name);
   return name inside {"top_seq_backward", "top_seq_behind_last", "top_idle_gap", "top_vote_skew", "top_pages_exhausted",
-                      "top_silent_link_pages", "top_decision_flood", "top_reassign_target"};
+                      "top_silent_link_pages", "top_decision_flood", "top_decision_flood_s2",
+                      "top_decision_flood_s3", "top_decision_flood_s4", "top_reassign_target"};
 endfunction
 
 task automatic run_corner_test(string name);
@@ -738,6 +739,9 @@ task automatic run_corner_test(string name);
     "top_pages_exhausted":   test_pages_exhausted();
     "top_silent_link_pages": test_silent_link_pages();
     "top_decision_flood":    test_decision_flood();
+    "top_decision_flood_s2": test_decision_flood();
+    "top_decision_flood_s3": test_decision_flood();
+    "top_decision_flood_s4": test_decision_flood();
     "top_reassign_target":   test_reassign_target();
     default:                 $fatal(1, "tb: no corner test named %s", name);
   endcase

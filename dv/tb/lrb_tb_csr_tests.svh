@@ -141,7 +141,8 @@ function automatic int find_entry(log_entry_t entry, longint at, bit nearest);
     log_expect_t want;
     longint distance;
     want = model.log.expected[i];
-    if (int'(want.code) != entry.code || want.link != entry.link || want.l1id != entry.l1id ||
+    if ((int'(want.code) != entry.code && int'(want.other_code) != entry.code) ||
+        want.link != entry.link || want.l1id != entry.l1id ||
         want.detail != entry.detail) begin
       continue;
     end
@@ -250,6 +251,7 @@ task automatic log_compare(string where, bit lossy = 1'b0, longint unsigned lost
     end
     want = model.log.expected[index];
     model.log.expected.delete(index);
+    if (want.choice != 0) model.settle_choice(want.choice, err_code_e'(popped[i].code), "the log");
     model.log.popped_code[popped[i].code[7:0]]++;
     log_checked++;
     tb_check(stamp_plausible(popped[i].code, longint'(want.cycle), at), $sformatf(

@@ -111,7 +111,9 @@ package lrb_tb_log_pkg;
   // ==========================================================================
 
   // Entry predicted by the model. An optional entry may be missing, because
-  // the model cannot tell on which side of a timeout its fragment fell.
+  // the model cannot tell on which side of a timeout its fragment fell. An
+  // entry with a choice may carry either code, and the one popped settles
+  // the outcome of that decision in the transaction model.
   typedef struct {
     longint unsigned   cycle;
     err_code_e         code;
@@ -119,6 +121,8 @@ package lrb_tb_log_pkg;
     logic [L1ID_W-1:0] l1id;
     logic [15:0]       detail;
     bit                optional;
+    int unsigned       choice;
+    err_code_e         other_code;
   } log_expect_t;
 
   // Entry popped through the registers
@@ -192,12 +196,14 @@ package lrb_tb_log_pkg;
     function void add(err_code_e code, int unsigned link, logic [L1ID_W-1:0] l1id,
                       logic [15:0] detail, longint unsigned now, bit optional = 1'b0);
       log_expect_t entry;
-      entry.cycle    = now;
-      entry.code     = code;
-      entry.link     = link;
-      entry.l1id     = l1id;
-      entry.detail   = detail;
-      entry.optional = optional;
+      entry.cycle      = now;
+      entry.code       = code;
+      entry.link       = link;
+      entry.l1id       = l1id;
+      entry.detail     = detail;
+      entry.optional   = optional;
+      entry.choice     = 0;
+      entry.other_code = code;
       expected.push_back(entry);
       predicted++;
     endfunction
@@ -304,6 +310,60 @@ package lrb_tb_log_pkg;
       add(code, 0, l1id, 16'(node), now);
     endfunction
 
+    // A discard whose code is open between two outcomes leaves the node
+    // counters until it is settled
+    function void node_event_undo(int unsigned node, int unsigned counter);
+      if (node < cfg.nodes && node_count[node][counter] > 0) node_count[node][counter]--;
+    endfunction
+
+    function int unsigned discard_counter(err_code_e code);
+      case (code)
+        ERR_DEC_UNKNOWN:   return NC_UNKNOWN;
+        ERR_DEC_STALE:     return NC_STALE;
+        ERR_DEC_DUPLICATE: return NC_DUPLICATE;
+        default:           return NC_WRONG_NODE;
+      endcase
+    endfunction
+
+    // Latest prediction of one discard, which is then open between two codes
+    function void open_choice(err_code_e code, int unsigned node, logic [L1ID_W-1:0] l1id,
+                              longint unsigned now, err_code_e other, int unsigned choice);
+      for (int i = expected.size() - 1; i >= 0; i--) begin
+        if (expected[i].code == code && expected[i].detail == 16'(node) &&
+            expected[i].l1id == l1id && expected[i].cycle == now && expected[i].choice == 0) begin
+          expected[i].choice     = choice;
+          expected[i].other_code = other;
+          return;
+        end
+      end
+    endfunction
+
+    // A choice settled by the counters fixes the code still to be popped
+    function void close_choice(int unsigned choice, err_code_e code);
+      foreach (expected[i]) begin
+        if (expected[i].choice == choice) begin
+          expected[i].code       = code;
+          expected[i].other_code = code;
+          expected[i].choice     = 0;
+        end
+      end
+    endfunction
+
+    // A discard predicted with one code that the order seen later changed
+    function void recode(err_code_e code, int unsigned node, logic [L1ID_W-1:0] l1id,
+                         longint unsigned now, err_code_e fixed);
+      for (int i = expected.size() - 1; i >= 0; i--) begin
+        if (expected[i].code == code && expected[i].detail == 16'(node) &&
+            expected[i].l1id == l1id && expected[i].cycle == now) begin
+          expected[i].code       = fixed;
+          expected[i].other_code = fixed;
+          node_event_undo(node, discard_counter(code));
+          node_event(node, discard_counter(fixed));
+          return;
+        end
+      end
+    endfunction
+
     function void reassigned(int unsigned old_node, int unsigned new_node, logic [L1ID_W-1:0] l1id,
                              longint unsigned now);
       node_event(old_node, NC_REASSIGNED);
@@ -337,7 +397,8 @@ package lrb_tb_log_pkg;
     // Earliest prediction that the popped entry fits
     function int find(log_entry_t entry);
       foreach (expected[i]) begin
-        if (int'(expected[i].code) == entry.code && expected[i].link == entry.link &&
+        if ((int'(expected[i].code) == entry.code || int'(expected[i].other_code) == entry.code) &&
+            expected[i].link == entry.link &&
             expected[i].l1id == entry.l1id && expected[i].detail == entry.detail) begin
           return i;
         end

@@ -157,6 +157,24 @@ package lrb_tb_pkg;
   // nor the decisions moved for this long before and after it.
   localparam longint unsigned VIEW_SETTLE = 2048;
 
+  // The table can take a retry or an allocation ahead of a decision that
+  // the ports show first. A decision waits in the input stage for at most
+  // two takes, each behind at most four sweep reads, one retry and one cycle
+  // without output room, plus the stage cycle itself. A retry is in flight
+  // for three cycles, the output FIFO and the table pipeline hold at most six
+  // beats, and a notice waits behind the record in progress and the three
+  // picked ahead of it.
+  localparam longint unsigned RACE_STAGE = 15;
+  localparam longint unsigned RACE_PIPE = 3;
+  localparam longint unsigned RACE_FIFO = 6;
+  localparam longint unsigned RACE_RECORDS = 4;
+
+  // Decisions kept per handle for those windows
+  localparam longint unsigned SEEN_SPAN = 64'd1 << 20;
+
+  // Outcome of a decision that passes every check
+  localparam int DEC_FORWARD = 0;
+
   // ==========================================================================
   // Transactions
   // ==========================================================================
@@ -195,6 +213,31 @@ package lrb_tb_pkg;
     int unsigned        reassigns;
     bit                 late_reported;
   } dec_entry_t;
+
+  // Decision accepted on the port, kept while a retry or an allocation of
+  // its entry may still show up at the ports after it
+  typedef struct {
+    longint unsigned       cycle;
+    dec_word_t             word;
+    int                    outcome;
+    int unsigned           choice;
+    longint unsigned       held_at;
+    longint unsigned       blocked_at;
+    dec_entry_t            entry;
+    int unsigned           misses;
+    bit                    marked;
+    longint unsigned       mark;
+    logic [DEC_DATA_W-1:0] beat;
+  } dec_seen_t;
+
+  // Discard open between the outcomes of the two orders
+  typedef struct {
+    err_code_e         first;
+    err_code_e         second;
+    int unsigned       node;
+    logic [L1ID_W-1:0] l1id;
+    longint unsigned   cycle;
+  } dec_choice_t;
 
   // Reassignment notice or forced accept, as seen on the ports
   typedef struct {
@@ -432,6 +475,18 @@ package lrb_tb_pkg;
     rec_info_t records[$];
     bit allow_loss = 1'b0;
 
+    // Decisions that a retry or an allocation may have overtaken, and the
+    // discards left open between the outcomes of the two orders
+    dec_seen_t dec_seen[int unsigned][$];
+    dec_choice_t choices[int unsigned];
+    int unsigned next_choice = 1;
+    longint unsigned choices_made = 0;
+    longint unsigned choices_retry = 0;
+    longint unsigned choices_by_log = 0;
+    longint unsigned choices_by_counters = 0;
+    longint unsigned forwards_undone = 0;
+    longint unsigned dec_held = 0;
+
     // Node health and overdue events
     bit node_alive[MAX_NODES];
     int unsigned node_misses[MAX_NODES];
@@ -568,6 +623,7 @@ package lrb_tb_pkg;
       issued = 0;
       foreach (outstanding[n]) outstanding[n] = 0;
       dec_expect.delete();
+      dec_seen.delete();
       foreach (node_alive[n]) begin
         node_alive[n]  = 1'b1;
         node_misses[n] = 0;
@@ -1949,7 +2005,8 @@ package lrb_tb_pkg;
           reassigns: 0,
           late_reported: 1'b0
       };
-      blocked_at[h] = stream_blocked;
+      allocation_race(h, pick_floor, now);
+      blocked_at[h]  = stream_blocked;
       stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
       if (now - pick_floor < stamp_slack[h]) stamp_slack[h] = now - pick_floor;
       outstanding[node]++;
@@ -1963,29 +2020,28 @@ package lrb_tb_pkg;
     function void decision_in(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
       dec_word_t   word;
       dec_word_t   out;
+      dec_seen_t   seen;
       int unsigned h;
       word = dec_word_t'(raw);
       h = word.handle;
       block_count[BC_DEC_IN]++;
       last_dec_activity = now;
-      if (h >= issued) begin
-        block_count[BC_DEC_UNKNOWN]++;
-        log.decision_discarded(ERR_DEC_UNKNOWN, word.node, word.l1id, now);
-        note($sformatf("decision handle %0d: unknown", h));
-      end else if (!entries.exists(h) || !entries[h].valid) begin
-        block_count[BC_DEC_DUPLICATE]++;
-        log.decision_discarded(ERR_DEC_DUPLICATE, word.node, word.l1id, now);
-        note($sformatf("decision handle %0d: duplicate", h));
-      end else if (word.l1id != entries[h].l1id || word.gen != entries[h].gen ||
-                   word.epoch != entries[h].epoch) begin
-        block_count[BC_DEC_STALE]++;
-        log.decision_discarded(ERR_DEC_STALE, word.node, word.l1id, now);
-        note($sformatf("decision handle %0d: stale", h));
-      end else if (word.node != entries[h].node) begin
-        block_count[BC_DEC_WRONG_NODE]++;
-        log.decision_discarded(ERR_DEC_WRONG_NODE, word.node, word.l1id, now);
-        note($sformatf("decision handle %0d: wrong node", h));
+      seen.cycle        = now;
+      seen.word         = word;
+      seen.choice       = 0;
+      seen.held_at      = dec_held;
+      seen.blocked_at   = stream_blocked;
+      if (entries.exists(h)) seen.entry = entries[h];
+      seen.misses = 0;
+      seen.marked = left_mark.exists(h);
+      seen.mark = seen.marked ? left_mark[h] : 0;
+      seen.beat = '0;
+      seen.outcome =
+          judge_decision(word, h < issued, entries.exists(h) && entries[h].valid, seen.entry);
+      if (seen.outcome != DEC_FORWARD) begin
+        count_discard(err_code_e'(seen.outcome), word, now);
       end else begin
+        seen.misses = node_misses[entries[h].node];
         log.decision_forwarded(entries[h].node);
         out        = word;
         out.forced = 1'b0;
@@ -1993,6 +2049,7 @@ package lrb_tb_pkg;
         out.node   = entries[h].node;
         out.gen    = entries[h].gen;
         out.epoch  = entries[h].epoch;
+        seen.beat  = out;
         dec_expect.push_back(out);
         if (outstanding[entries[h].node] > 0) outstanding[entries[h].node]--;
         node_misses[entries[h].node] = 0;
@@ -2004,6 +2061,336 @@ package lrb_tb_pkg;
         block_count[BC_DEC_FORWARDED]++;
         note($sformatf("decision handle %0d forwarded", h));
       end
+
+      // Kept for the races with a retry or an allocation of the entry
+      if (h < cfg.handles) begin
+        while (dec_seen[h].size() > 0 && dec_seen[h][0].cycle + SEEN_SPAN < now) begin
+          void'(dec_seen[h].pop_front());
+        end
+        dec_seen[h].push_back(seen);
+      end
+    endfunction
+
+    // Checks of interface.rst 8.2 against one state of the entry
+    function int judge_decision(dec_word_t word, bit known, bit valid, dec_entry_t entry);
+      if (!known) return ERR_DEC_UNKNOWN;
+      if (!valid) return ERR_DEC_DUPLICATE;
+      if (word.l1id != entry.l1id || word.gen != entry.gen || word.epoch != entry.epoch) begin
+        return ERR_DEC_STALE;
+      end
+      if (word.node != entry.node) return ERR_DEC_WRONG_NODE;
+      return DEC_FORWARD;
+    endfunction
+
+    function int unsigned discard_index(err_code_e code);
+      case (code)
+        ERR_DEC_UNKNOWN:   return BC_DEC_UNKNOWN;
+        ERR_DEC_STALE:     return BC_DEC_STALE;
+        ERR_DEC_DUPLICATE: return BC_DEC_DUPLICATE;
+        default:           return BC_DEC_WRONG_NODE;
+      endcase
+    endfunction
+
+    function void count_discard(err_code_e code, dec_word_t word, longint unsigned now);
+      block_count[discard_index(code)]++;
+      log.decision_discarded(code, word.node, word.l1id, now);
+      note($sformatf("decision handle %0d: %s", word.handle, code.name()));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Decisions against retries and allocations, interface.rst 12
+    // ------------------------------------------------------------------------
+
+    function longint unsigned selection_latency();
+      return longint'(($clog2(cfg.nodes) + 1) / 2 + 1);
+    endfunction
+
+    // Cycles from a decision's acceptance to its check. Allocations take
+    // cycles from the stage too, at most one per pick.
+    function longint unsigned stage_window(dec_seen_t seen);
+      longint unsigned cycles;
+      longint unsigned latency;
+      cycles  = RACE_STAGE + (dec_held - seen.held_at);
+      latency = selection_latency();
+      return (cycles * (latency + 1) + latency - 1) / latency;
+    endfunction
+
+    // Longest time from a decision's acceptance to the forced accept or
+    // notice of a retry that the table took ahead of it
+    function longint unsigned retry_window(dec_seen_t seen, bit forced);
+      longint unsigned stage;
+      longint unsigned records;
+      stage = stage_window(seen);
+      if (forced) return stage + RACE_PIPE + RACE_FIFO + (dec_held - seen.held_at);
+      records = RACE_RECORDS * (3 + 16 * links);
+      return stage + RACE_PIPE + 2 + records + (stream_blocked - seen.blocked_at);
+    endfunction
+
+    // Takes a discard out of the counts until its code is settled
+    function void open_choice(int unsigned h, int index, err_code_e other);
+      dec_seen_t   seen;
+      err_code_e   first;
+      int unsigned id;
+      seen = dec_seen[h][index];
+      first = err_code_e'(seen.outcome);
+      id = next_choice++;
+      choices[id] = '{
+          first: first,
+          second: other,
+          node: seen.word.node,
+          l1id: seen.word.l1id,
+          cycle: seen.cycle
+      };
+      dec_seen[h][index].choice = id;
+      if (block_count[discard_index(first)] > 0) block_count[discard_index(first)]--;
+      log.node_event_undo(seen.word.node, log.discard_counter(first));
+      log.open_choice(first, seen.word.node, seen.word.l1id, seen.cycle, other, id);
+      choices_made++;
+      note($sformatf(
+           "decision handle %0d at %0d: %s or %s", h, seen.cycle, first.name(), other.name()));
+    endfunction
+
+    function void settle_choice(int unsigned id, err_code_e code, string by);
+      dec_choice_t choice;
+      if (!choices.exists(id)) return;
+      choice = choices[id];
+      check(code == choice.first || code == choice.second, $sformatf(
+            "decision for L1ID 0x%08h from node %0d accepted at %0d: %s by %s, %s or %s expected",
+            choice.l1id,
+            choice.node,
+            choice.cycle,
+            code.name(),
+            by,
+            choice.first.name(),
+            choice.second.name()
+            ));
+      block_count[discard_index(code)]++;
+      log.node_event(choice.node, log.discard_counter(code));
+      log.close_choice(id, code);
+      choices.delete(id);
+      if (by == "the log") choices_by_log++;
+      else choices_by_counters++;
+    endfunction
+
+    // A decision forwarded at its acceptance that a forced accept or notice
+    // of its entry shows to have come after the retry
+    function void undo_forward(int unsigned h, int index, err_code_e code);
+      dec_seen_t   seen;
+      int unsigned node;
+      int          found;
+      seen  = dec_seen[h][index];
+      node  = seen.entry.node;
+      found = -1;
+      foreach (dec_expect[i]) begin
+        if (dec_expect[i] === seen.beat) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "decision for handle %0d forwarded at %0d has left, and a retry of its entry follows",
+             h,
+             seen.cycle
+             ));
+        return;
+      end
+      dec_expect.delete(found);
+      entries[h] = seen.entry;
+      outstanding[node]++;
+      node_misses[node] = (seen.misses + node_misses[node] > 255) ? 255 :
+          seen.misses + node_misses[node];
+      if (seen.marked) begin
+        left_mark[h] = seen.mark;
+        if (left_queue > 0) left_queue--;
+      end
+      if (block_count[BC_DEC_FORWARDED] > 0) block_count[BC_DEC_FORWARDED]--;
+      log.node_event_undo(node, NC_FORWARDED);
+      count_discard(code, seen.word, seen.cycle);
+      dec_seen[h][index].outcome = code;
+      forwards_undone++;
+    endfunction
+
+    // A forced accept or notice for handle h has left. Decisions accepted
+    // within the window before it may have been checked after the retry.
+    function void retry_race(int unsigned h, bit forced, int unsigned new_node,
+                             longint unsigned now);
+      int first;
+      int forwarded;
+      dec_entry_t after;
+      if (!dec_seen.exists(h)) return;
+      first = -1;
+      forwarded = -1;
+      foreach (dec_seen[h][i]) begin
+        if (dec_seen[h][i].cycle >= now || dec_seen[h][i].cycle + retry_window(
+                dec_seen[h][i], forced
+            ) < now) begin
+          continue;
+        end
+        if (first < 0) first = i;
+        if (dec_seen[h][i].outcome == DEC_FORWARD) forwarded = i;
+      end
+      if (first < 0) return;
+
+      // A decision forwarded in the window came after the retry, and so did
+      // every decision behind it
+      if (forwarded >= 0 && !(entries.exists(h) && entries[h].valid)) begin
+        undo_forward(h, forwarded, forced ? ERR_DEC_DUPLICATE : ERR_DEC_STALE);
+      end else begin
+        forwarded = dec_seen[h].size();
+      end
+      if (!entries.exists(h) || !entries[h].valid) return;
+      after      = entries[h];
+      after.gen  = after.gen + 1'b1;
+      after.node = NODE_W'(new_node);
+      for (int i = forwarded + 1; i < dec_seen[h].size(); i++) begin
+        int later;
+        if (forced || dec_seen[h][i].cycle >= now || dec_seen[h][i].choice != 0) continue;
+        later = judge_decision(dec_seen[h][i].word, 1'b1, 1'b1, after);
+        if (later == DEC_FORWARD || later == dec_seen[h][i].outcome) continue;
+        block_count[discard_index(err_code_e'(dec_seen[h][i].outcome))]--;
+        block_count[discard_index(err_code_e'(later))]++;
+        log.recode(err_code_e'(dec_seen[h][i].outcome), dec_seen[h][i].word.node,
+                   dec_seen[h][i].word.l1id, dec_seen[h][i].cycle, err_code_e'(later));
+        dec_seen[h][i].outcome = later;
+      end
+
+      // Either order for the decisions ahead of it
+      for (int i = first; i < forwarded && i < dec_seen[h].size(); i++) begin
+        int other;
+        if (dec_seen[h][i].cycle + retry_window(dec_seen[h][i], forced) < now) continue;
+        if (dec_seen[h][i].choice != 0 || dec_seen[h][i].outcome == DEC_FORWARD ||
+            dec_seen[h][i].outcome == ERR_DEC_UNKNOWN) begin
+          continue;
+        end
+        other = forced ? int'(ERR_DEC_DUPLICATE) :
+            judge_decision(dec_seen[h][i].word, 1'b1, 1'b1, after);
+        if (other == DEC_FORWARD) begin
+          note($sformatf(
+               "decision handle %0d at %0d would be forwarded after the retry",
+               h,
+               dec_seen[h][i].cycle
+               ));
+          continue;
+        end
+        if (other != dec_seen[h][i].outcome) begin
+          open_choice(h, i, err_code_e'(other));
+          choices_retry++;
+        end
+      end
+    endfunction
+
+    // The record of handle h has left. Its entry was allocated after the pick,
+    // so decisions accepted since then may have met the new entry.
+    function void allocation_race(int unsigned h, longint unsigned pick_floor,
+                                  longint unsigned now);
+      if (!dec_seen.exists(h)) return;
+      foreach (dec_seen[h][i]) begin
+        int other;
+        if (dec_seen[h][i].cycle < pick_floor || dec_seen[h][i].cycle >= now) continue;
+        if (dec_seen[h][i].choice != 0 || !(dec_seen[h][i].outcome inside {ERR_DEC_UNKNOWN,
+                                                                            ERR_DEC_DUPLICATE})) begin
+          continue;
+        end
+        other = judge_decision(dec_seen[h][i].word, 1'b1, 1'b1, entries[h]);
+        if (other == DEC_FORWARD) begin
+          note($sformatf(
+               "decision handle %0d at %0d would be forwarded after the allocation",
+               h,
+               dec_seen[h][i].cycle
+               ));
+          continue;
+        end
+        if (other != dec_seen[h][i].outcome) open_choice(h, i, err_code_e'(other));
+      end
+    endfunction
+
+    // Open discards against the counters DEC_UNKNOWN, DEC_STALE,
+    // DEC_DUPLICATE and DEC_WRONG_NODE read from the block. Each open
+    // discard takes one of its two codes, and the counts must come out.
+    function void settle_by_counters(logic [31:0] read[4]);
+      err_code_e   codes     [4];
+      longint      extra     [4];
+      int unsigned pair_count[4] [4];
+      int unsigned to_first  [4] [4];
+      int unsigned ids       [$];
+      bit          solved;
+      codes = '{ERR_DEC_UNKNOWN, ERR_DEC_STALE, ERR_DEC_DUPLICATE, ERR_DEC_WRONG_NODE};
+      foreach (codes[c]) begin
+        extra[c] = longint'(read[c]) - longint'(32'(block_count[discard_index(codes[c])]));
+      end
+      foreach (pair_count[a, b]) begin
+        pair_count[a][b] = 0;
+        to_first[a][b]   = 0;
+      end
+      foreach (choices[id]) begin
+        pair_count[code_slot(choices[id].first)][code_slot(choices[id].second)]++;
+        ids.push_back(id);
+      end
+      solved = split_pairs(0, pair_count, extra, to_first);
+      if (!solved) begin
+        fail($sformatf(
+             "discard counters %0d unknown, %0d stale, %0d duplicate, %0d wrong node (%0d, %0d, %0d, %0d above the model) fit no order of the %0d open decisions",
+             read[0],
+             read[1],
+             read[2],
+             read[3],
+             extra[0],
+             extra[1],
+             extra[2],
+             extra[3],
+             ids.size()
+             ));
+        foreach (ids[i]) begin
+          $display("model:   open decision for L1ID 0x%08h from node %0d at %0d: %s or %s",
+                   choices[ids[i]].l1id, choices[ids[i]].node, choices[ids[i]].cycle,
+                   choices[ids[i]].first.name(), choices[ids[i]].second.name());
+        end
+      end
+      foreach (ids[i]) begin
+        dec_choice_t choice;
+        int a;
+        int b;
+        choice = choices[ids[i]];
+        a = code_slot(choice.first);
+        b = code_slot(choice.second);
+        if (!solved || to_first[a][b] > 0) begin
+          if (solved) to_first[a][b]--;
+          settle_choice(ids[i], choice.first, "the counters");
+        end else begin
+          settle_choice(ids[i], choice.second, "the counters");
+        end
+      end
+    endfunction
+
+    function int code_slot(err_code_e code);
+      case (code)
+        ERR_DEC_UNKNOWN:   return 0;
+        ERR_DEC_STALE:     return 1;
+        ERR_DEC_DUPLICATE: return 2;
+        default:           return 3;
+      endcase
+    endfunction
+
+    // Splits the open discards of each pair of codes, in pair order
+    function bit split_pairs(int pair, int unsigned pair_count[4][4], longint extra[4],
+                             ref int unsigned to_first[4][4]);
+      int a;
+      int b;
+      if (pair == 16) return extra[0] == 0 && extra[1] == 0 && extra[2] == 0 && extra[3] == 0;
+      a = pair / 4;
+      b = pair % 4;
+      if (pair_count[a][b] == 0) return split_pairs(pair + 1, pair_count, extra, to_first);
+      for (int n = 0; n <= int'(pair_count[a][b]); n++) begin
+        longint rest[4];
+        rest = extra;
+        rest[a] -= n;
+        rest[b] -= int'(pair_count[a][b]) - n;
+        if (rest[a] < 0 || rest[b] < 0) continue;
+        to_first[a][b] = n;
+        if (split_pairs(pair + 1, pair_count, rest, to_first)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void decision_out(logic [DEC_DATA_W-1:0] raw, longint unsigned now);
@@ -2222,6 +2609,7 @@ package lrb_tb_pkg;
       new_node = beats[0].dest;
       block_count[BC_NOTICES]++;
       block_count[BC_DEC_REASSIGNED]++;
+      retry_race(h, 1'b0, new_node, now);
       check(beats.size() == 1 && beats[0].last && beats[0].keep == '1, $sformatf(
             "notice for L1ID 0x%08h: %0d beats, TKEEP 0x%04h", hdr.l1id, beats.size(), beats[0].keep
             ));
@@ -2306,6 +2694,7 @@ package lrb_tb_pkg;
       overdue_info_t info;
       h = word.handle;
       block_count[BC_DEC_FORCED]++;
+      retry_race(h, 1'b1, 0, now);
       if (!overdue_entry(h, "forced accept", now)) return;
       node = entries[h].node;
       want = '0;

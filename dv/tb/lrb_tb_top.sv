@@ -512,6 +512,7 @@ module lrb_tb_top;
       model.decision_out(dec_out_tdata, cycle);
     end else if (dec_out_tvalid === 1'b1) begin
       model.view_activity(cycle);
+      model.dec_held++;
     end
     dec_prev_valid = dec_out_tvalid === 1'b1;
     dec_prev_ready = dec_out_tready === 1'b1;
@@ -944,6 +945,15 @@ module lrb_tb_top;
         tb_check(value >= want && value - want <= slack, text);
       end
     end
+    // Open discards first, so that every counter after them is exact
+    if (model.choices.size() > 0) begin
+      logic [31:0] discards[4];
+      apb_read(REG_BLOCK_CNT + 16'(4 * BC_DEC_UNKNOWN), discards[0]);
+      apb_read(REG_BLOCK_CNT + 16'(4 * BC_DEC_STALE), discards[1]);
+      apb_read(REG_BLOCK_CNT + 16'(4 * BC_DEC_DUPLICATE), discards[2]);
+      apb_read(REG_BLOCK_CNT + 16'(4 * BC_DEC_WRONG_NODE), discards[3]);
+      model.settle_by_counters(discards);
+    end
     for (int c = 0; c < BLOCK_COUNTERS; c++) begin
       logic [15:0] addr;
       addr = REG_BLOCK_CNT + 16'(4 * c);
@@ -979,6 +989,10 @@ module lrb_tb_top;
     $display("tb: %0d cycles, %0d records (%0d beats, %0d stalled cycles), %0d decisions in",
              cycle, model.emitted, rec_beats, rec_stalls, model.block_count[BC_DEC_IN]);
     $display("tb: longest APB wait %0d cycles, %0d flushes", apb_wait_max, flushes);
+    $display(
+        "tb: %0d discards open between two orders (%0d against a retry), %0d settled by the log, %0d by the counters, %0d forwards undone",
+        model.choices_made, model.choices_retry, model.choices_by_log, model.choices_by_counters,
+        model.forwards_undone);
     $display(
         "tb: %0d retry outcomes judged, %0d not judged, %0d records to nodes dead since their pick",
         model.views_judged, model.views_dropped, model.late_dead_records);
