@@ -14,7 +14,8 @@ candidate per link, and rows 37 to 40 from the review of the registered
 commit path between the page store and the link receivers, both made before
 their RTL. Rows 41 to 49 come from the review of the decision sweep that marks
 overdue entries and leaves their actions to a queue, made on its
-specification. Each
+specification. Rows 50 to 54 come from the review of the dispatcher's node
+scan (sixteen nodes a cycle), made on its specification before its RTL. Each
 fault that was shown is listed in the table below with its failing case,
 its severity, the fix or the reason for none, and the test or run that
 covers it. Tests marked "not built yet" do not exist yet. The status column
@@ -651,3 +652,73 @@ gives the result of the make target named in it, on the design as it stands.
      - ``decide_sweep_overdue_max`` (age 4,094 then 4,095 over the full
        table, and entries overdue across the wrap of the clock)
      - passes (``make test``)
+   * - 50
+     - Reassign mode, one overdue entry at the head of the queue, records of
+       one link waiting back to back. A record is picked in cycle t. The
+       next choice is offered at t + 22, but records wait while the head is
+       live, so the retry takes it and moves the entry at about t + 24. The
+       move discards the passes, and the next record is picked at about
+       t + 46, against the bound of section 7.3 of at most G + R + 1 = 22
+       cycles after the previous pick. With 32 live entries queued, records
+       wait about 700 cycles.
+     - low
+     - Section 7.3 states the bound after the later of the previous pick and
+       the last reassignment, and lists a live queue head in reassign mode
+       among its conditions.
+     - none, a specification wording. ``top_dispatch_short`` checks the
+       bound without reassignments
+     - open
+   * - 51
+     - Section 8.3 gives the pass bound of 15,058 cycles for allocations at
+       most once every six cycles (section 7), a figure that section 7 no
+       longer gives. Picks now come at most once every 22 cycles, which
+       gives about 13,140 cycles.
+     - low
+     - The pass-time table cites G + R + 1 of section 7.2, or keeps 15,058
+       cycles as a bound that holds for any pick spacing of six cycles or
+       more.
+     - none, a specification wording
+     - open
+   * - 52
+     - Software revives node 9, which is idle and the only node of load 0,
+       in cycle w, and a record granted at w + 3 goes to node 12. Section
+       7.5 says when a weight, enable or credit change reaches the scan,
+       but not a revival, so the outcome cannot be judged.
+     - low
+     - Section 7.5 states that a revival, like a death, takes effect at the
+       node's next read by the scan, and a death also at the grant.
+     - reference model (a revival is taken as read by the scan from the
+       cycle of the write); no test revives a node under traffic
+     - open
+   * - 53
+     - Sixteen links deliver empty fragments together (41 cycles from the
+       last end word to the first beat, ``top_latency_all_links`` on the
+       design before the scan), record stream idle, reassign mode. A retry
+       moves an overdue entry just before the record is granted. Records
+       wait while the reassignment is pending, and the move discards the
+       passes, so the grant comes at least 22 cycles later and the first
+       beat about 63 cycles after the end word, against 48 in section 6.6.
+       The one-beat notice is the only other traffic on the stream.
+     - low
+     - Section 6.6 adds the condition that no reassignment is pending or
+       moved within G + R + 1 cycles before the grant. The requirement
+       counts the notice as output traffic.
+     - none, a specification wording. ``top_dispatch_short`` checks 6.6
+       for records whose end word finds the stream idle, without
+       reassignments
+     - open
+   * - 54
+     - Reassign mode, every node dead or at its credit limit (as in
+       ``top_sweep_all_overdue``, every node silent). A pass then finds no
+       eligible node. Section 7.4 makes the candidates fresh only in a cycle
+       in which a choice is offered, and section 7.2 does not say whether a
+       pass without an eligible node offers a choice. Read as not offered,
+       the candidates are never fresh, no retry acts, and the overdue
+       entries are never forced, which breaks one decision per dispatched
+       record.
+     - medium
+     - Sections 7.2 and 7.4 state that a pass with no eligible node offers
+       an empty choice, whose candidates are fresh, so a retry forces its
+       entry.
+     - ``top_sweep_all_overdue``, ``decide_sweep_all_overdue``
+     - open
