@@ -157,6 +157,12 @@ package lrb_tb_pkg;
   // nor the decisions moved for this long before and after it.
   localparam longint unsigned VIEW_SETTLE = 2048;
 
+  // A NODE_CFG or NODE_REVIVE write is seen by the node scan from the cycle
+  // of the write or the next one
+  localparam longint unsigned CHOICE_CFG_SETTLE = 2;
+  localparam longint unsigned CHOICE_KEEP = 4 * VIEW_SETTLE;
+  localparam longint unsigned CHOICE_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
   // ==========================================================================
   // Transactions
   // ==========================================================================
@@ -214,6 +220,31 @@ package lrb_tb_pkg;
     bit              ok;
     string           text;
   } view_check_t;
+
+  // Node state before a change whose cycle the ports give only as a range:
+  // the new state may be seen from `early` on, the old one up to `late`.
+  // Picks are added to every kept state, because a pick always sees the
+  // picks before it.
+  typedef struct {
+    longint unsigned early;
+    longint unsigned late;
+    int unsigned     out;
+    logic [31:0]     node_cfg;
+    bit              alive;
+    longint unsigned id;
+  } node_change_t;
+
+  typedef struct {
+    int unsigned     node;
+    longint unsigned id;
+  } change_ref_t;
+
+  // Record's node judged once no notice can still add a charge before it
+  typedef struct {
+    longint unsigned cycle;
+    bit              ok;
+    string           text;
+  } choice_check_t;
 
   // Record selected for a monitor copy
   typedef enum int {
@@ -453,6 +484,15 @@ package lrb_tb_pkg;
     longint unsigned views_judged = 0;
     longint unsigned views_dropped = 0;
 
+    // Node states that a record's pick may have seen
+    node_change_t node_hist[MAX_NODES][$];
+    change_ref_t dec_changes[$];
+    longint unsigned change_ids = 0;
+    choice_check_t choice_pending[$];
+    longint unsigned choices_judged = 0;
+    longint unsigned choices_dropped = 0;
+    bit choice_off = 1'b0;
+
     // Cycles in which the record or request stream was stalled. The sweep
     // waits for notice room meanwhile, so they extend the overdue bound.
     longint unsigned stream_blocked = 0;
@@ -582,6 +622,10 @@ package lrb_tb_pkg;
       recent_placed_at.delete();
       views_dropped += view_pending.size();
       view_pending.delete();
+      foreach (node_hist[n]) node_hist[n].delete();
+      dec_changes.delete();
+      choices_dropped += choice_pending.size();
+      choice_pending.delete();
       mon_count = 0;
       mon_written_hi = 0;
       mon_written_lo = 0;
@@ -778,18 +822,20 @@ package lrb_tb_pkg;
       end
       mask = rw_mask(addr);
       if (addr == REG_NODE_REVIVE && strb[0] && wdata[7:0] < cfg.nodes) begin
+        void'(node_change(wdata[7:0], now - 1, now + CHOICE_CFG_SETTLE));
         node_alive[wdata[7:0]]  = 1'b1;
         node_misses[wdata[7:0]] = 0;
         note($sformatf("node %0d revived at %0d", wdata[7:0], now));
       end
       if (mask == 0) return;
-      if (is_node_reg(addr, REG_NODE_CFG)) begin
-        node_cfg_written[(addr-REG_NODE_CFG)/4] = now;
-        last_dec_activity = now;
-      end
       bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       value = (reg_value(addr) & ~bytes) | (wdata & bytes);
       value &= mask;
+      if (is_node_reg(addr, REG_NODE_CFG)) begin
+        node_cfg_written[(addr-REG_NODE_CFG)/4] = now;
+        last_dec_activity = now;
+        void'(node_change((addr - REG_NODE_CFG) / 4, now - 1, now + CHOICE_CFG_SETTLE));
+      end
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
       if (addr == REG_LINK_EN) follow_link_en(now);
       if (addr == REG_MON_PRESCALE) mon_count = 0;
@@ -1423,6 +1469,7 @@ package lrb_tb_pkg;
         if (blocked_hist.size() > 512) void'(blocked_hist.pop_front());
       end
       view_commit(now, 1'b0);
+      choice_commit(now, 1'b0);
       for (int k = 0; k < links; k++) begin
         if (hold_kind[k] == HOLD_AHEAD) begin
           logic [L1ID_W-1:0] x;
@@ -1929,6 +1976,7 @@ package lrb_tb_pkg;
               ));
       end
       check_target(node, $sformatf("record 0x%08h", l1id), pick_floor);
+      judge_choice(node, pick_floor, l1id, now);
       check(h < cfg.handles, $sformatf("record 0x%08h handle %0d beyond the table", l1id, h));
       if (entries.exists(h) && entries[h].valid) begin
         fail($sformatf(
@@ -1952,7 +2000,7 @@ package lrb_tb_pkg;
       blocked_at[h] = stream_blocked;
       stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
       if (now - pick_floor < stamp_slack[h]) stamp_slack[h] = now - pick_floor;
-      outstanding[node]++;
+      node_charge(node);
       last_dec_activity = now;
       log.dispatched(node);
     endfunction
@@ -1991,6 +2039,8 @@ package lrb_tb_pkg;
         out.gen    = entries[h].gen;
         out.epoch  = entries[h].epoch;
         dec_expect.push_back(out);
+        dec_changes.push_back('{node: entries[h].node,
+                              id: node_change(entries[h].node, now, CHOICE_NEVER)});
         if (outstanding[entries[h].node] > 0) outstanding[entries[h].node]--;
         node_misses[entries[h].node] = 0;
         if (left_mark.exists(h)) begin
@@ -2017,6 +2067,10 @@ package lrb_tb_pkg;
       check(raw === dec_expect[0], $sformatf(
             "decision out 0x%016h, expected 0x%016h", raw, dec_expect[0]));
       void'(dec_expect.pop_front());
+      if (dec_changes.size() > 0) begin
+        change_seen(dec_changes[0], now);
+        void'(dec_changes.pop_front());
+      end
     endfunction
 
     function int unsigned entries_in_use();
@@ -2121,6 +2175,177 @@ package lrb_tb_pkg;
         if (best < 0 || node_load(n) < node_load(best)) best = n;
       end
       return best;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Node choice of a record, interface.rst 7
+    // ------------------------------------------------------------------------
+
+    // Keeps the node's state from before a change made between early and late
+    function longint unsigned node_change(int unsigned n, longint unsigned early,
+                                          longint unsigned late);
+      node_change_t change;
+      if (n >= cfg.nodes) return 0;
+      change_ids++;
+      change.early    = early;
+      change.late     = late;
+      change.out      = outstanding[n];
+      change.node_cfg = reg_value(REG_NODE_CFG + 16'(4 * n));
+      change.alive    = node_alive[n];
+      change.id       = change_ids;
+      node_hist[n].push_back(change);
+      return change.id;
+    endfunction
+
+    // A pick or a move to the node, which every later pick sees
+    function void node_charge(int unsigned n);
+      foreach (node_hist[n][i]) node_hist[n][i].out++;
+      outstanding[n]++;
+    endfunction
+
+    function void change_seen(change_ref_t change, longint unsigned now);
+      foreach (node_hist[change.node][i]) begin
+        if (node_hist[change.node][i].id == change.id) node_hist[change.node][i].late = now;
+      end
+    endfunction
+
+    function void prune_changes(int unsigned n, longint unsigned now);
+      while (node_hist[n].size() > 0 && node_hist[n][0].late != CHOICE_NEVER &&
+             node_hist[n][0].late + CHOICE_KEEP < now) begin
+        void'(node_hist[n].pop_front());
+      end
+    endfunction
+
+    function bit state_eligible(int unsigned out, logic [31:0] node_cfg, bit alive);
+      return node_cfg[16] && alive && out < node_cfg[7:0];
+    endfunction
+
+    function longint unsigned state_load(int unsigned out, logic [31:0] node_cfg);
+      int unsigned weight;
+      weight = (node_cfg[11:8] == 0) ? 1 : node_cfg[11:8];
+      return longint'(out) * longint'(4096 / weight);
+    endfunction
+
+    // States of the node that a view taken in [lo, hi] may hold: the lowest
+    // load of an eligible one (eligible clear if none) and the highest
+    // load, CHOICE_NEVER if one of them is not eligible
+    function void view_range(int unsigned n, longint unsigned lo, longint unsigned hi,
+                             output bit eligible, output longint unsigned low,
+                             output longint unsigned high);
+      int unsigned count;
+      eligible = 1'b0;
+      low = CHOICE_NEVER;
+      high = 0;
+      count = node_hist[n].size();
+      for (int k = 0; k <= count; k++) begin
+        longint unsigned from;
+        longint unsigned upto;
+        int unsigned out;
+        logic [31:0] node_cfg;
+        bit alive;
+        longint unsigned load;
+        from = (k == 0) ? 0 : node_hist[n][k-1].early;
+        upto = (k == count) ? CHOICE_NEVER : node_hist[n][k].late;
+        if (from > hi || upto < lo) continue;
+        if (k == count) begin
+          out = outstanding[n];
+          node_cfg = reg_value(REG_NODE_CFG + 16'(4 * n));
+          alive = node_alive[n];
+        end else begin
+          out = node_hist[n][k].out;
+          node_cfg = node_hist[n][k].node_cfg;
+          alive = node_hist[n][k].alive;
+        end
+        load = state_load(out, node_cfg);
+        if (!state_eligible(out, node_cfg, alive)) begin
+          high = CHOICE_NEVER;
+          continue;
+        end
+        eligible = 1'b1;
+        if (load < low) low = load;
+        if (load > high) high = load;
+      end
+    endfunction
+
+    // Node scan: nodes per group, groups per pass and cycles from the last
+    // group of a pass to its choice
+    function int unsigned scan_width();
+      int unsigned width;
+      width = 1;
+      while (width < cfg.nodes && width < 16) width *= 2;
+      return width;
+    endfunction
+
+    function int unsigned scan_groups();
+      return (cfg.nodes + scan_width() - 1) / scan_width();
+    endfunction
+
+    function int unsigned scan_delay();
+      return ($clog2(scan_width()) + 1) / 2 + 3;
+    endfunction
+
+    // A record's node must be eligible and of lowest load, ties to the lower
+    // number, among the nodes as the scan read them. The grant lies between
+    // the first beat of the third record before and the record's own first
+    // beat, and the choice it takes was read from R to R + 2G - 2 cycles
+    // before the grant. Each node is read in its own cycle of that window,
+    // so a node is passed over only if it was never better.
+    function void judge_choice(int unsigned node, longint unsigned pick_floor,
+                               logic [L1ID_W-1:0] l1id, longint unsigned now);
+      bit eligible;
+      longint unsigned low;
+      longint unsigned high;
+      longint unsigned lo;
+      longint unsigned hi;
+      longint unsigned oldest;
+      bit ok;
+      string text;
+      if (choice_off || node >= cfg.nodes) return;
+      oldest = scan_delay() + 2 * scan_groups() - 2;
+      lo = (pick_floor > oldest) ? pick_floor - oldest : 0;
+      hi = (now > scan_delay()) ? now - scan_delay() : 0;
+      for (int n = 0; n < cfg.nodes; n++) prune_changes(n, now);
+      view_range(node, lo, hi, eligible, low, high);
+      ok = eligible;
+      text = $sformatf("record 0x%08h to node %0d, never read eligible from %0d to %0d", l1id, node,
+                       lo, hi);
+      for (int m = 0; m < cfg.nodes && ok; m++) begin
+        bit other_eligible;
+        longint unsigned other_low;
+        longint unsigned other_high;
+        if (m == node) continue;
+        view_range(m, lo, hi, other_eligible, other_low, other_high);
+        if (other_high < low || (other_high == low && m < node)) begin
+          ok = 1'b0;
+          text = $sformatf(
+              "record 0x%08h to node %0d (load %0d at best), node %0d eligible at load %0d at most from %0d to %0d",
+              l1id,
+              node,
+              low,
+              m,
+              other_high,
+              lo,
+              hi
+          );
+        end
+      end
+      choice_pending.push_back('{cycle: now, ok: ok, text: text});
+    endfunction
+
+    // A notice or forced accept may carry a charge or a return from before
+    // the picks still waiting, so those are not judged
+    function void choice_drop();
+      choices_dropped += choice_pending.size();
+      choice_pending.delete();
+    endfunction
+
+    function void choice_commit(longint unsigned now, bit final_pass);
+      while (choice_pending.size() > 0 &&
+             (final_pass || now > choice_pending[0].cycle + VIEW_SETTLE)) begin
+        choices_judged++;
+        check(choice_pending[0].ok, choice_pending[0].text);
+        void'(choice_pending.pop_front());
+      end
     endfunction
 
     function void stream_stalled(longint unsigned now);
@@ -2268,8 +2493,10 @@ package lrb_tb_pkg;
                  ), now);
       last_notice = now;
       view_drop(1'b1, now);
+      choice_drop();
+      void'(node_change(old_node, (now > VIEW_SETTLE) ? now - VIEW_SETTLE : 0, now));
       if (outstanding[old_node] > 0) outstanding[old_node]--;
-      outstanding[new_node]++;
+      node_charge(new_node);
       log.reassigned(old_node, new_node, entries[h].l1id, now);
       node_missed(old_node, now);
       entries[h].node = NODE_W'(new_node);
@@ -2328,6 +2555,8 @@ package lrb_tb_pkg;
       end
       last_forced = now;
       view_drop(1'b0, now);
+      choice_drop();
+      void'(node_change(node, (now > VIEW_SETTLE) ? now - VIEW_SETTLE : 0, now));
       if (outstanding[node] > 0) outstanding[node]--;
       log.forced(node, entries[h].l1id, now);
       node_missed(node, now);
@@ -2574,6 +2803,7 @@ package lrb_tb_pkg;
       end
       check(!holds_any(), "fragments still held at the end");
       view_commit(0, 1'b1);
+      choice_commit(0, 1'b1);
       mon_resolve(1'b1);
       if (!allow_loss) begin
         check(dec_expect.size() == 0, $sformatf(

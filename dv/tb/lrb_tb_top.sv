@@ -982,6 +982,8 @@ module lrb_tb_top;
     $display(
         "tb: %0d retry outcomes judged, %0d not judged, %0d records to nodes dead since their pick",
         model.views_judged, model.views_dropped, model.late_dead_records);
+    $display("tb: %0d record nodes judged, %0d not judged", model.choices_judged,
+             model.choices_dropped);
     if (model.errors == 0) begin
       $display("LRB-TEST PASS %s checks=%0d", name, model.checks);
     end else begin
@@ -1007,6 +1009,7 @@ module lrb_tb_top;
 `endif
   `include "lrb_tb_fwd_tests.svh"
   `include "lrb_tb_regbound_tests.svh"
+  `include "lrb_tb_dispatch_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1032,6 +1035,7 @@ module lrb_tb_top;
     else run_test(test_name);
 `else
     if (is_sweep_test(test_name)) run_sweep_test(test_name);
+    else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
