@@ -1,0 +1,340 @@
+// ============================================================================
+// lrb_tb_dispatch_tests.svh
+// Node scan under back-to-back shortest records
+// ============================================================================
+
+// ============================================================================
+// Record timing at the ports
+// ============================================================================
+
+typedef struct {
+  logic [L1ID_W-1:0] l1id;
+  longint unsigned   end_word;
+  longint unsigned   first;
+  longint unsigned   prev_first;
+  longint unsigned   prev_last;
+  int unsigned       phase;
+} dispatch_timing_t;
+
+bit dispatch_watch = 1'b0;
+int unsigned dispatch_phase = 0;
+int unsigned dispatch_word = 0;
+logic [L1ID_W-1:0] dispatch_frag_l1id = '0;
+longint unsigned dispatch_end_at[logic [L1ID_W-1:0]];
+bit dispatch_in_packet = 1'b0;
+longint unsigned dispatch_first_beat = 0;
+longint unsigned dispatch_last_beat = 0;
+dispatch_timing_t dispatch_log[$];
+
+// Link 0 carries every event, so its end word is the last one of the event
+always @(posedge clk) begin
+  if (dispatch_watch && rst_n === 1'b1) begin
+    if (link_valid[0] === 1'b1) begin
+      if (link_ctrl[0] === 1'b1 && link_data[0] == model.reg_value(REG_START_WORD)) begin
+        dispatch_word = 0;
+      end else if (link_ctrl[0] === 1'b1 && link_data[0] == model.reg_value(REG_END_WORD)) begin
+        dispatch_end_at[dispatch_frag_l1id] = cycle;
+      end else begin
+        if (dispatch_word == 4) dispatch_frag_l1id = link_data[0];
+        dispatch_word++;
+      end
+    end
+
+    if (rec_tvalid === 1'b1 && rec_tready === 1'b1) begin
+      rec_hdr0_t head;
+      head = rec_hdr0_t'(rec_tdata);
+      if (!dispatch_in_packet && head.kind == KIND_RECORD) begin
+        dispatch_timing_t timing;
+        timing.l1id = head.l1id;
+        timing.end_word = dispatch_end_at.exists(head.l1id) ? dispatch_end_at[head.l1id] : 0;
+        timing.first = cycle;
+        timing.prev_first = dispatch_first_beat;
+        timing.prev_last = dispatch_last_beat;
+        timing.phase = dispatch_phase;
+        dispatch_log.push_back(timing);
+        dispatch_first_beat = cycle;
+      end
+      dispatch_in_packet = !rec_tlast;
+      if (rec_tlast) dispatch_last_beat = cycle;
+    end
+  end
+end
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+// Pick spacing of records that wait back to back: G + R + 1 cycles
+function automatic int unsigned scan_pick_spacing();
+  return model.scan_groups() + model.scan_delay() + 1;
+endfunction
+
+// Latest read of a node after a change: the next pass over its group ends
+// within 2G - 1 cycles and offers its choice R cycles later
+function automatic int unsigned scan_seen_within();
+  return 2 * model.scan_groups() - 1 + model.scan_delay();
+endfunction
+
+function automatic void send_short_event(logic [L1ID_W-1:0] l1id);
+  send_event(l1id, fixed_opts(0, 0, 1), LINKS'(1));
+endfunction
+
+task automatic disable_all_nodes();
+  for (int n = 0; n < NODES; n++) begin
+    if (model.reg_value(REG_NODE_CFG + 16'(4 * n)) != 32'h0)
+      apb_write(REG_NODE_CFG + 16'(4 * n), 0);
+  end
+endtask
+
+task automatic wait_emitted(longint unsigned count, longint unsigned limit);
+  wait_records(count, limit);
+  repeat (64) @(posedge clk);
+endtask
+
+// ============================================================================
+// top_dispatch_short
+// ============================================================================
+
+// Events of one empty fragment on link 0 arrive every 13 cycles, faster than
+// the scan can pick, so records wait for their nodes back to back. Every
+// record is checked by the model, and each one's wait is measured from the
+// later of its event's end word plus the isolated latency and the previous
+// record's first beat.
+task automatic test_dispatch_short();
+  logic [L1ID_W-1:0] l1id;
+  int unsigned spread[$];
+  int unsigned base;
+  int unsigned base_max;
+  int unsigned spacing;
+  int unsigned events_burst;
+  longint unsigned count;
+  longint unsigned enable_at;
+  longint unsigned wait_longest;
+  logic [L1ID_W-1:0] wait_l1id;
+  longint unsigned churn_longest;
+  longint unsigned latency_checked;
+  longint unsigned waited;
+  longint unsigned backlogged;
+  bit churn_active;
+
+  events_burst = 1500;
+  void'($value$plusargs("events=%d", events_burst));
+  spacing = scan_pick_spacing();
+  $display("tb: scan of %0d nodes, %0d per group, %0d groups, choice %0d cycles after the pass",
+           NODES, model.scan_width(), model.scan_groups(), model.scan_delay());
+  reset_block();
+  set_links(LINKS'(1));
+  u_rec_sink.ready_pct = 100;
+  u_dec_sink.ready_pct = 100;
+  u_farm.latency_dist = LAT_EXP;
+  u_farm.latency_mean = 1500;
+  l1id = 32'h0D00_0000;
+
+  // Twenty-four nodes spread over the groups, weights drawn
+  while (spread.size() < 24) begin
+    int unsigned n;
+    n = $urandom_range(NODES - 1);
+    if (!(n inside {spread})) spread.push_back(n);
+  end
+  foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
+  dispatch_watch = 1'b1;
+
+  // Isolated events: the latency without a wait
+  dispatch_phase = 1;
+  for (int i = 0; i < 8; i++) begin
+    send_short_event(l1id++);
+    wait_emitted(model.emitted + 1, 5000);
+    repeat ($urandom_range(600, 400)) @(posedge clk);
+  end
+  base = 0;
+  base_max = 0;
+  foreach (dispatch_log[i]) begin
+    longint unsigned latency;
+    if (dispatch_log[i].phase != 1) continue;
+    latency = dispatch_log[i].first - dispatch_log[i].end_word;
+    if (base == 0 || latency < base) base = latency;
+    if (latency > base_max) base_max = latency;
+  end
+  $display("tb: isolated latency %0d to %0d cycles", base, base_max);
+  tb_check(base > 0 && base_max <= 48, $sformatf(
+           "isolated latency %0d to %0d cycles, bound 48", base, base_max));
+
+  // Back to back, spread nodes
+  dispatch_phase = 2;
+  for (int i = 0; i < events_burst; i++) send_short_event(l1id++);
+  wait_links();
+  while (!model.idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+
+  // Back to back, one eligible node in the last group slot
+  disable_all_nodes();
+  wait_entries_free(20 * 1500 + 20000);
+  enable_nodes(1, 255, NODES - 1, 3);
+  dispatch_phase = 3;
+  for (int i = 0; i < events_burst / 3; i++) send_short_event(l1id++);
+  wait_links();
+  while (!model.idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+
+  // No node eligible: records wait and BUSY is asserted, then one node is
+  // enabled and must be found by the scan
+  wait_entries_free(20 * 1500 + 20000);
+  apb_write(REG_NODE_CFG + 16'(4 * (NODES - 1)), 0);
+  dispatch_phase = 4;
+  count = model.emitted;
+  for (int i = 0; i < 8; i++) send_short_event(l1id++);
+  wait_links();
+  repeat (3000) @(posedge clk);
+  tb_check(model.emitted == count, $sformatf(
+           "%0d records left with no node eligible", model.emitted - count));
+  tb_check(busy === 1'b1, "BUSY low with no node eligible");
+  enable_at = cycle;
+  enable_nodes(1, 255, NODES / 2 + 1, 1);
+  wait_emitted(count + 1, 5000);
+  foreach (dispatch_log[i]) begin
+    if (dispatch_log[i].phase != 4 || dispatch_log[i].prev_first >= enable_at) continue;
+    $display("tb: first record %0d cycles after the node was enabled, bound %0d",
+             dispatch_log[i].first - enable_at, scan_seen_within() + CHOICE_CFG_SETTLE + base);
+    tb_check(dispatch_log[i].first - enable_at <= scan_seen_within() + CHOICE_CFG_SETTLE + base,
+             $sformatf(
+             "first record %0d cycles after the only node was enabled, bound %0d",
+             dispatch_log[i].first - enable_at,
+             scan_seen_within() + CHOICE_CFG_SETTLE + base
+             ));
+  end
+  while (!model.idle()) @(posedge clk);
+
+  // Every node at its credit limit: exactly the credits are used while the
+  // answers are held, and the rest leave once they return
+  wait_entries_free(20 * 1500 + 20000);
+  apb_write(REG_NODE_CFG + 16'(4 * (NODES / 2 + 1)), 0);
+  for (int i = 0; i < 16; i++) enable_nodes(1, 2, spread[i], $urandom_range(15, 1));
+  dispatch_phase = 5;
+  u_farm.hold = 1'b1;
+  count = model.emitted;
+  for (int i = 0; i < 40; i++) send_short_event(l1id++);
+  wait_links();
+  repeat (4000) @(posedge clk);
+  tb_check(model.emitted == count + 32, $sformatf(
+           "%0d records left with 32 credits and no answer", model.emitted - count));
+  u_farm.hold = 1'b0;
+  while (!model.idle()) @(posedge clk);
+  wait_entries_free(20 * 1500 + 20000);
+
+  // Random gaps between events, spread nodes again
+  foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
+  dispatch_phase = 6;
+  for (int i = 0; i < events_burst / 2; i++) begin
+    send_short_event(l1id++);
+    push_gap(0, $urandom_range(40));
+  end
+  wait_links();
+  while (!model.idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+
+  // NODE_CFG written under back-to-back traffic: weights, enables and
+  // credit limits of the spread nodes change every 20 to 80 cycles
+  dispatch_phase = 7;
+  model.target_settle = 64;
+  churn_active = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < events_burst; i++) send_short_event(l1id++);
+      wait_links();
+      churn_active = 1'b0;
+    end
+    while (churn_active) begin
+      int unsigned n;
+      repeat ($urandom_range(80, 20)) @(posedge clk);
+      n = spread[$urandom_range(spread.size()-1)];
+      apb_write(REG_NODE_CFG + 16'(4 * n), (32'($urandom_range(9) > 0) << 16) | (32'($urandom_range(
+                15, 1)) << 8) | 32'($urandom_range(6, 1)));
+    end
+  join
+  foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
+  drain(600000);
+  dispatch_watch = 1'b0;
+
+  // Waits on dispatch. The bound of interface.rst 7.3 holds with no
+  // configuration change and no death, so the churn phase is only reported.
+  wait_longest = 0;
+  wait_l1id = '0;
+  churn_longest = 0;
+  latency_checked = 0;
+  backlogged = 0;
+  foreach (dispatch_log[i]) begin
+    dispatch_timing_t timing;
+    longint unsigned  ready;
+    timing = dispatch_log[i];
+    if (!(timing.phase inside {2, 3, 6, 7})) continue;
+    tb_check(timing.end_word > 0, $sformatf("record 0x%08h without an end word", timing.l1id));
+    ready = timing.end_word + base;
+    if (timing.prev_first > ready) begin
+      ready = timing.prev_first;
+      if (timing.phase == 2) backlogged++;
+    end
+    waited = (timing.first > ready) ? timing.first - ready : 0;
+    if (timing.phase == 7) begin
+      if (waited > churn_longest) churn_longest = waited;
+      continue;
+    end
+    if (waited > wait_longest) begin
+      wait_longest = waited;
+      wait_l1id = timing.l1id;
+    end
+    tb_check(waited <= spacing, $sformatf(
+             "record 0x%08h waited %0d cycles on dispatch (end word at %0d, previous first beat at %0d, first beat at %0d), bound %0d",
+             timing.l1id,
+             waited,
+             timing.end_word,
+             timing.prev_first,
+             timing.first,
+             spacing
+             ));
+
+    // Record stream idle at the end word: the latency bound of 6.6
+    if (timing.prev_last < timing.end_word) begin
+      latency_checked++;
+      tb_check(timing.first - timing.end_word <= 48, $sformatf(
+               "record 0x%08h %0d cycles after its end word with the record stream idle",
+               timing.l1id,
+               timing.first - timing.end_word
+               ));
+    end
+  end
+  $display("tb: longest wait on dispatch %0d cycles (L1ID 0x%08h), bound %0d", wait_longest,
+           wait_l1id, spacing);
+  $display("tb: longest wait under NODE_CFG writes %0d cycles", churn_longest);
+  $display(
+      "tb: %0d records, %0d waiting behind the previous one, %0d latencies with the record stream idle",
+      dispatch_log.size(), backlogged, latency_checked);
+
+  // Events come every 13 cycles, so records must queue when picks are slower
+  tb_check(backlogged > 0 || spacing <= 13, $sformatf(
+           "no record waited behind the previous one at a pick spacing of %0d cycles", spacing));
+  tb_check(
+      model.choices_dropped == 0 &&
+           model.choices_judged + model.choice_pending.size() == dispatch_log.size(),
+      $sformatf(
+      "%0d record nodes judged and %0d not judged of %0d records",
+      model.choices_judged + model.choice_pending.size(),
+      model.choices_dropped,
+      dispatch_log.size()
+      ));
+  check_quiet_registers(1'b0);
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+function automatic bit is_dispatch_test(string name);
+  return name inside {"top_dispatch_short", "top_dispatch_short_reduced"};
+endfunction
+
+task automatic run_dispatch_test(string name);
+  case (name)
+    "top_dispatch_short", "top_dispatch_short_reduced": test_dispatch_short();
+    default: $fatal(1, "tb: no dispatch test named %s", name);
+  endcase
+endtask
