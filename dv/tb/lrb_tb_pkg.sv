@@ -160,7 +160,6 @@ package lrb_tb_pkg;
   // A NODE_CFG or NODE_REVIVE write is seen by the node scan from the cycle
   // of the write or the next one
   localparam longint unsigned CHOICE_CFG_SETTLE = 2;
-  localparam longint unsigned CHOICE_KEEP = 4 * VIEW_SETTLE;
   localparam longint unsigned CHOICE_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // ==========================================================================
@@ -2209,9 +2208,11 @@ package lrb_tb_pkg;
       end
     endfunction
 
-    function void prune_changes(int unsigned n, longint unsigned now);
+    // A later view starts no earlier than this one, which a held stream can
+    // put far back
+    function void prune_changes(int unsigned n, longint unsigned lo);
       while (node_hist[n].size() > 0 && node_hist[n][0].late != CHOICE_NEVER &&
-             node_hist[n][0].late + CHOICE_KEEP < now) begin
+             node_hist[n][0].late < lo) begin
         void'(node_hist[n].pop_front());
       end
     endfunction
@@ -2304,7 +2305,7 @@ package lrb_tb_pkg;
       oldest = scan_delay() + 2 * scan_groups() - 2;
       lo = (pick_floor > oldest) ? pick_floor - oldest : 0;
       hi = (now > scan_delay()) ? now - scan_delay() : 0;
-      for (int n = 0; n < cfg.nodes; n++) prune_changes(n, now);
+      for (int n = 0; n < cfg.nodes; n++) prune_changes(n, lo);
       view_range(node, lo, hi, eligible, low, high);
       ok = eligible;
       text = $sformatf("record 0x%08h to node %0d, never read eligible from %0d to %0d", l1id, node,
