@@ -115,6 +115,7 @@ task automatic test_dispatch_short();
   longint unsigned latency_checked;
   longint unsigned waited;
   longint unsigned backlogged;
+  longint unsigned gap_shortest;
   bit churn_active;
 
   events_burst = 1500;
@@ -262,6 +263,7 @@ task automatic test_dispatch_short();
   churn_longest = 0;
   latency_checked = 0;
   backlogged = 0;
+  gap_shortest = 0;
   foreach (dispatch_log[i]) begin
     dispatch_timing_t timing;
     longint unsigned  ready;
@@ -272,6 +274,13 @@ task automatic test_dispatch_short();
     if (timing.prev_first > ready) begin
       ready = timing.prev_first;
       if (timing.phase == 2) backlogged++;
+    end
+
+    // Ready a whole pick spacing before the previous first beat, so only the
+    // scan held it
+    if (timing.phase inside {2, 3} && timing.end_word + base + spacing <= timing.prev_first &&
+        (gap_shortest == 0 || timing.first - timing.prev_first < gap_shortest)) begin
+      gap_shortest = timing.first - timing.prev_first;
     end
     waited = (timing.first > ready) ? timing.first - ready : 0;
     if (timing.phase == 7) begin
@@ -309,8 +318,16 @@ task automatic test_dispatch_short();
       "tb: %0d records, %0d waiting behind the previous one, %0d latencies with the record stream idle",
       dispatch_log.size(), backlogged, latency_checked);
 
+  $display("tb: shortest gap between first beats of records waiting back to back %0d cycles",
+           gap_shortest);
+  tb_check(gap_shortest == 0 || gap_shortest >= spacing, $sformatf(
+           "records waiting back to back picked %0d cycles apart, the scan allows %0d",
+           gap_shortest,
+           spacing
+           ));
+
   // Events come every 13 cycles, so records must queue when picks are slower
-  tb_check(backlogged > 0 || spacing <= 13, $sformatf(
+  tb_check((backlogged > 0 && gap_shortest > 0) || spacing <= 13, $sformatf(
            "no record waited behind the previous one at a pick spacing of %0d cycles", spacing));
   tb_check(
       model.choices_dropped == 0 &&
