@@ -721,4 +721,5 @@ gives the result of the make target named in it, on the design as it stands.
        an empty choice, whose candidates are fresh, so a retry forces its
        entry.
      - ``top_sweep_all_overdue``, ``decide_sweep_all_overdue``
-     - open
+     - open in the wording; ``top_sweep_all_overdue`` and
+       ``decide_sweep_all_overdue`` pass on the design (``make test``)

@@ -8,7 +8,8 @@ manifests ``dv/**/tests.txt``. This document covers the formal proofs of
 8 pages, 2 nodes, 4 decision entries) the properties that simulation misses
 most easily, the line and branch coverage of ``make coverage``, and the
 tests of decision forwarding under load, register wait states, the decision
-sweep's pass time and the assertions of the top level and the assembler.
+sweep's pass time, the assertions of the top level and the assembler, and
+the node choice of the dispatcher.
 
 1 Formal proofs
 ===============
@@ -1109,3 +1110,196 @@ ahead of the others, and fragments with DOFL in their own first status word,
 with data first and with status first. Each log entry's code, link and L1ID
 is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
+
+7 Node choice and dispatch wait
+===============================
+
+7.1 Reference model
+-------------------
+
+The reference model judges the node of every record against the scan of
+section 7 of the interface specification. For every node it keeps the states
+(outstanding count, ``NODE_CFG`` and alive flag) that the node has passed
+through, each change with the range of cycles in which it can have happened,
+as the ports show it. These ranges are listed below.
+
+.. list-table:: Node state changes in the reference model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Change
+     - Cycles in which the scan can first or last see it
+   * - Credit returned by a forwarded decision
+     - From its acceptance on the decision input to its word on the
+       decision output
+   * - ``NODE_CFG`` or ``NODE_REVIVE`` write
+     - From the cycle before the write completes to two cycles after it
+   * - Credit returned, and death, by a notice or a forced accept
+     - Up to 2,048 cycles before it appears on its stream
+   * - Record pick, or the charge of a notice
+     - Seen by every later pick, so it is added to every kept state
+
+The grant of a record lies between the first beat of the third record before
+it and its own first beat, and the choice that it takes was read from R to
+R + 2G - 2 cycles before the grant (5 to 35 cycles at full size). The
+record's node must have an eligible state in that window, and no other node
+may be better (a lower load, or the same load and a lower number) in every
+state it can have been read in. Each node is taken at a cycle of its own in
+the window, which allows every reading order of the scan, so the check
+accepts every choice the scan can make and rejects a node that was never the
+lowest. While the record stream is held the window reaches back to the
+first beat of the third record before, so the check is looser there, and the
+model keeps every node state that such a window can still reach. A judgment
+waits 2,048 cycles and is dropped if a notice or forced
+accept appears meanwhile, because its charge or return can precede the pick.
+Every top-level test prints the records judged and not judged. The choices
+of notices and forced accepts are judged as before, only once nothing has
+moved for 2,048 cycles on either side.
+
+A copy of the model with the tie rule reversed (ties to the higher node
+number) failed 397 records of ``top_random_d`` (``make test`` on the copy).
+The records judged in some of the tests that dispatch most, in the last run of
+``make test`` on the design with the scan, are listed below. Every
+top-level test of ``dv/tb/tests.txt`` passed in that run.
+
+.. list-table:: Records judged by the model
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Records
+     - Judged
+     - Not judged
+   * - ``top_fwd_load``, ``top_fwd_flood``
+     - 3,000 each
+     - 3,000 each
+     - 0
+   * - ``top_sweep_dead_eight_held``
+     - 16,384
+     - 16,384
+     - 0
+   * - ``top_reassign_target`` (reduced)
+     - 300
+     - 276
+     - 24
+   * - ``top_hold_dispatch``
+     - 211
+     - 210
+     - 1
+   * - ``top_req_notices``
+     - 51
+     - 47
+     - 4
+
+7.2 Shortest records
+--------------------
+
+``top_dispatch_short`` sends events of one empty fragment on link 0, the only
+enabled link, so that each event is 13 link words and each record 6 beats.
+Back to back, an event ends every 13 cycles, faster than the scan can pick
+(once every 22 cycles at full size), so records wait for their nodes one
+behind the other. The record stream and the decision output are always
+ready, and the nodes answer after 1,500 cycles on average (exponential). The
+test runs the phases below, and the model checks every record, decision and
+counter.
+
+.. list-table:: Phases of ``top_dispatch_short``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Phase
+     - Stimulus
+   * - Isolated
+     - Eight events 400 to 600 cycles apart, 24 nodes spread over the
+       groups with weights drawn from 1 to 15 and 12 credits. The shortest
+       latency from the end word to the first beat is the base of the wait
+   * - Back to back
+     - 1,500 events without a gap on the same 24 nodes
+   * - One node
+     - 500 events without a gap, only node 255 (the last slot of the last
+       group) enabled, with 255 credits
+   * - No node
+     - Node 255 disabled, eight events. No record may leave within 3,000
+       cycles and BUSY must be high. Node 129 is then enabled, and the first
+       record must start within 2G - 1 + R cycles, two cycles of register
+       path and the base after the write
+   * - Credit limit
+     - Sixteen of the nodes with 2 credits and the answers held, 40 events.
+       Exactly 32 records may leave until the answers are released
+   * - Gaps
+     - 750 events with gaps of 0 to 40 cycles, 24 nodes
+   * - ``NODE_CFG`` writes
+     - 1,500 events without a gap, with a write of a random weight, credit
+       limit (1 to 6) and enable (disabled one time in ten) to one of the 24
+       nodes every 20 to 80 cycles
+
+The wait of a record on dispatch is the cycles from the later of its end word
+plus the base and the previous record's first beat to its own first beat.
+The test takes the first beat to follow the pick by the same number of
+cycles for every record while the stream is ready, so that the gap between
+two first beats is the gap between their picks.
+Section 7.3 of the interface specification bounds it by G + R + 1 cycles (22
+at full size) while no configuration changes and no node dies, so the test
+fails on a longer wait in the back-to-back, one-node and gap phases and
+only reports the longest wait under ``NODE_CFG`` writes. It also fails if no
+record waited behind the previous one, which would mean that the events did
+not outrun the scan, and checks the 48 cycles of section 6.6 for every record
+whose end word found the record stream idle. ``top_dispatch_short_reduced``
+runs the same on the reduced build with 600 events in place of 1,500.
+
+The figures below were measured by ``make test`` on the simulator, two tests
+at a time, on the design with the scan.
+
+.. list-table:: Results of ``top_dispatch_short``
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Full size
+     - Reduced
+     - Limit
+   * - Records, all judged by the model
+     - 4,306
+     - 1,756
+     -
+   * - Records waiting behind the previous one (back to back)
+     - 1,497
+     - 597
+     - more than zero
+   * - Latency of an isolated record
+     - 18 cycles
+     - 18 cycles
+     - 48 cycles
+   * - Longest wait on dispatch
+     - 22 cycles
+     - 22 cycles
+     - 22 cycles
+   * - Shortest gap between records waiting back to back
+     - 22 cycles
+     - 22 cycles
+     - 22 cycles
+   * - First record after the only node was enabled
+     - 34 cycles
+     - 34 cycles
+     - 56 cycles
+   * - Records checked against 6.6 with the stream idle
+     - 507
+     - 221
+     - 48 cycles each
+   * - Longest wait under ``NODE_CFG`` writes
+     - 150 cycles
+     - 38 cycles
+     - reported only
+   * - Run time
+     - 23 s
+     - 7 s
+     -
+
+Records wait exactly G + R + 1 cycles behind each other, so the scan picks
+no faster and no slower than section 7.3 states. In Verilator
+(``make test SIM=verilator T=top_dispatch_short``) the full-size test passed
+in 327 s with its build, with the same longest wait and shortest gap of 22
+cycles. The wait under
+``NODE_CFG`` writes has no bound, because the writes disable nodes and draw
+credit limits of 1 to 6 for about 70 records outstanding on 24 nodes, so
+every node can be at its limit for a while.
