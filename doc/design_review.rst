@@ -660,14 +660,16 @@ gives the result of the make target named in it, on the design as it stands.
        move discards the passes, and the next record is picked at about
        t + 46, against the bound of section 7.3 of at most G + R + 1 = 22
        cycles after the previous pick. With 32 live entries queued, records
-       wait about 700 cycles.
+       wait about 700 cycles. ``top_dispatch_short`` measured a wait of
+       1,270 cycles with four silent nodes (193 notices), against 382
+       cycles on the design before the scan.
      - low
      - Section 7.3 states the bound after the later of the previous pick and
        the last reassignment, and lists a live queue head in reassign mode
        among its conditions.
-     - none, a specification wording. ``top_dispatch_short`` checks the
-       bound without reassignments
-     - open
+     - ``top_dispatch_short`` checks the bound without reassignments and
+       reports the wait with them
+     - open in the wording (``make test``)
    * - 51
      - Section 8.3 gives the pass bound of 15,058 cycles for allocations at
        most once every six cycles (section 7), a figure that section 7 no

@@ -1232,6 +1232,11 @@ counter.
      - 1,500 events without a gap, with a write of a random weight, credit
        limit (1 to 6) and enable (disabled one time in ten) to one of the 24
        nodes every 20 to 80 cycles
+   * - Reassignments
+     - Events back to back for three time units (49,152 cycles), four of the
+       nodes silent with weight 15, ``OVERDUE`` one unit, two reassignments
+       and ``DEAD_MISSES`` 255, so overdue records are moved and forced while
+       records wait and no node dies
 
 The wait of a record on dispatch is the cycles from the later of its end word
 plus the base and the previous record's first beat to its own first beat.
@@ -1241,7 +1246,8 @@ two first beats is the gap between their picks.
 Section 7.3 of the interface specification bounds it by G + R + 1 cycles (22
 at full size) while no configuration changes and no node dies, so the test
 fails on a longer wait in the back-to-back, one-node and gap phases and
-only reports the longest wait under ``NODE_CFG`` writes. It also fails if no
+only reports the longest wait under ``NODE_CFG`` writes and with
+reassignments (design review row 50). It also fails if no
 record waited behind the previous one, which would mean that the events did
 not outrun the scan, and checks the 48 cycles of section 6.6 for every record
 whose end word found the record stream idle. ``top_dispatch_short_reduced``
@@ -1258,9 +1264,13 @@ at a time, on the design with the scan.
      - Full size
      - Reduced
      - Limit
-   * - Records, all judged by the model
-     - 4,306
-     - 1,756
+   * - Records
+     - 6,594
+     - 3,873
+     -
+   * - Records judged by the model, before the reassignment phase all
+     - 6,122
+     - 3,541
      -
    * - Records waiting behind the previous one (back to back)
      - 1,497
@@ -1290,8 +1300,12 @@ at a time, on the design with the scan.
      - 150 cycles
      - 38 cycles
      - reported only
+   * - Notices, and longest wait with reassignments
+     - 193, 1,270 cycles
+     - 236, 1,872 cycles
+     - reported only
    * - Run time
-     - 23 s
+     - 10 s
      - 7 s
      -
 
@@ -1302,4 +1316,8 @@ in 327 s with its build, with the same longest wait and shortest gap of 22
 cycles. The wait under
 ``NODE_CFG`` writes has no bound, because the writes disable nodes and draw
 credit limits of 1 to 6 for about 70 records outstanding on 24 nodes, so
-every node can be at its limit for a while.
+every node can be at its limit for a while. Records wait while a live entry
+heads the overdue queue in reassign mode, and every move discards the scan's
+passes, so a run of moves holds the records for G + R + 1 cycles or more per
+move. The same test on the design before the scan, whose picks waited six
+cycles after a move, saw 382 cycles at most in this phase (266 notices).

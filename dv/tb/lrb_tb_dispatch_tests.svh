@@ -116,6 +116,13 @@ task automatic test_dispatch_short();
   longint unsigned waited;
   longint unsigned backlogged;
   longint unsigned gap_shortest;
+  longint unsigned start;
+  longint unsigned judged_before;
+  longint unsigned dropped_before;
+  longint unsigned records_before;
+  longint unsigned notices_before;
+  longint unsigned moved_longest;
+  longint unsigned moved_over;
   bit churn_active;
 
   events_burst = 1500;
@@ -254,6 +261,28 @@ task automatic test_dispatch_short();
   join
   foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
   drain(600000);
+
+  // Overdue entries moved under back-to-back traffic. Four of the spread
+  // nodes stay silent, so their records fall overdue after one time unit and
+  // are reassigned while records wait behind each other. No node dies.
+  judged_before  = model.choices_judged + model.choice_pending.size();
+  dropped_before = model.choices_dropped;
+  records_before = dispatch_log.size();
+  notices_before = model.block_count[BC_NOTICES];
+  apb_write(REG_DEC_CTRL, (32'd255 << 16) | (32'd2 << 12) | 32'd1);
+  for (int i = 0; i < 4; i++) begin
+    u_farm.mode[spread[i]] = NODE_SILENT;
+    enable_nodes(1, 12, spread[i], 15);
+  end
+  dispatch_phase = 8;
+  start = cycle;
+  while (cycle - start < 3 * DEC_UNIT) begin
+    wait_queue_below(4);
+    send_short_event(l1id++);
+  end
+  wait_links();
+  wait_entries_free(8 * DEC_UNIT);
+  drain(600000);
   dispatch_watch = 1'b0;
 
   // Waits on dispatch. The bound of interface.rst 7.3 holds with no
@@ -264,11 +293,13 @@ task automatic test_dispatch_short();
   latency_checked = 0;
   backlogged = 0;
   gap_shortest = 0;
+  moved_longest = 0;
+  moved_over = 0;
   foreach (dispatch_log[i]) begin
     dispatch_timing_t timing;
     longint unsigned  ready;
     timing = dispatch_log[i];
-    if (!(timing.phase inside {2, 3, 6, 7})) continue;
+    if (!(timing.phase inside {2, 3, 6, 7, 8})) continue;
     tb_check(timing.end_word > 0, $sformatf("record 0x%08h without an end word", timing.l1id));
     ready = timing.end_word + base;
     if (timing.prev_first > ready) begin
@@ -285,6 +316,11 @@ task automatic test_dispatch_short();
     waited = (timing.first > ready) ? timing.first - ready : 0;
     if (timing.phase == 7) begin
       if (waited > churn_longest) churn_longest = waited;
+      continue;
+    end
+    if (timing.phase == 8) begin
+      if (waited > moved_longest) moved_longest = waited;
+      if (waited > spacing) moved_over++;
       continue;
     end
     if (waited > wait_longest) begin
@@ -314,6 +350,9 @@ task automatic test_dispatch_short();
   $display("tb: longest wait on dispatch %0d cycles (L1ID 0x%08h), bound %0d", wait_longest,
            wait_l1id, spacing);
   $display("tb: longest wait under NODE_CFG writes %0d cycles", churn_longest);
+  $display("tb: %0d notices, longest wait with reassignments %0d cycles, %0d records above %0d",
+           model.block_count[BC_NOTICES] - notices_before, moved_longest, moved_over, spacing);
+  tb_check(model.block_count[BC_NOTICES] > notices_before, "no reassignment under traffic");
   $display(
       "tb: %0d records, %0d waiting behind the previous one, %0d latencies with the record stream idle",
       dispatch_log.size(), backlogged, latency_checked);
@@ -329,15 +368,12 @@ task automatic test_dispatch_short();
   // Events come every 13 cycles, so records must queue when picks are slower
   tb_check((backlogged > 0 && gap_shortest > 0) || spacing <= 13, $sformatf(
            "no record waited behind the previous one at a pick spacing of %0d cycles", spacing));
-  tb_check(
-      model.choices_dropped == 0 &&
-           model.choices_judged + model.choice_pending.size() == dispatch_log.size(),
-      $sformatf(
-      "%0d record nodes judged and %0d not judged of %0d records",
-      model.choices_judged + model.choice_pending.size(),
-      model.choices_dropped,
-      dispatch_log.size()
-      ));
+  tb_check(dropped_before == 0 && judged_before == records_before, $sformatf(
+           "%0d record nodes judged and %0d not judged of %0d records before the reassignments",
+           judged_before,
+           dropped_before,
+           records_before
+           ));
   check_quiet_registers(1'b0);
 endtask
 
