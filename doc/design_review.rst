@@ -661,8 +661,8 @@ gives the result of the make target named in it, on the design as it stands.
        t + 46, against the bound of section 7.3 of at most G + R + 1 = 22
        cycles after the previous pick. With 32 live entries queued, records
        wait about 700 cycles. ``top_dispatch_short`` measured a wait of
-       1,270 cycles with four silent nodes (193 notices), against 382
-       cycles on the design before the scan.
+       622 cycles with four silent nodes (92 notices), against 377 cycles
+       on the design before the scan.
      - low
      - Section 7.3 states the bound after the later of the previous pick and
        the last reassignment, and lists a live queue head in reassign mode

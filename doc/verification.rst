@@ -1233,10 +1233,12 @@ counter.
        limit (1 to 6) and enable (disabled one time in ten) to one of the 24
        nodes every 20 to 80 cycles
    * - Reassignments
-     - Events back to back for three time units (49,152 cycles), four of the
-       nodes silent with weight 15, ``OVERDUE`` one unit, two reassignments
+     - Events back to back for four time units (65,536 cycles), four of the
+       nodes silent with weight 15, ``OVERDUE`` two units, two reassignments
        and ``DEAD_MISSES`` 255, so overdue records are moved and forced while
-       records wait and no node dies
+       records wait and no node dies. The other nodes answer within 3,000
+       cycles (uniform), so no answer meets the sweep on its entry, which
+       the model cannot order
 
 The wait of a record on dispatch is the cycles from the later of its end word
 plus the base and the previous record's first beat to its own first beat.
@@ -1265,12 +1267,12 @@ at a time, on the design with the scan.
      - Reduced
      - Limit
    * - Records
-     - 6,594
-     - 3,873
+     - 7,430
+     - 4,748
      -
    * - Records judged by the model, before the reassignment phase all
-     - 6,122
-     - 3,541
+     - 7,038
+     - 4,351
      -
    * - Records waiting behind the previous one (back to back)
      - 1,497
@@ -1301,12 +1303,12 @@ at a time, on the design with the scan.
      - 38 cycles
      - reported only
    * - Notices, and longest wait with reassignments
-     - 193, 1,270 cycles
-     - 236, 1,872 cycles
+     - 92, 622 cycles
+     - 72, 502 cycles
      - reported only
    * - Run time
-     - 10 s
-     - 7 s
+     - 11 s
+     - 6 s
      -
 
 Records wait exactly G + R + 1 cycles behind each other, so the scan picks
@@ -1320,4 +1322,4 @@ every node can be at its limit for a while. Records wait while a live entry
 heads the overdue queue in reassign mode, and every move discards the scan's
 passes, so a run of moves holds the records for G + R + 1 cycles or more per
 move. The same test on the design before the scan, whose picks waited six
-cycles after a move, saw 382 cycles at most in this phase (266 notices).
+cycles after a move, saw 377 cycles at most in this phase (106 notices).

@@ -263,25 +263,29 @@ task automatic test_dispatch_short();
   drain(600000);
 
   // Overdue entries moved under back-to-back traffic. Four of the spread
-  // nodes stay silent, so their records fall overdue after one time unit and
-  // are reassigned while records wait behind each other. No node dies.
+  // nodes stay silent, so their records fall overdue and are reassigned
+  // while records wait behind each other. No node dies. OVERDUE is two
+  // units, because an entry can be one unit old a cycle after its dispatch,
+  // and the other nodes answer within 3,000 cycles, so that no answer meets
+  // the sweep on its entry.
   judged_before  = model.choices_judged + model.choice_pending.size();
   dropped_before = model.choices_dropped;
   records_before = dispatch_log.size();
   notices_before = model.block_count[BC_NOTICES];
-  apb_write(REG_DEC_CTRL, (32'd255 << 16) | (32'd2 << 12) | 32'd1);
+  apb_write(REG_DEC_CTRL, (32'd255 << 16) | (32'd2 << 12) | 32'd2);
+  u_farm.latency_dist = LAT_UNIFORM;
   for (int i = 0; i < 4; i++) begin
     u_farm.mode[spread[i]] = NODE_SILENT;
     enable_nodes(1, 12, spread[i], 15);
   end
   dispatch_phase = 8;
   start = cycle;
-  while (cycle - start < 3 * DEC_UNIT) begin
+  while (cycle - start < 4 * DEC_UNIT) begin
     wait_queue_below(4);
     send_short_event(l1id++);
   end
   wait_links();
-  wait_entries_free(8 * DEC_UNIT);
+  wait_entries_free(10 * DEC_UNIT);
   drain(600000);
   dispatch_watch = 1'b0;
 
