@@ -1313,9 +1313,9 @@ at a time, on the design with the scan.
 
 Records wait exactly G + R + 1 cycles behind each other, so the scan picks
 no faster and no slower than section 7.3 states. In Verilator
-(``make test SIM=verilator T=top_dispatch_short``) the full-size test passed
-in 327 s with its build, with the same longest wait and shortest gap of 22
-cycles. The wait under
+(``make test SIM=verilator T=top_dispatch_short``, built afresh) the
+full-size test passed with the same longest wait and shortest gap of 22
+cycles, and a wait of 646 cycles with reassignments (88 notices). The wait under
 ``NODE_CFG`` writes has no bound, because the writes disable nodes and draw
 credit limits of 1 to 6 for about 70 records outstanding on 24 nodes, so
 every node can be at its limit for a while. Records wait while a live entry
