@@ -914,7 +914,9 @@ group 0 in cycle t + 2, so its choice counts the pick, and a reassignment's
 credit returned with a miss one cycle after the move (section 8.3). No choice
 is offered from cycle t + 1 until that pass completes, G + R + 1 cycles after
 the pick. A credit return, a death, a revival and a configuration change
-discard nothing.
+discard nothing. After a reset of the datapath the scan starts as after a
+pick in the last cycle of the reset, so group 0 is first read in the second
+cycle out of reset.
 
 The state behind an offered choice was therefore read between R and
 R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly 5
@@ -924,11 +926,16 @@ is seen by a later pass.
 The scan was chosen over a tournament tree updated along the path of each
 changed node. Sixteen nodes a cycle need one compare tree over 16 group
 slots and a multiplier per slot, and the loads are formed from the counts
-and weights as they are read, so no load is stored per node. A tree would hold
-a best and second node for each of its 255 inner points and still needs a
-pass of its own after a weight change. At full size a choice is needed once
-per record, at least three beats and about 170 on average at one million
-events per second, against one pick in 22 cycles.
+and weights as they are read, so no load is stored per node. A tree would
+hold a best and second node for each of its 255 inner points (about 14,800
+flops) and would still need a pass of its own after a weight change.
+Thirty-two nodes a cycle would halve the pass but double the compare tree
+and the multipliers. At full size a choice is needed once per record, at
+least three beats and about 170 on average at one million events per
+second, against one pick in 22 cycles. Synthesized alone at full size, the
+unit takes 31,805 cells with the scan against 128,656 with the full tree,
+and its worst path keeps +165.4 ps at 2,083 ps
+(``make synth-unit UNIT=lrb_dispatch``).
 
 7.3 Grant
 ---------
@@ -966,10 +973,17 @@ other, and the sweep reassigns or forces it when it is overdue (section 8.3).
 
 The reassignment of section 8.3 takes the lowest and second lowest node of
 the offered choice as its candidates, so that the entry's own node can be
-excluded. The candidates are fresh in a cycle in which a choice is offered
-and each of its nodes is eligible in that cycle. They are not fresh from a
-record pick or a reassignment until the next pass completes (section 7.2).
-Records wait while a reassignment is pending. The new node of a reassignment
+excluded. The candidates are fresh in a cycle in which a choice is offered,
+its pass read group 0 in a later cycle than the last credit returned with a
+miss by a node that is alive after that miss, and each of its nodes is
+eligible in that cycle. They are not fresh from a record pick or a
+reassignment until the next pass completes (section 7.2). A credit returned
+with a miss (section 8.3) discards nothing, and records are still granted
+from the offered choice, but the candidates wait for a pass that counts the
+return, at most 2G + R - 1 cycles after it (36 at full size). A miss that
+declares its node dead, or that falls on a dead node, does not make the
+candidates wait, because a dead node is never a fresh candidate. Records
+wait while a reassignment is pending. The new node of a reassignment
 is held to the same rule as a record: it is eligible in the cycle in which it
 is charged.
 

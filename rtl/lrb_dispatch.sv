@@ -62,6 +62,7 @@ module lrb_dispatch
   logic                              pick;
   logic                              take;
   logic                              choice_valid;
+  logic                              choice_clean;
   logic                              best_valid;
   idx_t                              best_node;
   logic                              second_valid;
@@ -123,14 +124,22 @@ module lrb_dispatch
   logic [      7:0] miss_count;
   logic             limit_hit;
   logic             declare_dead;
+  logic             live_miss;
+  logic             return_revived;
 
   // The miss count and limit test are formed once, for the returning node.
   // Only the miss that takes a live node over the limit is reported, and a
   // revival in the same cycle wins.
   assign miss_count = (misses_q[return_node] == 8'hFF) ? 8'hFF : misses_q[return_node] + 1'b1;
   assign limit_hit = (miss_count >= dead_misses_i);
+  assign return_revived = revive_valid_i && (revive_node_i == credit_ret_node_i);
   assign declare_dead = credit_ret_valid_i && credit_ret_miss_i && alive_q[return_node] &&
-      limit_hit && !revived[return_node];
+      limit_hit && !return_revived;
+
+  // A miss on a node that is dead after it cannot change the candidates,
+  // which are checked for health as they are used.
+  assign live_miss = credit_ret_valid_i && credit_ret_miss_i &&
+      (return_revived || (alive_q[return_node] && !limit_hit));
 
   always_comb begin
     for (int n = 0; n < int'(Nodes); n++) begin
@@ -175,7 +184,9 @@ module lrb_dispatch
   // Scan
   // ===========================================================================
 
-  // A pick or a move restarts the scan, so every choice counts it
+  // A pick or a move restarts the scan, so every choice counts it. A miss
+  // only marks the choice unclean until a pass has read every node after it,
+  // so that forced accepts in a row do not hold up the records.
   lrb_dispatch_scan #(
       .CFG(CFG)
   ) u_scan (
@@ -185,7 +196,9 @@ module lrb_dispatch
       .count_i       (outstanding_q),
       .weight_i      (weight),
       .restart_i     (take),
+      .miss_i        (live_miss),
       .choice_valid_o(choice_valid),
+      .choice_clean_o(choice_clean),
       .best_valid_o  (best_valid),
       .best_node_o   (best_node),
       .second_valid_o(second_valid),
@@ -209,10 +222,11 @@ module lrb_dispatch
   // Reassignment candidates
   // ===========================================================================
 
-  // The two lowest nodes, so that the entry's own node can be excluded. Both
-  // are checked against their state now. A move is taken in this same cycle,
-  // so the ready does not look at it.
-  assign reassign_ready_o = choice_valid && (!best_valid || eligible[best_node]) &&
+  // The two lowest nodes, so that the entry's own node can be excluded. The
+  // choice must have counted the credits that earlier retries returned with
+  // a miss, and both nodes are checked against their state now. A move is
+  // taken in this same cycle, so the ready does not look at it.
+  assign reassign_ready_o = choice_valid && choice_clean && (!best_valid || eligible[best_node]) &&
       (!second_valid || eligible[second_node]);
   assign reassign_best_valid_o = best_valid;
   assign reassign_best_o = NODE_W'(best_node);
@@ -246,6 +260,11 @@ module lrb_dispatch
   else $error("lrb_dispatch: grant before a full pass after a pick or move");
 
   // The old node's miss follows one cycle after the new node is charged
+  a_miss_candidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live_miss |=> !reassign_ready_o [* RestartCycles - 1])
+  else $error("lrb_dispatch: candidates ready before a pass after a miss");
+
   a_move_paired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       move_valid_i |-> !pick && (32'(move_node_i) < Nodes) && !$past(
