@@ -684,11 +684,13 @@ gives the result of the make target named in it, on the design as it stands.
    * - 52
      - Software revives node 9, which is idle and the only node of load 0,
        in cycle w, and a record granted at w + 3 goes to node 12. Section
-       7.5 says when a weight, enable or credit change reaches the scan,
-       but not a revival, so the outcome cannot be judged.
+       7.2 reads the alive flag as it stands when the group is read, and
+       section 7.5 says that a ``NODE_CFG`` write takes effect at the next
+       read, but no section says in which cycle a ``NODE_REVIVE`` write
+       sets the alive flag, so the outcome cannot be judged.
      - low
-     - Section 7.5 states that a revival, like a death, takes effect at the
-       node's next read by the scan, and a death also at the grant.
+     - Section 7.5 states that a revival, like a ``NODE_CFG`` write, takes
+       effect at the node's next read by the scan.
      - reference model (a revival is taken as read by the scan from the
        cycle of the write); no test revives a node under traffic
      - open
