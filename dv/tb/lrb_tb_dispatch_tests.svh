@@ -138,8 +138,9 @@ task automatic test_dispatch_short();
   u_farm.latency_mean = 1500;
   l1id = 32'h0D00_0000;
 
-  // Twenty-four nodes spread over the groups, weights drawn
-  while (spread.size() < 24) begin
+  // Twenty-four nodes spread over the groups, or every node of a smaller
+  // build, weights drawn
+  while (spread.size() < ((NODES < 24) ? NODES : 24)) begin
     int unsigned n;
     n = $urandom_range(NODES - 1);
     if (!(n inside {spread})) spread.push_back(n);
