@@ -121,32 +121,51 @@ module lrb_assemble_seq
   l1id_t                    sel_held_q;
   l1id_t                    sel_held_ecr_q;
   logic                     sel_voting_q;
+  block_t                   sel_held_up_q;
+  block_t                   sel_held_down_q;
+  block_t                   sel_in_up_q;
+  block_t                   sel_in_down_q;
 
   // The link's L and held L1ID are selected and stepped a cycle early. Only
   // the link's own decisions change them, and a link has one fragment in the
   // pipeline at a time, so nothing changes them in between. A held fragment
   // released in the cycle before is here already, with its L still on the
   // way to last_q.
+  logic                     pre_bypass;
   l1id_t                    pre_last;
+  l1id_t                    pre_step;
+  l1id_t                    last_next_all         [Links];
   l1id_t                    held_next_all         [Links];
+  block_t                   held_up_all           [Links];
+  block_t                   held_down_all         [Links];
 
-  // Every link's held L1ID is stepped ahead of the select, to keep the
-  // incrementer off the path from the link number
+  // Every link's L and held L1ID are stepped ahead of the select, to keep
+  // the adders off the path from the link number
   always_comb begin
-    for (int k = 0; k < Links; k++) held_next_all[k] = l1id_next(hold_q[k].l1id);
+    for (int k = 0; k < Links; k++) begin
+      last_next_all[k] = l1id_next(last_q[k]);
+      held_next_all[k] = l1id_next(hold_q[k].l1id);
+      held_up_all[k]   = hold_q[k].l1id[L1ID_W-1:SlotBits] + 1'b1;
+      held_down_all[k] = hold_q[k].l1id[L1ID_W-1:SlotBits] - 1'b1;
+    end
   end
 
-  assign pre_last = (release_write_q && (release_write_link_q == pre_link_i)) ?
-      release_write_value_q : last_q[pre_link_i];
+  assign pre_bypass = release_write_q && (release_write_link_q == pre_link_i);
+  assign pre_last   = pre_bypass ? release_write_value_q : last_q[pre_link_i];
+  assign pre_step   = pre_bypass ? l1id_next(release_write_value_q) : last_next_all[pre_link_i];
 
   always_ff @(posedge clk_i) begin
     sel_last_q      <= pre_last;
-    sel_step_q      <= l1id_next(pre_last);
+    sel_step_q      <= pre_step;
     sel_ecr_q       <= {pre_last[L1ID_W-1-:8] + 8'd1, 24'd0};
     sel_held_next_q <= held_next_all[pre_link_i];
     sel_held_q      <= hold_q[pre_link_i].l1id;
     sel_held_ecr_q  <= {hold_q[pre_link_i].l1id[L1ID_W-1-:8] + 8'd1, 24'd0};
     sel_voting_q    <= (hold_kind_q[pre_link_i] == HOLD_VOTE);
+    sel_held_up_q   <= held_up_all[pre_link_i];
+    sel_held_down_q <= held_down_all[pre_link_i];
+    sel_in_up_q     <= pre_l1id_i[L1ID_W-1:SlotBits] + 1'b1;
+    sel_in_down_q   <= pre_l1id_i[L1ID_W-1:SlotBits] - 1'b1;
   end
 
   // The vote is counted for the incoming L1ID, or for the candidate of a
@@ -155,6 +174,8 @@ module lrb_assemble_seq
   l1id_t cmp_key;
   l1id_t dec_key_q;
 
+  // The blocks either side of both keys come stepped from the tag read
+  // stage, to keep the carry chain off the select and its fan-out.
   assign cmp_key = sel_voting_q ? sel_held_q : cmp_l1id_i;
 
   seq_rel_t rel_d;
@@ -191,8 +212,8 @@ module lrb_assemble_seq
   always_ff @(posedge clk_i) begin
     rel_q       <= rel_d;
     dec_key_q   <= cmp_key;
-    prev_up_q   <= cmp_key[L1ID_W-1:SlotBits] + 1'b1;
-    prev_down_q <= cmp_key[L1ID_W-1:SlotBits] - 1'b1;
+    prev_up_q   <= sel_voting_q ? sel_held_up_q : sel_in_up_q;
+    prev_down_q <= sel_voting_q ? sel_held_down_q : sel_in_down_q;
   end
 
   // ==========================================================================
@@ -750,9 +771,9 @@ module lrb_assemble_seq
   a_early_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmp_valid_q |-> (sel_last_q == last_q[cmp_link_i]) &&
-      ((hold_kind_q[cmp_link_i] == HOLD_NONE) ||
-       ((sel_held_next_q == hold_q[cmp_link_i].l1id + 1'b1) &&
-        (sel_held_q == hold_q[cmp_link_i].l1id))))
+      (sel_step_q == sel_last_q + 1'b1) && ((hold_kind_q[cmp_link_i] == HOLD_NONE) ||
+         ((sel_held_next_q == hold_q[cmp_link_i].l1id + 1'b1) &&
+          (sel_held_q == hold_q[cmp_link_i].l1id))))
   else $error("lrb_assemble_seq: L of link %0d changed under its own fragment", cmp_link_i);
 
   a_blocks :
@@ -765,7 +786,8 @@ module lrb_assemble_seq
       (voted_down_q == voted_q[L1ID_W-1:SlotBits] - 1'b1) &&
       (!$past(
       rst_ni
-  ) || (prev_up_q == dec_key_q[L1ID_W-1:SlotBits] + 1'b1)))
+  ) || ((prev_up_q == dec_key_q[L1ID_W-1:SlotBits] + 1'b1) &&
+        (prev_down_q == dec_key_q[L1ID_W-1:SlotBits] - 1'b1))))
   else $error("lrb_assemble_seq: stepped blocks out of step with the reference");
 
   mask_t voting;
