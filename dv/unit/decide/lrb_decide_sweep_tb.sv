@@ -278,6 +278,7 @@ module lrb_decide_sweep_tb
   int                  moves_seen = 0;
   int                  move_handle = -1;
   int                  move_target = -1;
+  bit                  move_allowed = 1'b0;
   int                  dead_expected = -1;
   int                  dead_next = -1;
   bit                  exact_pick = 1'b1;
@@ -453,8 +454,7 @@ module lrb_decide_sweep_tb
           "report of handle %0d: L1ID %h node %0d", h, rpt.l1id, rpt.node));
     target = lowest_other(old);
     if (reassign) begin
-      check((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)),
-            "reassignment in force mode or past the limit");
+      check(move_allowed, "reassignment in force mode or past the limit");
       check((move_handle == h) && (move_target != old), $sformatf(
             "reassignment of handle %0d without its move (move of %0d to node %0d)",
             h,
@@ -587,10 +587,12 @@ module lrb_decide_sweep_tb
           check(int'(move_node) == target, $sformatf(
                 "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
         end
+        // The mode and limit of the check cycle decide the move
         outstanding[move_node]++;
         moves_charged++;
-        move_handle = h;
-        move_target = int'(move_node);
+        move_handle  = h;
+        move_allowed = (cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign));
+        move_target  = int'(move_node);
         moves_seen++;
       end
 
@@ -1591,9 +1593,13 @@ module lrb_decide_sweep_tb
     set_config(MODE_FORCE, 1, 0, 200);
     sweep_starts.delete();
     wait_results(kept, RES_FORCED, 2 * Handles, taken);
-    limit = reads + 2 * (taken / 480 + 1) + 8;
+    // Each forced entry takes one retry, and each retry a table cycle ahead
+    // of the sweep
+    limit = reads + 2 * (taken / 480 + 1) + kept.size() + 8;
     check(taken <= limit, $sformatf(
           "%0d overdue entries forced after %0d cycles, limit %0d", kept.size(), taken, limit));
+    $display("lrb_decide_sweep_tb: %0d overdue entries forced after %0d cycles, limit %0d",
+             kept.size(), taken, limit);
 
     // The records dispatched at the rate stay open, and adjacent ones would
     // fall overdue together, so the timed pass runs with the limit raised.
@@ -1833,6 +1839,7 @@ module lrb_decide_sweep_tb
   // decision output taking every beat and then only some.
   task automatic test_accept();
     int start;
+    int open_at_start;
     set_config(MODE_FORCE, 4000, 2, 200);
     set_nodes('1, Handles / Nodes);
     grant_pct = 100;
@@ -1846,10 +1853,17 @@ module lrb_decide_sweep_tb
     check(u_accept.lowest_share < 1.0, "no long run of TVALID without retries");
     check(count[RES_FORCED] == 0, "forced accept before the entries were overdue");
 
-    // Every entry dispatched so far overdue, while records go on
+    // Every entry dispatched before this time unit overdue, while records go
+    // on. The flood forwards none of them, so each is forced.
     wait_boundary(0);
     set_config(MODE_FORCE, 1, 2, 200);
     start = cycle;
+    open_at_start = 0;
+    for (int h = 0; h < m_fresh; h++) begin
+      if (ent[h].valid && (unit_count(ent[h].stamp_clock) < unit_count(clock_at(start)))) begin
+        open_at_start++;
+      end
+    end
     while ((count[RES_FORCED] < 64) && (cycle - start < 4 * PassLimit)) begin
       @(posedge clk);
     end
@@ -1858,7 +1872,11 @@ module lrb_decide_sweep_tb
     wait_cycles(3000);
     out_ready_pct = 100;
     wait_cycles(3000);
-    check(count[RES_FORCED] > 1000, $sformatf("%0d forced under the flood", count[RES_FORCED]));
+    check((open_at_start > 0) && (count[RES_FORCED] >= open_at_start), $sformatf(
+          "%0d forced under the flood, %0d entries open when they fell overdue",
+          count[RES_FORCED],
+          open_at_start
+          ));
     check(u_accept.lowest_share_retry < 1.0, "no long run of TVALID with retries");
     records_wanted = 0;
     flood = 1'b0;
