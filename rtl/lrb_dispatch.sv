@@ -70,6 +70,7 @@ module lrb_dispatch
   idx_t                              move_node;
   idx_t                              return_node;
   idx_t                              take_node;
+  idx_t                              grant_node;
   logic [CREDIT_W-1:0]               take_count;
   logic [CREDIT_W-1:0]               return_count;
 
@@ -88,7 +89,7 @@ module lrb_dispatch
   assign move_node    = idx_t'(move_node_i);
   assign return_node  = idx_t'(credit_ret_node_i);
   assign take         = pick || move_valid_i;
-  assign take_node    = move_valid_i ? move_node : best_node;
+  assign take_node    = move_valid_i ? move_node : grant_node;
 
   // One incremented and one decremented count are formed for the whole unit,
   // and each node only selects them. A pick and a return on one node cancel.
@@ -184,9 +185,9 @@ module lrb_dispatch
   // Scan
   // ===========================================================================
 
-  // A pick or a move restarts the scan, so every choice counts it. A miss
-  // only marks the choice unclean until a pass has read every node after it,
-  // so that forced accepts in a row do not hold up the records.
+  // A pick restarts the scan, so the next record's choice counts it. A move
+  // or a miss only marks the candidates stale until a pass has read every
+  // node after it, so that retries never hold up the records.
   lrb_dispatch_scan #(
       .CFG(CFG)
   ) u_scan (
@@ -195,7 +196,8 @@ module lrb_dispatch
       .eligible_i    (eligible),
       .count_i       (outstanding_q),
       .weight_i      (weight),
-      .restart_i     (take),
+      .restart_i     (pick),
+      .move_i        (move_valid_i),
       .miss_i        (live_miss),
       .choice_valid_o(choice_valid),
       .choice_clean_o(choice_clean),
@@ -209,13 +211,17 @@ module lrb_dispatch
   // Grant
   // ===========================================================================
 
-  // The best node is checked again against its state now, because its
-  // enable, health or credit limit may have changed since it was read.
-  // Records wait while a reassignment is pending, so that its view stays
-  // fresh.
-  assign grant_valid_o = choice_valid && best_valid && eligible[best_node] && !reassign_req_i &&
-      !move_valid_i;
-  assign grant_node_o = NODE_W'(best_node);
+  // Both nodes are checked again against their state now, because a move,
+  // a death or a configuration change may have taken the best one since it
+  // was read. A move takes the cycle, and the record is granted in the next.
+  logic best_open;
+  logic second_open;
+
+  assign best_open = best_valid && eligible[best_node];
+  assign second_open = second_valid && eligible[second_node];
+  assign grant_node = best_open ? best_node : second_node;
+  assign grant_valid_o = choice_valid && (best_open || second_open) && !move_valid_i;
+  assign grant_node_o = NODE_W'(grant_node);
   assign pick = grant_valid_o && grant_ready_i;
 
   // ===========================================================================
@@ -223,20 +229,22 @@ module lrb_dispatch
   // ===========================================================================
 
   // The two lowest nodes, so that the entry's own node can be excluded. The
-  // choice must have counted the credits that earlier retries returned with
-  // a miss, and both nodes are checked against their state now. A move is
-  // taken in this same cycle, so the ready does not look at it.
-  assign reassign_ready_o = choice_valid && choice_clean && (!best_valid || eligible[best_node]) &&
-      (!second_valid || eligible[second_node]);
+  // choice must have counted the earlier moves and the credits returned with
+  // a miss, and both nodes are checked against their state now. A record
+  // pick leaves the candidates in place. A move is taken in this same cycle,
+  // so the ready does not look at it.
+  assign reassign_ready_o = choice_clean && (!best_valid || best_open) &&
+      (!second_valid || second_open);
   assign reassign_best_valid_o = best_valid;
   assign reassign_best_o = NODE_W'(best_node);
   assign reassign_second_valid_o = second_valid;
   assign reassign_second_o = NODE_W'(second_node);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Weights are read by the scan as they stand, so writes need no strobe
+  // Weights are read by the scan as they stand, so writes need no strobe.
+  // The pending reassignment is only checked against the moves.
   logic unused_inputs;
-  assign unused_inputs = node_wr_i ^ (^node_wr_idx_i);
+  assign unused_inputs = node_wr_i ^ (^node_wr_idx_i) ^ reassign_req_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -246,24 +254,23 @@ module lrb_dispatch
 `ifndef SYNTHESIS
   a_grant_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o |-> node_cfg_i[best_node].enable &&
-      (outstanding_q[best_node] < node_cfg_i[best_node].credit))
-  else $error("lrb_dispatch: grant offered to node %0d, which is not eligible", best_node);
+      grant_valid_o |-> node_cfg_i[grant_node].enable &&
+      (outstanding_q[grant_node] < node_cfg_i[grant_node].credit))
+  else $error("lrb_dispatch: grant offered to node %0d, which is not eligible", grant_node);
 
   a_grant_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> 32'(best_node) < Nodes)
-  else $error("lrb_dispatch: grant node %0d out of range", best_node);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> 32'(grant_node) < Nodes)
+  else $error("lrb_dispatch: grant node %0d out of range", grant_node);
 
   a_pick_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take |=> (!grant_valid_o && !reassign_ready_o) [* RestartCycles])
-  else $error("lrb_dispatch: grant before a full pass after a pick or move");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |=> !grant_valid_o [* RestartCycles])
+  else $error("lrb_dispatch: grant before a full pass after a pick");
 
   // The old node's miss follows one cycle after the new node is charged
   a_miss_candidates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live_miss |=> !reassign_ready_o [* RestartCycles - 1])
-  else $error("lrb_dispatch: candidates ready before a pass after a miss");
+      (live_miss || move_valid_i) |=> !reassign_ready_o [* RestartCycles - 1])
+  else $error("lrb_dispatch: candidates ready before a pass after a move or miss");
 
   a_move_paired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -299,8 +306,8 @@ module lrb_dispatch
   else $error("lrb_dispatch: second candidate %0d without a distinct best", second_node);
 
   a_dead_ineligible :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> alive_q[best_node])
-  else $error("lrb_dispatch: grant offered to dead node %0d", best_node);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> alive_q[grant_node])
+  else $error("lrb_dispatch: grant offered to dead node %0d", grant_node);
 
   a_return_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

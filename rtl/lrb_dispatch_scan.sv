@@ -16,6 +16,7 @@ module lrb_dispatch_scan
     input  logic [   Nodes-1:0][CREDIT_W-1:0] count_i,
     input  logic [   Nodes-1:0][WEIGHT_W-1:0] weight_i,
     input  logic                              restart_i,
+    input  logic                              move_i,
     input  logic                              miss_i,
     output logic                              choice_valid_o,
     output logic                              choice_clean_o,
@@ -165,8 +166,14 @@ module lrb_dispatch_scan
     end
   end
 
-  // A restart leaves one cycle without a read, so that the miss that follows
-  // a move one cycle later is counted by the next pass.
+  // A move or a miss makes every pass read so far stale for the candidates,
+  // but leaves the records their choice.
+  logic stale;
+
+  assign stale = move_i || miss_i;
+
+  // A restart leaves one cycle without a read, which keeps the pick spacing
+  // of the specification.
   group_t                           group_q;
   logic                             gap_q;
   logic                             clean_q;
@@ -177,7 +184,7 @@ module lrb_dispatch_scan
 
   assign read_slot = '{
           valid: !gap_q,
-          clean: ((group_q == '0) || clean_q) && !miss_i,
+          clean: ((group_q == '0) || clean_q) && !stale,
           first: (group_q == '0),
           last: (32'(group_q) == Groups - 1),
           group: group_q
@@ -253,7 +260,7 @@ module lrb_dispatch_scan
     end else begin
       load_slot_q       <= held_slot_q;
       load_slot_q.valid <= held_slot_q.valid && !restart_i;
-      load_slot_q.clean <= held_slot_q.clean && !miss_i;
+      load_slot_q.clean <= held_slot_q.clean && !stale;
     end
   end
 
@@ -312,7 +319,7 @@ module lrb_dispatch_scan
       end else begin
         slot_q       <= slot_in;
         slot_q.valid <= slot_in.valid && !restart_i;
-        slot_q.clean <= slot_in.clean && !miss_i;
+        slot_q.clean <= slot_in.clean && !stale;
       end
     end
 
@@ -358,12 +365,12 @@ module lrb_dispatch_scan
       choice_q       <= NoPair;
     end else if (restart_i) begin
       choice_valid_q <= 1'b0;
-      choice_clean_q <= 1'b0;
+      choice_clean_q <= choice_clean_q && !stale;
     end else if (group_slot.valid && group_slot.last) begin
       choice_valid_q <= 1'b1;
-      choice_clean_q <= group_slot.clean && !miss_i;
+      choice_clean_q <= group_slot.clean && !stale;
       choice_q       <= pass_pair;
-    end else if (miss_i) begin
+    end else if (stale) begin
       choice_clean_q <= 1'b0;
     end
   end

@@ -15,7 +15,11 @@ module lrb_decide_sweep_tb
   localparam int Unit = 1 << DEC_TIME_SHIFT;
   localparam int WatchdogCycles = 900000;
   localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
-  localparam int Latency = (Levels + 1) / 2;
+
+  // Scan figures: nodes per group, groups per pass and cycles to the choice
+  localparam int Lanes = (2 ** Levels < 16) ? 2 ** Levels : 16;
+  localparam int Groups = (Nodes + Lanes - 1) / Lanes;
+  localparam int ChoiceCycles = ($clog2(Lanes) + 1) / 2 + 3;
 
   typedef enum int {
     RES_FORWARD,
@@ -286,6 +290,7 @@ module lrb_decide_sweep_tb
   bit           [31:0] next_l1id = 32'h100;
   setting_t            overdue_history     [      $];
   int                  last_return = -1000;
+  int                  last_pick = -1000;
 
   function automatic void model_reset();
     for (int h = 0; h < Handles; h++) begin
@@ -319,10 +324,12 @@ module lrb_decide_sweep_tb
     return (m_free.size() > 0) ? m_free[0] : -1;
   endfunction
 
-  // The candidates lag a forwarded decision's credit return by the
-  // selection latency, so a choice is judged only once it has settled.
+  // The candidates were read up to R + 2G - 2 cycles before their use, and
+  // a record pick is counted only by the pass that completes G + R + 1
+  // cycles after it, so a choice is judged only once both have settled.
   function automatic bit settled();
-    return cycle - last_return > Latency + 3;
+    return (cycle - last_return > ChoiceCycles + 2 * Groups - 2) &&
+        (cycle - last_pick > Groups + ChoiceCycles + 1);
   endfunction
 
   function automatic bit eligible(input int n);
@@ -527,8 +534,9 @@ module lrb_decide_sweep_tb
       // Picks and allocations
       if (grant_valid && grant_ready) begin
         check(eligible(int'(grant_node)), $sformatf("grant of node %0d, not eligible", grant_node));
-        check(!reassign_req && !move_valid, "grant with a reassignment pending");
+        check(!move_valid, "grant in the cycle of a move");
         outstanding[grant_node]++;
+        last_pick = cycle;
         grants.push_back(int'(grant_node));
       end
       if (alloc_valid && alloc_ready) begin
@@ -1305,7 +1313,7 @@ module lrb_decide_sweep_tb
     notice_ready_pct = 0;
     out_ready_pct = 0;
 
-    // Reassignments wait for notice room, and records wait behind them
+    // Reassignments wait for notice room, and records go ahead of them
     wait_boundary(0);
     wait_cycles(500);
     moved = count[RES_REASSIGNED];
@@ -1313,7 +1321,8 @@ module lrb_decide_sweep_tb
           "%0d reassigned with the notice stream stopped", moved));
     records_wanted = 2;
     wait_cycles(200);
-    check(records_wanted == 2, "record dispatched with a reassignment waiting");
+    check(records_wanted == 0, "records held behind a reassignment waiting for notice room");
+    check(count[RES_REASSIGNED] == moved, "reassignment with the notice stream stopped");
     notice_ready_pct = 100;
     wait_cycles(500);
     check(count[RES_REASSIGNED] == Handles / 2, "reassignments after the notices resumed");

@@ -133,10 +133,16 @@ module lrb_dispatch_tb
   int view_outstanding       [History] [Nodes];
 
   int last_take = -1000;
-  int last_miss = -1000;
+  int last_stale = -1000;
   int last_pick = -1000;
   int picks = 0;
   int choice_cycles = 0;
+  int second_grants = 0;
+  int empty_fresh = 0;
+  bit held_valid = 1'b0;
+  int held_best;
+  int held_second;
+  int held_start;
   int picks_of               [  Nodes];
 
   bit in_reset_before = 1'b1;
@@ -151,9 +157,10 @@ module lrb_dispatch_tb
       alive[n]       = 1'b1;
       misses[n]      = 0;
     end
-    last_pick = -1000;
-    last_miss = -1000;
-    last_take = cycle;
+    last_pick  = -1000;
+    last_stale = -1000;
+    last_take  = cycle;
+    held_valid = 1'b0;
   endfunction
 
   function automatic bit eligible_in(input int slot, input int n);
@@ -170,7 +177,7 @@ module lrb_dispatch_tb
 
   // Choice offered in cycle now: the pass whose last group was read R cycles
   // or more before, each group with the state of its own read cycle. The
-  // first pass after a pick or move reads group 0 two cycles after it, and
+  // first pass after a pick reads group 0 two cycles after it, and
   // pass_start is the cycle in which the pass read group 0.
   function automatic bit choice_in(input int now, output int best, output int second,
                                    output int pass_start);
@@ -236,6 +243,7 @@ module lrb_dispatch_tb
       int second;
       int pass_start;
       bit expect_grant;
+      int grant_to;
       bit expect_ready;
       bit any_now;
       bit any_before;
@@ -243,14 +251,29 @@ module lrb_dispatch_tb
       record_view(cycle);
       slot = cycle % History;
 
-      // Every cycle is judged against the choice of the specification
+      // Every cycle is judged against the choice of the specification. A
+      // pick withdraws the choice from records, and the candidates keep it
+      // until the next pass completes.
       offered = choice_in(cycle, best, second, pass_start);
-      expect_grant = offered && (best >= 0) && eligible_now(best) && !reassign_req && !move_valid;
+      if (offered) begin
+        held_valid  = 1'b1;
+        held_best   = best;
+        held_second = second;
+        held_start  = pass_start;
+      end else begin
+        best       = held_best;
+        second     = held_second;
+        pass_start = held_start;
+      end
+      // The second node is granted when the best has lost its eligibility
+      grant_to = ((best >= 0) && eligible_now(best)) ?
+          best : (((second >= 0) && eligible_now(second)) ? second : -1);
+      expect_grant = offered && (grant_to >= 0) && !move_valid;
 
       // Candidates also wait for a pass that read every node after the last
-      // credit returned with a miss
-      expect_ready = offered && (last_miss < pass_start) && ((best < 0) || eligible_now(best)) &&
-          ((second < 0) || eligible_now(second));
+      // move and the last credit returned with a miss
+      expect_ready = held_valid && (last_stale < pass_start) &&
+          ((best < 0) || eligible_now(best)) && ((second < 0) || eligible_now(second));
       check(grant_valid == expect_grant, $sformatf(
             "grant_valid %0b, expected %0b (choice %0b, best %0d, second %0d)",
             grant_valid,
@@ -260,8 +283,11 @@ module lrb_dispatch_tb
             second
             ));
       if (grant_valid && expect_grant) begin
-        check(int'(grant_node) == best, $sformatf(
-              "grant of node %0d, expected %0d", grant_node, best));
+        check(int'(grant_node) == grant_to, $sformatf(
+              "grant of node %0d, expected %0d (best %0d)", grant_node, grant_to, best));
+        if (grant_to != best) begin
+          second_grants++;
+        end
       end
       check(reassign_ready == expect_ready, $sformatf(
             "reassign_ready %0b, expected %0b (best %0d, second %0d)",
@@ -272,6 +298,11 @@ module lrb_dispatch_tb
             ));
       if (offered) begin
         choice_cycles++;
+      end
+      if (held_valid && (best < 0) && expect_ready) begin
+        empty_fresh++;
+      end
+      if (held_valid) begin
         check(best_valid == (best >= 0), $sformatf(
               "best candidate valid %0b, expected node %0d", best_valid, best));
         if ((best >= 0) && best_valid) begin
@@ -301,10 +332,9 @@ module lrb_dispatch_tb
                 ));
         end
         check(cycle - last_take >= Spacing, $sformatf(
-              "grant %0d cycles after a pick or move", cycle - last_take));
+              "grant %0d cycles after a pick", cycle - last_take));
       end
-      check(!grant_valid || !(reassign_req || move_valid),
-            "grant offered with a reassignment pending or moving");
+      check(!grant_valid || !move_valid, "grant offered in the cycle of a move");
       if (reassign_ready) begin
         check(!best_valid || eligible_now(int'(best_node)), "ineligible best candidate");
         check(!second_valid || (eligible_now(int'(second_node)) && (second_node != best_node)),
@@ -326,7 +356,7 @@ module lrb_dispatch_tb
               "move to node %0d, not eligible in the cycle it is charged", move_node));
         outstanding[move_node]++;
         moves++;
-        last_take = cycle;
+        last_stale = cycle;
       end
       if (ret_valid) begin
         outstanding[ret_node]--;
@@ -380,7 +410,7 @@ module lrb_dispatch_tb
 
       // A miss matters to the candidates only on a node still alive after it
       if (ret_valid && ret_miss && alive[ret_node]) begin
-        last_miss = cycle;
+        last_stale = cycle;
       end
 
       // Inputs for the next cycle
@@ -723,7 +753,7 @@ module lrb_dispatch_tb
   // The best node loses its enable or credit between the tree and the pick
   task automatic test_disable();
     int best;
-    int lost = 0;
+    int replaced = 0;
     random_nodes(90, 5);
     return_pct = 60;
     ready_pct  = 50;
@@ -751,8 +781,8 @@ module lrb_dispatch_tb
       ready_mode = 1;
       wait_cycles(1);
       check(!grant_valid || (int'(grant_node) != best), "grant of a node just made ineligible");
-      if (!grant_valid) begin
-        lost++;
+      if (grant_valid) begin
+        replaced++;
       end
       ready_mode = 2;
       stimulus   = 1'b1;
@@ -760,7 +790,7 @@ module lrb_dispatch_tb
     end
     stimulus   = 1'b0;
     ready_mode = 0;
-    check(lost > 0, "the ineligible best node was never seen at the root");
+    check(replaced > 0, "the second node never replaced an ineligible best node");
     wait_cycles(4);
   endtask
 
@@ -925,13 +955,16 @@ module lrb_dispatch_tb
       "dispatch_credit_lower": test_credit_lower();
       "dispatch_disable", "dispatch_disable_formal": test_disable();
       "dispatch_health", "dispatch_health_five": test_health();
-      "dispatch_reassign", "dispatch_reassign_formal", "dispatch_reassign_five":
-      test_reassign(12000);
+      "dispatch_reassign", "dispatch_reassign_five": test_reassign(12000);
+      // Records go ahead of a pending move, so two nodes are often both full
+      "dispatch_reassign_formal": test_reassign(30000);
       default: check(1'b0, $sformatf("no test named %s", test));
     endcase
 
     $display("lrb_dispatch_tb: %0d picks, %0d cycles with a choice, %0d second candidates checked",
              picks, choice_cycles, candidate_checks);
+    $display("lrb_dispatch_tb: %0d grants to the second node, %0d cycles with a fresh empty choice",
+             second_grants, empty_fresh);
     if ((errors == 0) && (checks > 0)) begin
       $display("LRB-TEST PASS %s checks=%0d", name, checks);
     end else begin
