@@ -61,13 +61,6 @@ module lrb_decide
   localparam int unsigned ReassignWidth = 4;
   localparam int unsigned SweepLagLimit = 512;
 
-  // Stages of the dispatcher's selection tree, as lrb_dispatch counts them.
-  // A credit returned by a retry reaches its candidates this many cycles
-  // after the next retry could first issue.
-  localparam int unsigned NodeLevels = (CFG.nodes > 1) ? $clog2(CFG.nodes) : 1;
-  localparam int unsigned SettleCycles = (NodeLevels + 1) / 2;
-  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
-
   typedef logic [HANDLE_W-1:0] handle_t;
   typedef logic [HANDLE_W:0] count_t;
   typedef logic [BankAddrWidth-1:0] pair_t;
@@ -192,7 +185,6 @@ module lrb_decide
   queued_t                         head_data;
   logic                            head_pop;
   logic      [QueueCountWidth-1:0] queue_free;
-  logic      [    SettleWidth-1:0] settle_q;
 
   logic                            read_valid_q;
   op_t                             read_q;
@@ -229,7 +221,7 @@ module lrb_decide
       .dec_take_i      (dec_take),
       .fresh_i         (fresh_q),
       .mode_force_i    (cfg_i.mode == MODE_FORCE),
-      .reassign_ready_i(reassign_ready_i && (settle_q == '0)),
+      .reassign_ready_i(reassign_ready_i),
       .head_live_i     (head_live),
       .head_handle_i   (head_handle),
       .retry_done_i    (retry_done || retry_redo),
@@ -480,8 +472,8 @@ module lrb_decide
     end
   end
 
-  // The lowest eligible node other than the entry's own. Record picks are
-  // held off while the queue holds an entry, so the view is fresh.
+  // The lowest eligible node other than the entry's own, from candidates
+  // that have counted every earlier move and miss
   assign retry_want_move = (cfg_i.mode == MODE_REASSIGN) &&
       (retry_reassigns_q < cfg_i.max_reassign);
   assign best_other = reassign_best_valid_i && (reassign_best_i != retry_node_q);
@@ -496,17 +488,6 @@ module lrb_decide
       notice_room && (best_other || second_other);
   assign force_accept = retry_check && retry_live && !move && !retry_redo;
   assign retry_done = retry_check && !retry_redo;
-
-  // The next retry waits until the candidates have seen this one's credits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (move || force_accept) begin
-      settle_q <= SettleWidth'(SettleCycles);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 1'b1;
-    end
-  end
 
   always_comb begin
     updated = current;
@@ -628,7 +609,7 @@ module lrb_decide
       .free_o       (queue_free)
   );
 
-  // Records wait while an entry may still be moved
+  // A reassignment is pending while the head may still be moved
   assign reassign_req_o = head_live && (cfg_i.mode == MODE_REASSIGN);
 
   // ===========================================================================
