@@ -664,23 +664,26 @@ gives the result of the make target named in it, on the design as it stands.
        622 cycles with four silent nodes (92 notices), against 377 cycles
        on the design before the scan.
      - low
-     - Section 7.3 states the bound after the later of the previous pick and
-       the last reassignment, and lists a live queue head in reassign mode
-       among its conditions.
-     - ``top_dispatch_short`` checks the bound without reassignments and
-       reports the wait with them
-     - open in the wording (``make test``)
+     - Records no longer wait for a pending reassignment, and a move no
+       longer discards the passes. It only makes the candidates stale until
+       a pass counts it, and a record whose lowest node the move filled
+       takes the second node of the choice. Section 7.3 gives the wait as
+       G + R + 1 cycles after the previous pick, or G + R + 2 (23 at full
+       size) when a move is charged in the cycle the choice is first
+       offered.
+     - ``top_dispatch_short`` (longest wait with reassignments 22 cycles),
+       ``dispatch_reassign``, ``decide_sweep_backpressure``
+     - passes (``make test``)
    * - 51
      - Section 8.3 gives the pass bound of 15,058 cycles for allocations at
        most once every six cycles (section 7), a figure that section 7 no
        longer gives. Picks now come at most once every 22 cycles, which
        gives about 13,140 cycles.
      - low
-     - The pass-time table cites G + R + 1 of section 7.2, or keeps 15,058
-       cycles as a bound that holds for any pick spacing of six cycles or
-       more.
+     - The pass-time table cites the spacing of G + R + 1 cycles of section
+       7.3 and gives 13,143 cycles. Section 8.5 uses the same spacing.
      - none, a specification wording
-     - open
+     - closed by the wording
    * - 52
      - Software revives node 9, which is idle and the only node of load 0,
        in cycle w, and a record granted at w + 3 goes to node 12. Section
@@ -689,11 +692,13 @@ gives the result of the make target named in it, on the design as it stands.
        read, but no section says in which cycle a ``NODE_REVIVE`` write
        sets the alive flag, so the outcome cannot be judged.
      - low
-     - Section 7.5 states that a revival, like a ``NODE_CFG`` write, takes
-       effect at the node's next read by the scan.
+     - Section 7.5 lists the cycle from which each change is seen: a
+       ``NODE_CFG`` write from the cycle after its access cycle, a revival
+       from the second cycle after it, and a death from the second cycle
+       after the check cycle of the retry whose miss declares it.
      - reference model (a revival is taken as read by the scan from the
        cycle of the write); no test revives a node under traffic
-     - open
+     - closed by the wording
    * - 53
      - Sixteen links deliver empty fragments together (41 cycles from the
        last end word to the first beat, ``top_latency_all_links`` on the
@@ -704,13 +709,18 @@ gives the result of the make target named in it, on the design as it stands.
        beat about 63 cycles after the end word, against 48 in section 6.6.
        The one-beat notice is the only other traffic on the stream.
      - low
-     - Section 6.6 adds the condition that no reassignment is pending or
-       moved within G + R + 1 cycles before the grant. The requirement
-       counts the notice as output traffic.
-     - none, a specification wording. ``top_dispatch_short`` checks 6.6
-       for records whose end word finds the stream idle, without
-       reassignments
-     - open
+     - Records never wait for a reassignment, a move discards no pass, and
+       the grant falls back to the second node of the choice, so a move
+       costs a record at most the one cycle of its charge. Section 6.6
+       holds with reassignments and states the remaining conditions: the
+       choice holds two eligible nodes, and no node death or ``NODE_CFG``
+       write has taken both since they were read. Otherwise the grant can
+       wait up to 2G + R cycles after the change (listed in
+       ``KNOWN_ISSUES.txt``).
+     - ``top_latency_all_links`` (35 cycles, without reassignments),
+       ``top_dispatch_short`` (longest wait with reassignments 22 cycles);
+       no test moves an entry in the cycle of an idle-stream grant
+     - passes (``make test``)
    * - 54
      - Reassign mode, every node dead or at its credit limit (as in
        ``top_sweep_all_overdue``, every node silent). A pass then finds no
@@ -724,6 +734,8 @@ gives the result of the make target named in it, on the design as it stands.
      - Sections 7.2 and 7.4 state that a pass with no eligible node offers
        an empty choice, whose candidates are fresh, so a retry forces its
        entry.
-     - ``top_sweep_all_overdue``, ``decide_sweep_all_overdue``
-     - open in the wording; ``top_sweep_all_overdue`` and
-       ``decide_sweep_all_overdue`` pass on the design (``make test``)
+     - ``top_sweep_all_overdue``, ``decide_sweep_all_overdue``,
+       ``dispatch_reassign_five`` and ``dispatch_reassign_formal`` (the
+       unit is judged in every cycle, 5,542 and 14,876 cycles with a fresh
+       empty choice)
+     - passes (``make test``)

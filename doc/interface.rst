@@ -867,7 +867,15 @@ neither. At reset the selector copies nothing.
 With the record stream idle, a node eligible and a decision entry free, the
 first beat of a record is presented no more than 48 cycles after the cycle in
 which the last end word of its event was presented on a link. This holds when
-all links deliver together at one word per cycle.
+all links deliver together at one word per cycle, and whatever reassignments
+are pending or made, because a record never waits for a reassignment and the
+grant falls back to the second node of the choice (section 7.3).
+
+It also needs the offered choice to hold two eligible nodes, with neither
+declared dead nor changed by a ``NODE_CFG`` write since the scan read it.
+Otherwise both nodes can have lost their eligibility, and the grant then
+waits for a pass that read every node after the last such change, up to
+2G + R cycles after it (37 at full size, 7 at 16 nodes, section 7.2).
 
 7 Dispatch
 ==========
@@ -931,20 +939,26 @@ In general L is the smaller of 16 and the node count rounded up to a power
 of two, G is ``ceil(nodes / L)`` and R is ``ceil(log2(L) / 2) + 3``. Group
 slots beyond the last node are never chosen.
 
-A record pick or a reassignment in cycle t discards the offered choice and
-every pass with a group read in cycle t + 1 or earlier. The next pass reads
-group 0 in cycle t + 2, so its choice counts the pick, and a reassignment's
-credit returned with a miss one cycle after the move (section 8.3). No choice
-is offered from cycle t + 1 until that pass completes, G + R + 1 cycles after
-the pick. A credit return, a death, a revival and a configuration change
-discard nothing. After a reset of the datapath the scan starts as after a
-pick in the last cycle of the reset, so group 0 is first read in the second
-cycle out of reset.
+A record pick in cycle t discards every pass with a group read in cycle
+t + 1 or earlier and withdraws the offered choice from records. The next pass
+reads group 0 in cycle t + 2, so its choice counts the pick. No choice is
+offered to records from cycle t + 1 until that pass completes, G + R + 1
+cycles after the pick. The withdrawn choice stays in place as the
+reassignment candidates of section 7.4 until then. A reassignment, a credit
+return, a death, a revival and a configuration change discard nothing. After
+a reset of the datapath the scan starts as after a pick in the last cycle of
+the reset, so group 0 is first read in the second cycle out of reset.
 
-The state behind an offered choice was therefore read between R and
-R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly 5
-at 16 nodes). A node whose load fell, or which became eligible, in that time
-is seen by a later pass.
+A pass that finds no eligible node offers an empty choice, with no lowest
+and no second node. No record is granted from it, and its candidates are
+fresh under the rule of section 7.4, so a retry in reassign mode forces its
+entry.
+
+The state behind a choice offered to records was therefore read between R
+and R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly
+5 at 16 nodes). The candidates kept after a pick can be older, up to
+3G + 2R - 2 cycles (56 at full size, 11 at 16 nodes). A node whose load fell,
+or which became eligible, in that time is seen by a later pass.
 
 The scan was chosen over a tournament tree updated along the path of each
 changed node. Sixteen nodes a cycle need one compare tree over 16 group
@@ -956,30 +970,36 @@ Thirty-two nodes a cycle would halve the pass but double the compare tree
 and the multipliers. At full size a choice is needed once per record, at
 least three beats and about 170 on average at one million events per
 second, against one pick in 22 cycles. Synthesized alone at full size, the
-unit takes 31,805 cells with the scan against 128,656 with the full tree,
-and its worst path keeps +165.4 ps at 2,083 ps
+unit takes 32,155 cells with the scan against 128,656 with the full tree,
+and its worst path keeps +133.2 ps at 2,083 ps
 (``make synth-unit UNIT=lrb_dispatch``).
 
 7.3 Grant
 ---------
 
-In every cycle in which a choice is offered, its lowest node is offered for
-a record (a grant) if it is eligible in that cycle and no reassignment is
-pending or moving. A record that is ready takes the grant in the same cycle,
-and its node is charged. A node that is disabled, dead or at its credit
-limit in the cycle of the grant never receives the record, whatever the age
-of the loads behind the choice. If the lowest node has lost its eligibility
-since it was read, no record is granted until a later pass offers another
-choice.
+In every cycle in which a choice is offered to records and no reassignment
+charges a node, the choice's lowest node is offered for a record (a grant) if
+it is eligible in that cycle, and otherwise its second node if that one is
+eligible. A record that is ready takes the grant in the same cycle, and its
+node is charged. A node that is disabled, dead or at its credit limit in the
+cycle of the grant never receives the record, whatever the age of the loads
+behind the choice. If neither node is eligible, no record is granted until a
+later pass offers another choice. A pending reassignment never holds up a
+grant. A reassignment charged in a cycle takes that cycle, and the record is
+granted in the next one.
 
 A record that waits for a node is granted in the first cycle that meets the
-conditions above. While no configuration changes, no node dies and some
-eligible node keeps spare credit, the lowest node of an offered choice is
-still eligible at the grant, because only picks and reassignments raise a
-count and each discards the passes that did not count it. Records that wait
-back to back are then picked exactly G + R + 1 cycles apart (22 at full
-size, 7 at 16 nodes), so the record stream waits on dispatch at most
-G + R + 1 cycles after the previous pick for each record.
+conditions above. A record pick withdraws the choice, and a reassignment
+makes the candidates stale until a pass that counts it completes (section
+7.4), so at most one reassignment is charged after a choice was read and
+before that choice is replaced. While no configuration changes, no node dies
+and the choice holds two eligible nodes, one of them is therefore still
+eligible at the grant. Records that wait back to back are then picked
+G + R + 1 cycles apart, or G + R + 2 when a reassignment is charged in the
+cycle in which the choice is first offered (22 or 23 cycles at full size, 7
+or 8 at 16 nodes). The record stream waits on dispatch at most G + R + 2
+cycles after the previous pick for each record, with reassignments pending
+or made.
 
 A record's node is fixed and charged at its pick, and its handle and
 dispatch time (section 8.2) are taken when its decision entry is allocated
@@ -995,20 +1015,24 @@ other, and the sweep reassigns or forces it when it is overdue (section 8.3).
 ---------------------------
 
 The reassignment of section 8.3 takes the lowest and second lowest node of
-the offered choice as its candidates, so that the entry's own node can be
-excluded. The candidates are fresh in a cycle in which a choice is offered,
-its pass read group 0 in a later cycle than the last credit returned with a
-miss by a node that is alive after that miss, and each of its nodes is
-eligible in that cycle. They are not fresh from a record pick or a
-reassignment until the next pass completes (section 7.2). A credit returned
-with a miss (section 8.3) discards nothing, and records are still granted
-from the offered choice, but the candidates wait for a pass that counts the
-return, at most 2G + R - 1 cycles after it (36 at full size). A miss that
-declares its node dead, or that falls on a dead node, does not make the
-candidates wait, because a dead node is never a fresh candidate. Records
-wait while a reassignment is pending. The new node of a reassignment
-is held to the same rule as a record: it is eligible in the cycle in which it
-is charged.
+the last completed pass as its candidates, so that the entry's own node can
+be excluded. A record pick withdraws that choice from records but leaves it
+as the candidates until the next pass completes (section 7.2), so the
+candidates do not count the picks made since. The candidates are fresh in a
+cycle in which that pass read group 0 in a later cycle than the last
+reassignment and the last credit returned with a miss by a node that is
+alive after that miss, and each of its nodes is eligible in that cycle. An
+empty choice (section 7.2) is fresh under the same rule.
+
+A reassignment and a credit returned with a miss discard nothing, and records
+are still granted from the offered choice, but the candidates wait for a pass
+that counts them. That pass completes at least G + R cycles after the
+reassignment (21 at full size, 6 at 16 nodes), and at most 2G + R - 1 cycles
+after the last reassignment or miss (36 at full size), or 3G + 2R - 1 (57)
+when a record pick restarts the scan in that time. A miss that declares its
+node dead, or that falls on a dead node, does not make the candidates wait,
+because a dead node is never a fresh candidate. The new node of a reassignment is held to the same rule as
+a record: it is eligible in the cycle in which it is charged.
 
 7.5 Configuration changes
 -------------------------
@@ -1019,6 +1043,24 @@ check of section 7.3. No load is stored, so a weight change needs no
 recompute and never leaves a load behind. A credit limit lowered below the
 outstanding count takes no credit back. The node receives no record until
 its outstanding count falls below the new limit.
+
+The cycles in which these changes reach the scan and the grant check are
+listed below. The access cycle is the first access cycle of the APB write,
+in which it completes (section 13), and the check cycle is that of the retry
+whose miss declares the node dead (section 8.3).
+
+.. list-table:: Node state changes
+   :header-rows: 1
+
+   * - Change
+     - Seen from
+   * - ``NODE_CFG`` write
+     - The cycle after the access cycle
+   * - ``NODE_REVIVE`` write (alive flag set, miss count cleared)
+     - The second cycle after the access cycle
+   * - Death by a miss
+     - The second cycle after the check cycle, the miss falling in the
+       cycle between
 
 8 Decision exchange
 ===================
@@ -1144,9 +1186,7 @@ leaves the entry and its queue entry as they were. The head of the queue is
 acted on by a retry, which reads the entry again in a table cycle of its own.
 One retry is in flight at a time, so a retry enters at most once every three
 cycles, and in force mode with no decision waiting it enters every three
-cycles. In reassign mode a retry also waits, after the check cycle of a
-retry that reassigned or forced its entry, for ``ceil(log2(nodes) / 2)``
-cycles (four at full size). The entry is acted on as it stands in
+cycles. The entry is acted on as it stands in
 the retry's check cycle, with the mode, ``MAX_REASSIGN`` and candidates of
 that cycle, even if ``OVERDUE`` or the mode changed after it was queued.
 
@@ -1166,15 +1206,17 @@ the table pipeline counts against the room of the output FIFO as a decision
 does, both for the retry's own room test and for taking a decision from the
 input stage.
 
-Records wait while the head of the queue holds a live entry in reassign
-mode. In the retry's check cycle the new node is chosen, the eligible node of
+In the retry's check cycle the new node is chosen, the eligible node of
 lowest load other than the entry's own, ties to the lowest number, and that
 node is charged its credit in the same cycle. A node disabled, dead or at its
-credit limit in that cycle is never chosen. The candidates come from the
-scan of section 7.2, so a node that became eligible, or a load that changed
-by a forwarded decision, after the scan read it for the offered choice is
-not yet seen, and the entry can then be forced although that node is
-eligible. The old node's credit is returned, with a miss, one cycle
+credit limit in that cycle is never chosen. Records do not wait for the
+retry, and a record pick never falls in the cycle of a charge (section 7.3).
+The candidates come from the scan of section 7.2, so a node that became
+eligible, or a load that changed by a forwarded decision or a record pick,
+after the scan read it for the candidates is not yet seen, and the entry can
+then be forced although that node is eligible. A retry that enters before
+the candidates have counted the previous retry's miss finds them stale in
+its check cycle. The old node's credit is returned, with a miss, one cycle
 later, so for one cycle the event holds a credit on both nodes. The entry's
 generation is incremented, its dispatch time restarts, its marks are cleared,
 the reassignment counts against ``MAX_REASSIGN`` and a reassignment notice for
@@ -1221,8 +1263,8 @@ timed from one read of pair 0 by the sweep to the next.
    * - Any mix of decisions (input valid in every cycle), retries, held
        notices and held outputs
      - At most 3N / 4 + 257 cycles plus one cycle per allocation. At
-       N = 16,384 with allocations at most once every six cycles (section
-       7) this is 15,058 cycles or 31.4 us
+       N = 16,384 with allocations at most once every G + R + 1 = 22
+       cycles (section 7.3) this is 13,143 cycles or 27.4 us
    * - Every entry overdue and every node dead, force-accept mode, the
        decision output taking every beat, no decision and no allocation
      - 3N / 4 cycles, as a retry enters every three cycles and each retry
@@ -1251,7 +1293,7 @@ one more pass for each 32 entries that leave the queue ahead of it. An overdue
 entry is acted on within ``(1 + floor(A / 32)) x P + 512`` cycles after its
 age reaches ``OVERDUE``, where A is the number of other entries that left the
 queue in that time, reassigned, forced or dropped. At full size P is 16,320
-cycles, the requirement, which the pass bound of 15,058 cycles meets. Every
+cycles, the requirement, which the pass bound of 13,143 cycles meets. Every
 cycle in which the retries wait for room in the output FIFO or the notice
 buffer, for fresh candidates (section 7.4), or for a flush, adds one cycle to
 the bound. An overdue entry is acted on once. It can meet a decision at any
@@ -1267,8 +1309,8 @@ decisions taken, the rules of section 8.3 give the sweep at most four such
 reads and retries at most one. The output FIFO lacks room only after the
 decision output has held a beat, and while the output takes a beat in every
 cycle that it presents one, the FIFO lacks room for at most one cycle. At
-full size, while the table has a free entry, allocations come at least six
-cycles apart, one cycle after their picks (section 7).
+full size, while the table has a free entry, allocations come at least 22
+cycles apart (G + R + 1), one cycle after their picks (section 7.3).
 
 Outside a flush, TREADY of the decision input therefore obeys the bounds
 listed below. In them, a is the number of allocations and h the number of
@@ -1285,15 +1327,15 @@ number of consecutive cycles in which TVALID of the decision input is high.
      - At most 7 + a + h
    * - The same, with the decision output taking every beat in the cycle it
        is presented
-     - At most 6 + a, so at most 8 with allocations six cycles apart
+     - At most 6 + a, so at most 7 with allocations 22 cycles apart
    * - Decisions accepted in V cycles, with the decision output taking
        every beat and no retry entering the table pipeline
-     - At least (V - a - 10) / 3. With allocations six cycles apart this is
-       about 28 % of V in a long run
+     - At least (V - a - 10) / 3. With allocations 22 cycles apart this is
+       about 32 % of V in a long run
    * - Decisions accepted in V cycles, with the decision output taking
        every beat
-     - At least (V - a - 19) / 6. With allocations six cycles apart this is
-       about 14 % of V in a long run
+     - At least (V - a - 19) / 6. With allocations 22 cycles apart this is
+       about 16 % of V in a long run
 
 During a flush TREADY stays low until the datapath reset ends (section 11).
 
@@ -1707,9 +1749,10 @@ below.
        with. The write applies from the next event (section 9.8)
    * - An APB read of a table and a lookup in the same cycle
      - The read goes first and the lookup waits one cycle
-   * - A weight or credit change during dispatch
-     - Takes effect at the node's next read by the scan, and an enable or
-       credit change also at the grant (section 7.5)
+   * - A weight or credit change, a revival or a death during dispatch
+     - Takes effect at the node's next read by the scan from the cycle
+       listed in section 7.5, and an enable, credit or health change also at
+       the grant
    * - A mask change during a fragment
      - Section 5.5
    * - A link enable change and a completion test on one slot
@@ -1720,7 +1763,9 @@ below.
        node, before the record's first beat
      - The record goes to the node of the pick (section 7)
    * - A reassignment and a record pick
-     - Never in one cycle. The record waits
+     - Never in one cycle. The reassignment takes the cycle and the record is
+       granted in the next one, from the same choice (section 7.3). A
+       pending reassignment holds up no record
    * - A decision, a retry and the sweep wanting one table cycle
      - The sweep goes first while its lag is 512 or more. Otherwise the retry
        and the decision take such cycles in turn (section 8.3)
