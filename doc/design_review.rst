@@ -717,7 +717,8 @@ gives the result of the make target named in it, on the design as it stands.
        write has taken both since they were read. Otherwise the grant can
        wait up to 2G + R cycles after the change (listed in
        ``KNOWN_ISSUES.txt``).
-     - ``top_latency_all_links`` (35 cycles, without reassignments),
+     - ``top_latency_all_links`` (41 cycles with empty fragments, without
+       reassignments),
        ``top_dispatch_short`` (longest wait with reassignments 22 cycles);
        no test moves an entry in the cycle of an idle-stream grant
      - passes (``make test``)
