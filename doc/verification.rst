@@ -1515,7 +1515,9 @@ checker runs in ``decide_quiesce`` and ``decide_flush_stage`` and in
 stage with the decision input valid in every cycle and records at the pick
 rate of the dispatcher: first with nothing overdue, then with the dispatched
 entries forced in force-accept mode, each time with the output taking every
-beat and then 60 % of them.
+beat and then 60 % of them. Every entry dispatched before the time unit in
+which the entries fall overdue must be forced, since the flood forwards none
+of them.
 
 .. list-table:: Acceptance measured by decide_sweep_accept (make test)
    :header-rows: 1
@@ -1525,13 +1527,13 @@ beat and then 60 % of them.
      - Measured
    * - TREADY low, cycles in a row
      - 7 + a + h, 6 + a with every beat taken
-     - 7, with every beat taken
+     - 6, with every beat taken
    * - Lowest share accepted over a window of 256 cycles or more, no retry
      - (V - a - 10) / 3
-     - 27.4 %
+     - 31.5 %
    * - The same with retries
      - (V - a - 19) / 6
-     - 13.5 %
+     - 15.6 %
 
 A copy of ``lrb_decide_sweep`` that raised the sweep lag by three instead of
 two for each lost cycle failed ``decide_sweep_accept`` on the retry-free
