@@ -15,7 +15,11 @@ module lrb_decide_sweep_tb
   localparam int Unit = 1 << DEC_TIME_SHIFT;
   localparam int WatchdogCycles = 900000;
   localparam int Levels = (Nodes > 1) ? $clog2(Nodes) : 1;
-  localparam int Latency = (Levels + 1) / 2;
+
+  // Scan figures: nodes per group, groups per pass and cycles to the choice
+  localparam int Lanes = (2 ** Levels < 16) ? 2 ** Levels : 16;
+  localparam int Groups = (Nodes + Lanes - 1) / Lanes;
+  localparam int ChoiceCycles = ($clog2(Lanes) + 1) / 2 + 3;
 
   typedef enum int {
     RES_FORWARD,
@@ -278,6 +282,7 @@ module lrb_decide_sweep_tb
   int                  moves_seen = 0;
   int                  move_handle = -1;
   int                  move_target = -1;
+  bit                  move_allowed = 1'b0;
   int                  dead_expected = -1;
   int                  dead_next = -1;
   bit                  exact_pick = 1'b1;
@@ -285,6 +290,7 @@ module lrb_decide_sweep_tb
   bit           [31:0] next_l1id = 32'h100;
   setting_t            overdue_history     [      $];
   int                  last_return = -1000;
+  int                  last_pick = -1000;
 
   function automatic void model_reset();
     for (int h = 0; h < Handles; h++) begin
@@ -318,10 +324,12 @@ module lrb_decide_sweep_tb
     return (m_free.size() > 0) ? m_free[0] : -1;
   endfunction
 
-  // The candidates lag a forwarded decision's credit return by the
-  // selection latency, so a choice is judged only once it has settled.
+  // The candidates were read up to R + 2G - 2 cycles before their use, and
+  // a record pick is counted only by the pass that completes G + R + 1
+  // cycles after it, so a choice is judged only once both have settled.
   function automatic bit settled();
-    return cycle - last_return > Latency + 3;
+    return (cycle - last_return > ChoiceCycles + 2 * Groups - 2) &&
+        (cycle - last_pick > Groups + ChoiceCycles + 1);
   endfunction
 
   function automatic bit eligible(input int n);
@@ -453,8 +461,7 @@ module lrb_decide_sweep_tb
           "report of handle %0d: L1ID %h node %0d", h, rpt.l1id, rpt.node));
     target = lowest_other(old);
     if (reassign) begin
-      check((cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign)),
-            "reassignment in force mode or past the limit");
+      check(move_allowed, "reassignment in force mode or past the limit");
       check((move_handle == h) && (move_target != old), $sformatf(
             "reassignment of handle %0d without its move (move of %0d to node %0d)",
             h,
@@ -527,8 +534,9 @@ module lrb_decide_sweep_tb
       // Picks and allocations
       if (grant_valid && grant_ready) begin
         check(eligible(int'(grant_node)), $sformatf("grant of node %0d, not eligible", grant_node));
-        check(!reassign_req && !move_valid, "grant with a reassignment pending");
+        check(!move_valid, "grant in the cycle of a move");
         outstanding[grant_node]++;
+        last_pick = cycle;
         grants.push_back(int'(grant_node));
       end
       if (alloc_valid && alloc_ready) begin
@@ -587,10 +595,12 @@ module lrb_decide_sweep_tb
           check(int'(move_node) == target, $sformatf(
                 "handle %0d reassigned to node %0d, expected %0d", h, move_node, target));
         end
+        // The mode and limit of the check cycle decide the move
         outstanding[move_node]++;
         moves_charged++;
-        move_handle = h;
-        move_target = int'(move_node);
+        move_handle  = h;
+        move_allowed = (cfg.mode == MODE_REASSIGN) && (ent[h].reassigns < int'(cfg.max_reassign));
+        move_target  = int'(move_node);
         moves_seen++;
       end
 
@@ -1303,7 +1313,7 @@ module lrb_decide_sweep_tb
     notice_ready_pct = 0;
     out_ready_pct = 0;
 
-    // Reassignments wait for notice room, and records wait behind them
+    // Reassignments wait for notice room, and records go ahead of them
     wait_boundary(0);
     wait_cycles(500);
     moved = count[RES_REASSIGNED];
@@ -1311,7 +1321,8 @@ module lrb_decide_sweep_tb
           "%0d reassigned with the notice stream stopped", moved));
     records_wanted = 2;
     wait_cycles(200);
-    check(records_wanted == 2, "record dispatched with a reassignment waiting");
+    check(records_wanted == 0, "records held behind a reassignment waiting for notice room");
+    check(count[RES_REASSIGNED] == moved, "reassignment with the notice stream stopped");
     notice_ready_pct = 100;
     wait_cycles(500);
     check(count[RES_REASSIGNED] == Handles / 2, "reassignments after the notices resumed");
@@ -1591,9 +1602,13 @@ module lrb_decide_sweep_tb
     set_config(MODE_FORCE, 1, 0, 200);
     sweep_starts.delete();
     wait_results(kept, RES_FORCED, 2 * Handles, taken);
-    limit = reads + 2 * (taken / 480 + 1) + 8;
+    // Each forced entry takes one retry, and each retry a table cycle ahead
+    // of the sweep
+    limit = reads + 2 * (taken / 480 + 1) + kept.size() + 8;
     check(taken <= limit, $sformatf(
           "%0d overdue entries forced after %0d cycles, limit %0d", kept.size(), taken, limit));
+    $display("lrb_decide_sweep_tb: %0d overdue entries forced after %0d cycles, limit %0d",
+             kept.size(), taken, limit);
 
     // The records dispatched at the rate stay open, and adjacent ones would
     // fall overdue together, so the timed pass runs with the limit raised.
@@ -1833,6 +1848,7 @@ module lrb_decide_sweep_tb
   // decision output taking every beat and then only some.
   task automatic test_accept();
     int start;
+    int open_at_start;
     set_config(MODE_FORCE, 4000, 2, 200);
     set_nodes('1, Handles / Nodes);
     grant_pct = 100;
@@ -1846,10 +1862,17 @@ module lrb_decide_sweep_tb
     check(u_accept.lowest_share < 1.0, "no long run of TVALID without retries");
     check(count[RES_FORCED] == 0, "forced accept before the entries were overdue");
 
-    // Every entry dispatched so far overdue, while records go on
+    // Every entry dispatched before this time unit overdue, while records go
+    // on. The flood forwards none of them, so each is forced.
     wait_boundary(0);
     set_config(MODE_FORCE, 1, 2, 200);
     start = cycle;
+    open_at_start = 0;
+    for (int h = 0; h < m_fresh; h++) begin
+      if (ent[h].valid && (unit_count(ent[h].stamp_clock) < unit_count(clock_at(start)))) begin
+        open_at_start++;
+      end
+    end
     while ((count[RES_FORCED] < 64) && (cycle - start < 4 * PassLimit)) begin
       @(posedge clk);
     end
@@ -1858,7 +1881,11 @@ module lrb_decide_sweep_tb
     wait_cycles(3000);
     out_ready_pct = 100;
     wait_cycles(3000);
-    check(count[RES_FORCED] > 1000, $sformatf("%0d forced under the flood", count[RES_FORCED]));
+    check((open_at_start > 0) && (count[RES_FORCED] >= open_at_start), $sformatf(
+          "%0d forced under the flood, %0d entries open when they fell overdue",
+          count[RES_FORCED],
+          open_at_start
+          ));
     check(u_accept.lowest_share_retry < 1.0, "no long run of TVALID with retries");
     records_wanted = 0;
     flood = 1'b0;
