@@ -94,6 +94,15 @@ if {[info exists ::env(SYN_TECH_LEF)] && $::env(SYN_TECH_LEF) ne ""} {
 # Design
 # -----------------------------------------------------------------------------
 
+# Units keep their borders, names and ports, so that each can be proven
+# alone and the top as their wiring
+if {[info exists ::env(SYN_UNITS)] && $::env(SYN_UNITS) ne ""} {
+  set_keep_hierarchy -ports $::env(SYN_UNITS)
+  set handle [open $out_dir/units.txt w]
+  puts $handle [join $::env(SYN_UNITS) "\n"]
+  close $handle
+}
+
 set rtl_options [list -top $top]
 foreach name $defines {
   lappend rtl_options -define $name

@@ -16,7 +16,8 @@ SYNTH_CMD    := $(ROOT)/tools/synth
 # Synthesis and layout of a reduced build: tools/pnr NAME TOP FILELIST [WORD ...]
 PNR_CMD      := $(ROOT)/tools/pnr
 
-# Equivalence of a routed netlist with its RTL: tools/equiv NAME
+# Equivalence of the synthesized and routed netlists with the RTL, unit by
+# unit: tools/equiv NAME TOP FILELIST [WORD ...]
 EQUIV_CMD    := $(ROOT)/tools/equiv
 
 # Netlist test from unknown state: tools/gate_sim NAME NETLIST FILELIST TOP
