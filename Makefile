@@ -18,6 +18,7 @@ BUILD_r       := lrb_top rtl/lrb_r.f
 BUILD_reduced := lrb_top rtl/lrb_d.f +define+LRB_CFG_REDUCED
 BUILD_reduced_r := lrb_top rtl/lrb_r.f +define+LRB_CFG_REDUCED
 BUILD_formal  := lrb_top rtl/lrb_d.f +define+LRB_CFG_FORMAL
+BUILD_regfile_block := regfile_block syn/pnr/regfile_block/regfile_block.f
 
 LINT_BUILDS := d r reduced reduced_r formal
 ELAB_BUILDS := d r reduced reduced_r
@@ -34,7 +35,8 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test test-long elab model mutants coverage formal synth pnr format format-check \
+.PHONY: all ci lint test test-long elab model mutants coverage formal synth pnr pnr-block format \
+        format-check \
         tool-versions clean print-tools
 
 all: ci
@@ -140,15 +142,17 @@ pnr:
 	@failed=""; start=$$(date +%s); \
 	for build in $(PNR_BUILDS); do \
 	  case $$build in \
-	    reduced) args="$(BUILD_reduced)" ;; \
-	    reduced_r) args="$(BUILD_reduced_r)" ;; \
+	    reduced) args="$(BUILD_reduced)"; units="$(SYN_UNITS)" ;; \
+	    reduced_r) args="$(BUILD_reduced_r)"; units="$(SYN_UNITS_R)" ;; \
 	  esac; \
-	  if $(PNR_CMD) $$build $$args; then \
+	  if SYN_UNITS="$$units" $(PNR_CMD) $$build $$args; then \
 	    syn/pnr/check_reports build/pnr/$$build/flow/reports/asap7/$$build/base \
 	      build/pnr/$$build/flow/logs/asap7/$$build/base $$build || failed="$$failed $$build"; \
-	    $(EQUIV_CMD) $$build || failed="$$failed $$build-equivalence"; \
+	    $(EQUIV_CMD) $$build $$args || failed="$$failed $$build-equivalence"; \
 	  else \
 	    failed="$$failed $$build"; \
+	    [[ ! -s build/pnr/$$build/synth/netlist.v ]] || \
+	      EQUIV_PARTS=synth $(EQUIV_CMD) $$build $$args || failed="$$failed $$build-equivalence"; \
 	  fi; \
 	done; \
 	$(GATE_SIM_CMD) reduced build/pnr/reduced/synth/netlist.v dv/gate/gate_tb.f lrb_gate_tb || \
@@ -156,6 +160,14 @@ pnr:
 	echo "pnr: wall time $$(($$(date +%s) - start)) s"; \
 	if [[ -n "$$failed" ]]; then echo "pnr FAILED:$$failed"; exit 1; fi; \
 	echo "pnr passed"
+
+# Register files ringed by flops, laid out with the settings of the reduced
+# builds, to check their pin access in a minute or two
+pnr-block:
+	@SYN_UNITS=regfile_block_ring $(PNR_CMD) regfile_block $(BUILD_regfile_block)
+	@syn/pnr/check_reports build/pnr/regfile_block/flow/reports/asap7/regfile_block/base \
+	  build/pnr/regfile_block/flow/logs/asap7/regfile_block/base regfile_block
+	@$(EQUIV_CMD) regfile_block $(BUILD_regfile_block)
 
 # -----------------------------------------------------------------------------
 # Formatting

@@ -30,7 +30,14 @@ SYN_TECH_LEF  := $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef
 SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC       := syn/lrb_top.sdc
+
+# Units of the top kept whole in synthesis for layout, each proven alone.
+# RoIB-R adds the request unit.
+SYN_UNITS     := lrb_rst_sync lrb_csr lrb_link_rx lrb_page_buf lrb_assemble \
+                 lrb_timeout lrb_record lrb_dispatch lrb_skid lrb_decide \
+                 lrb_throttle
+SYN_UNITS_R   := $(SYN_UNITS) lrb_robreq
 SYN_THREADS   := 4
 SYN_BUILDS    := d r
 
-export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_TECH_LEF SYN_DONT_USE SYN_SDC SYN_THREADS
+export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_TECH_LEF SYN_DONT_USE SYN_SDC SYN_THREADS SYN_UNITS

@@ -18,6 +18,10 @@ export SYNTH_NETLIST_FILES = $(LRB_NETLIST)
 export VERILOG_FILES       = $(LRB_NETLIST)
 export SDC_FILE            = $(LRB_ROOT)/syn/lrb_top.sdc
 
+# The units that synthesis kept stay modules in the layout, so that the
+# routed netlist can be proven unit by unit
+export OPENROAD_HIERARCHICAL = 1
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -36,14 +40,34 @@ LRB_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32
                              fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
                              fakeram7_64x256
 LRB_MACRO_DIR              = $(FLOW_HOME)/platforms/asap7
-export ADDITIONAL_LEFS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
 
+# The platform's abstracts run the macros' M4 power rails to 24 nm from the
+# signal pins, which all sit on M4 at one edge, and every pin in line with a
+# rail then breaks the M4 spacing rules as soon as a wire reaches it (the
+# rails are 96 nm wide, and such metal needs 72 nm to any other M4 shape).
+# The layout reads copies whose rails stop 72 nm from the pin edge, the
+# clearance that must be asked of the real register files.
+LRB_RAIL_CLEARANCE         = 0.072
+LRB_ABSTRACTS              = $(WORK_HOME)/abstracts
+LRB_ABSTRACT_STATUS       := $(shell python3 $(LRB_ROOT)/syn/pnr/macro_abstract.py \
+                               $(LRB_RAIL_CLEARANCE) $(LRB_ABSTRACTS) \
+                               $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lef/$(macro).lef) \
+                               && echo written)
+ifneq ($(LRB_ABSTRACT_STATUS),written)
+  $(error the macro abstracts could not be written to $(LRB_ABSTRACTS))
+endif
+export ADDITIONAL_LEFS     = $(foreach macro,$(LRB_MACROS),$(LRB_ABSTRACTS)/$(macro).lef)
+
 # Every signal pin of a register file lies on its left edge, on M4, so a
 # narrow channel there leaves the router no room to reach them. The halo is
-# wide across the pin edge and tight above and below.
+# wide across the pin edge and tight above and below. The placer turns the
+# pin edge towards the cells.
 export MACRO_PLACE_HALO    = 6 2
+
+# Pins on their M4 tracks
+export POST_MACRO_PLACE_TCL = $(LRB_ROOT)/syn/pnr/macro_snap.tcl
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
@@ -74,8 +98,10 @@ export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 # -----------------------------------------------------------------------------
 
 # Reset recovery and removal are timed from the clock tree on, because the
-# reset nets are buffered by then
-export PRE_CTS_TCL           = $(LRB_ROOT)/syn/pnr/reset_timing.tcl
+# reset nets are buffered by then, and the port delays count from the clock
+# at a register of the tree (syn/lrb_top.sdc)
+export PRE_CTS_TCL           = $(LRB_ROOT)/syn/pnr/clock_tree_timing.tcl
+export LRB_SDC_FILE          = $(SDC_FILE)
 
 # Slack per corner and unrouted nets, for syn/pnr/check_reports
 export POST_FINAL_REPORT_TCL = $(LRB_ROOT)/syn/pnr/signoff_report.tcl
