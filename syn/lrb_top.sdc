@@ -38,10 +38,31 @@ set out_load   4.0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max $in_max  $data_inputs
-set_input_delay  -clock clk -min $in_min  $data_inputs
-set_output_delay -clock clk -max $out_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+# I/O clock latency. The neighbours' flops hang on the same clock tree, so
+# once it is built the port delays count from the clock at a register of
+# this block (LRB_IO_REFERENCE, a register clock pin near the centre of the
+# registers) instead of from the ideal edge. The latency of the I/O paths is
+# then the tree's insertion delay at that pin, at each corner and for early
+# and late paths alike (460 to 550 ps at WC in the second layout attempt),
+# and a port path is timed flop to flop as in the ASIC. Before the tree the
+# reference is the ideal clock, with no latency.
+set io_reference ""
+if {[info exists ::env(LRB_IO_REFERENCE)]} {
+  set io_reference $::env(LRB_IO_REFERENCE)
+}
+
+if {$io_reference eq ""} {
+  set_input_delay  -clock clk -max $in_max  $data_inputs
+  set_input_delay  -clock clk -min $in_min  $data_inputs
+  set_output_delay -clock clk -max $out_max [all_outputs]
+  set_output_delay -clock clk -min $out_min [all_outputs]
+} else {
+  set reference_pin [get_pins $io_reference]
+  set_input_delay  -clock clk -reference_pin $reference_pin -max $in_max  $data_inputs
+  set_input_delay  -clock clk -reference_pin $reference_pin -min $in_min  $data_inputs
+  set_output_delay -clock clk -reference_pin $reference_pin -max $out_max [all_outputs]
+  set_output_delay -clock clk -reference_pin $reference_pin -min $out_min [all_outputs]
+}
 
 set_driving_cell -lib_cell $in_drive $data_inputs
 set_load $out_load [all_outputs]
