@@ -69,6 +69,8 @@ foreach inst [$block getInsts] {
 }
 set die [$block getDieArea]
 set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 
 section $handle "cells"
 puts $handle "std_cells $cells"
@@ -76,6 +78,100 @@ puts $handle "macros $macros"
 puts $handle [format "cell_area_um2 %.1f" $cell_area]
 puts $handle [format "macro_area_um2 %.1f" $macro_area]
 puts $handle [format "die_area_um2 %.1f" $die_area]
+puts $handle [format "core_area_um2 %.1f" $core_area]
+
+# -----------------------------------------------------------------------------
+# Hold buffers
+# -----------------------------------------------------------------------------
+
+# Hold repair names its buffers holdN (inside a module, with its path). A hold buffer counts as an input's
+# when a chain of buffers and inverters (cells of one input and one output)
+# leads to it from an input port.
+proc hold_buffer {inst} {
+  return [regexp {(^|/)hold\d+$} [$inst getName]]
+}
+
+proc single_stage {inst} {
+  set inputs 0
+  set outputs 0
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    if {[$iterm isInputSignal]} {
+      incr inputs
+    } elseif {[$iterm isOutputSignal]} {
+      incr outputs
+    }
+  }
+  return [expr {$inputs == 1 && $outputs == 1}]
+}
+
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[hold_buffer $inst]} {
+    incr hold_buffers
+  }
+}
+
+set input_hold_buffers 0
+set seen [dict create]
+set nets [list]
+foreach bterm [$block getBTerms] {
+  if {[$bterm getIoType] eq "INPUT" && [$bterm getNet] ne "NULL" \
+        && [[$bterm getNet] getSigType] eq "SIGNAL"} {
+    lappend nets [$bterm getNet]
+  }
+}
+while {[llength $nets] > 0} {
+  set net [lindex $nets end]
+  set nets [lrange $nets 0 end-1]
+  foreach iterm [$net getITerms] {
+    set inst [$iterm getInst]
+    if {![$iterm isInputSignal] || [[$inst getMaster] isBlock] || ![single_stage $inst]} {
+      continue
+    }
+    if {[dict exists $seen [$inst getName]]} {
+      continue
+    }
+    dict set seen [$inst getName] 1
+    if {[hold_buffer $inst]} {
+      incr input_hold_buffers
+    }
+    foreach output [$inst getITerms] {
+      if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
+        lappend nets [$output getNet]
+      }
+    }
+  }
+}
+
+section $handle "hold buffers"
+puts $handle "hold_buffers $hold_buffers"
+puts $handle "input_hold_buffers $input_hold_buffers"
+
+# -----------------------------------------------------------------------------
+# Port delay reference
+# -----------------------------------------------------------------------------
+
+# Written by syn/pnr/clock_tree_timing.tcl
+section $handle "port reference"
+set reference_file $::env(RESULTS_DIR)/io_reference.txt
+if {[file exists $reference_file]} {
+  set reference [open $reference_file r]
+  puts $handle "reference_pin [string trim [read $reference]]"
+  close $reference
+} else {
+  puts $handle "reference_pin none"
+}
+close $handle
+foreach corner $::env(CORNERS) {
+  set handle [open $report_file a]
+  section $handle "clock latency $corner"
+  close $handle
+  report_clock_latency -corner $corner -digits 1 >> $report_file
+}
+set handle [open $report_file a]
 
 # -----------------------------------------------------------------------------
 # Slack per corner
