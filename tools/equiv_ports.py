@@ -4,24 +4,26 @@
 # Port bits that a routed netlist leaves open
 # =============================================================================
 #
-# equiv_ports.py observe MODULE_FILE GOLDEN_TOP OUT
+# equiv_ports.py observe MODULE_FILE GOLDEN_TOP OUT [NETLIST]
 #   Writes the wrappers OUT.golden.v (golden_observed) and OUT.candidate.v
 #   (candidate_observed), which pass on every input and those output bits
-#   that the candidate module drives. Prints the number of bits left out.
-# equiv_ports.py restore ROUTED_TOP SYNTH_TOP UNITS_FILE OUT
+#   that the candidate module drives and, with NETLIST, that an instance of
+#   it joins to a net. Prints the number of bits left out.
+# equiv_ports.py restore NETLIST ROUTED_TOP SYNTH_TOP UNITS_FILE OUT
 #   Writes the routed top with each unit output bit that the layout left
 #   open joined again to the net that it drove in synthesis, where that net
-#   has no other driver in the routed top. Prints the joins.
+#   has no driver left and every reader is a unit input bit on which the
+#   unit's module (in NETLIST) has no load. Prints the joins.
 #
-# The layout leaves a unit's output bit open, and undriven inside the unit,
-# where nothing outside reads it, and an input bit undriven where nothing
-# inside reads it. Both are unseen at the block's pins.
+# The layout leaves a unit's output bit open where nothing outside reads it,
+# and then may leave it undriven or drive it with other logic, and leaves an
+# input bit undriven where nothing inside reads it. These are unseen at the
+# block's pins.
 
 import re
 import sys
 
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([^;]+);")
-INSTANCE = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|[\w$]+)\s*\($")
 
 
 def declarations(text):
@@ -57,7 +59,7 @@ def body(text):
     return "\n".join(line for line in text.splitlines() if not PORT.match(line))
 
 
-def observe(module_file, golden_top, out):
+def observe(module_file, golden_top, out, netlist=None):
     text = open(module_file).read()
     header = re.search(r"^module\s+(\S+)\s*\(", text, re.M)
     if not header:
@@ -66,7 +68,27 @@ def observe(module_file, golden_top, out):
     ports = declarations(text)
     inside = body(text)
 
+    # Bits that no instance of the module joins to a net outside
+    unjoined = set()
+    if netlist is not None:
+        links = {}
+        for name, module_text in modules_of(open(netlist).read()).items():
+            for (instance, port, bit), (module, net) in connections(
+                    module_text, {candidate_top}).items():
+                links.setdefault((port, bit), []).append(net)
+        if not links:
+            raise SystemExit(f"equiv_ports: no instance of {candidate_top} in {netlist}")
+        for name, direction, msb, lsb in ports:
+            if direction != "output":
+                continue
+            for bit in bits(msb, lsb):
+                nets = links.get((name, 0 if bit is None else bit - min(msb, lsb)), [])
+                if nets and all(net.startswith("_NC") for net in nets):
+                    unjoined.add((name, bit))
+
     def driven(name, bit):
+        if (name, bit) in unjoined:
+            return False
         if bit is None:
             return re.search(rf"\(\s*{re.escape(name)}\s*\)|[{{,]\s*{re.escape(name)}\s*[,}}]",
                              inside) is not None
@@ -78,18 +100,18 @@ def observe(module_file, golden_top, out):
         names = []
         decls = []
         wires = []
-        connections = []
+        pins = []
         assigns = []
         for name, direction, msb, lsb in ports:
             width = "" if msb is None else f"[{msb}:{lsb}] "
             if direction == "input":
                 names.append(name)
                 decls.append(f"  input {width}{name};")
-                connections.append(f"    .{name}({name})")
+                pins.append(f"    .{name}({name})")
                 continue
             local = f"{name}__full"
             wires.append(f"  wire {width}{local};")
-            connections.append(f"    .{name}({local})")
+            pins.append(f"    .{name}({local})")
             for bit in bits(msb, lsb):
                 if not driven(name, bit):
                     if role == "golden":
@@ -103,7 +125,7 @@ def observe(module_file, golden_top, out):
         lines.extend(decls)
         lines.extend(wires)
         lines.append(f"  {top} u_unit (")
-        lines.append(",\n".join(connections))
+        lines.append(",\n".join(pins))
         lines.append("  );")
         lines.extend(assigns)
         lines.append("endmodule")
@@ -113,24 +135,18 @@ def observe(module_file, golden_top, out):
     print(left_out)
 
 
+STATEMENT = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|[\w$]+)\s*\((.*?)\);[ \t]*$", re.M | re.S)
+
+
 def connections(text, units):
     """(instance, port, bit) of unit instances and the net on each bit."""
     found = {}
-    lines = text.splitlines()
-    index = 0
-    while index < len(lines):
-        match = INSTANCE.match(lines[index])
-        if not match or match.group(1).lstrip("\\") not in units:
-            index += 1
+    for match in STATEMENT.finditer(text):
+        module = match.group(1).lstrip("\\")
+        if module not in units:
             continue
-        module, instance = match.group(1).lstrip("\\"), match.group(2)
-        block = []
-        index += 1
-        while index < len(lines) and not lines[index].strip().startswith(");"):
-            block.append(lines[index])
-            index += 1
-        joined = " ".join(block)
-        for port, nets in re.findall(r"\.(\w+)\(\s*(\{[^}]*\}|[^()]*)\s*\)", joined):
+        instance = match.group(2)
+        for port, nets in re.findall(r"\.(\w+)\(\s*(\{[^}]*\}|[^()]*?)\s*\)", match.group(3)):
             nets = nets.strip()
             if nets.startswith("{"):
                 items = [item.strip() for item in nets[1:-1].split(",")]
@@ -142,45 +158,80 @@ def connections(text, units):
     return found
 
 
-def restore(routed_top, synth_top, units_file, out):
-    units = {}
-    for name in open(units_file).read().split():
-        units[name] = True
+def modules_of(text):
+    """Text of each module of a netlist, by name."""
+    found = {}
+    for match in re.finditer(r"^module\s+(\S+)\s*\(.*?^endmodule", text, re.M | re.S):
+        found[match.group(1)] = match.group(0)
+    return found
+
+
+def unit_name(module, units):
+    best = ""
+    for unit in units:
+        if (module == unit or module.startswith(unit + "_")) and len(unit) > len(best):
+            best = unit
+    return best
+
+
+def restore(netlist, routed_top, synth_top, units_file, out):
+    units = open(units_file).read().split()
     routed = open(routed_top).read()
     synth = open(synth_top).read()
+    modules = modules_of(open(netlist).read())
 
-    # A copy of a unit is instantiated as its unit in the wiring candidate
-    routed_links = connections(routed, units)
-    synth_links = connections(synth, units)
+    # Instances of the wiring candidate stand for copies named in the netlist
+    top_name = re.search(r"^module\s+(\S+)", routed, re.M).group(1)
+    copies = connections(modules[top_name], set(modules))
+    routed_links = connections(routed, set(units))
+    synth_links = connections(synth, set(units))
     ports = {}
-    for name in units:
-        match = re.search(rf"^module {re.escape(name)}\b.*?^endmodule", synth, re.M | re.S)
-        if match:
-            ports[name] = {port: direction for port, direction, _, _ in declarations(match.group(0))}
+    for name, text in modules.items():
+        ports[name] = {port: direction for port, direction, _, _ in declarations(text)}
+    instance_module = {instance: module for (instance, _, _), (module, _) in copies.items()}
 
-    def drivers(text, net):
-        count = 0
+    def read_inside(instance, port, bit):
+        module = instance_module.get(instance)
+        if module is None:
+            return True
+        inside = body(modules[module])
+        if bit == 0 and re.search(rf"\b{re.escape(port)}\b(?!\[)", inside):
+            return True
+        return re.search(rf"\b{re.escape(port)}\[{bit}\]", inside) is not None
+
+    def safe(net):
+        """No driver of net is left, and no reader has a load on it."""
         for (instance, port, bit), (module, other) in routed_links.items():
-            if other == net and ports.get(module, {}).get(port) == "output":
-                count += 1
-        if re.search(rf"\.(Y|Q|QN|CON|SN|H|L)\(\s*{re.escape(net)}\s*\)", text):
-            count += 1
-        if re.search(rf"^\s*assign\s+{re.escape(net)}\s*=", text, re.M):
-            count += 1
-        return count
+            if other != net:
+                continue
+            direction = ports.get(unit_name(module, units), {}).get(port)
+            if direction == "output" or read_inside(instance, port, bit):
+                return False
+        # Cells of the top itself
+        for match in re.finditer(r"^\s*(\w+)\s+(\\\S+|[\w$]+)\s*\((.*?)\);", routed, re.M | re.S):
+            if unit_name(match.group(1), units):
+                continue
+            if re.search(rf"\(\s*{re.escape(net)}\s*\)", match.group(3)):
+                return False
+        if re.search(rf"^\s*assign\s+.*\b{re.escape(net)}\b", routed, re.M):
+            return False
+        return True
 
     joins = []
     for key, (module, net) in routed_links.items():
         if not net.startswith("_NC"):
             continue
-        if ports.get(module, {}).get(key[1]) != "output" or key not in synth_links:
+        if ports.get(unit_name(module, units), {}).get(key[1]) != "output":
+            continue
+        if key not in synth_links:
             continue
         _, synth_net = synth_links[key]
-        if synth_net.startswith("_NC") or not re.search(rf"[\s{{,(]{re.escape(synth_net)}[\s,}})]", routed):
+        if synth_net.startswith("_NC"):
             continue
-        if drivers(routed, synth_net) != 0:
+        if not re.search(rf"[\s{{,(]{re.escape(synth_net)}[\s,}})]", routed):
             continue
-        joins.append((key, net, synth_net))
+        if safe(synth_net):
+            joins.append((key, net, synth_net))
 
     for (instance, port, bit), net, synth_net in joins:
         routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", synth_net, routed, count=1)
@@ -190,14 +241,14 @@ def restore(routed_top, synth_top, units_file, out):
 
 
 def main():
-    if len(sys.argv) == 5 and sys.argv[1] == "observe":
-        observe(sys.argv[2], sys.argv[3], sys.argv[4])
+    if len(sys.argv) in (5, 6) and sys.argv[1] == "observe":
+        observe(*sys.argv[2:])
         return 0
-    if len(sys.argv) == 6 and sys.argv[1] == "restore":
-        restore(sys.argv[2], sys.argv[3], sys.argv[4], sys.argv[5])
+    if len(sys.argv) == 7 and sys.argv[1] == "restore":
+        restore(*sys.argv[2:7])
         return 0
     print("usage: equiv_ports.py observe MODULE_FILE GOLDEN_TOP OUT\n"
-          "       equiv_ports.py restore ROUTED_TOP SYNTH_TOP UNITS_FILE OUT", file=sys.stderr)
+          "       equiv_ports.py restore NETLIST ROUTED_TOP SYNTH_TOP UNITS_FILE OUT", file=sys.stderr)
     return 2
 
 
