@@ -234,7 +234,8 @@ def restore(netlist, routed_top, synth_top, units_file, out):
             joins.append((key, net, synth_net))
 
     for (instance, port, bit), net, synth_net in joins:
-        routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", synth_net, routed, count=1)
+        routed = re.sub(rf"^\s*wire\s+{re.escape(net)}\s*;[ \t]*\n", "", routed, flags=re.M)
+        routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", synth_net, routed)
         print(f"{instance} {port}[{bit}] joined to {synth_net}")
     with open(out, "w") as handle:
         handle.write(routed)
