@@ -233,10 +233,39 @@ def restore(netlist, routed_top, synth_top, units_file, out):
         if safe(synth_net):
             joins.append((key, net, synth_net))
 
+    # Output ports that the layout left out of an instance altogether
+    missing = {}
+    present = {(instance, port) for instance, port, _ in routed_links}
+    for (instance, port, bit), (module, net) in synth_links.items():
+        if (instance, port) in present:
+            continue
+        if ports.get(unit_name(module, units), {}).get(port) != "output":
+            continue
+        missing.setdefault((instance, port), {})[bit] = net
+
     for (instance, port, bit), net, synth_net in joins:
         routed = re.sub(rf"^\s*wire\s+{re.escape(net)}\s*;[ \t]*\n", "", routed, flags=re.M)
         routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", synth_net, routed)
         print(f"{instance} {port}[{bit}] joined to {synth_net}")
+
+    spare = 0
+    for (instance, port), nets in sorted(missing.items()):
+        items = []
+        for bit in sorted(nets, reverse=True):
+            synth_net = nets[bit]
+            if re.search(rf"[\s{{,(]{re.escape(synth_net)}[\s,}})]", routed) and safe(synth_net):
+                items.append(synth_net)
+                print(f"{instance} {port}[{bit}] joined to {synth_net}")
+            else:
+                spare += 1
+                items.append(f"_equiv_open_{spare}_")
+        link = items[0] if len(items) == 1 else "{" + ", ".join(items) + "}"
+        routed = re.sub(rf"^(\s*\S+\s+{re.escape(instance)}\s*\()", rf"\1.{port}({link}),\n    ",
+                        routed, count=1, flags=re.M)
+    if spare:
+        routed = re.sub(r"^(module\s+[^;]*;)", "\\1\n" + "".join(
+            f"  wire _equiv_open_{index}_;\n" for index in range(1, spare + 1)),
+            routed, count=1, flags=re.S)
     with open(out, "w") as handle:
         handle.write(routed)
 
