@@ -86,10 +86,9 @@ export CORE_MARGIN         = 2
 # 300,000 cells.
 export TNS_END_PERCENT              = 5
 
-# The router stops after ten passes. Nearly all the violations left sit
-# beside the M4 pins of the register files and fall by a few hundred a pass.
-# A net left open stops the flow before its final report, and the count left
-# is judged by syn/pnr/check_reports, so an unfinished route never passes.
+# The router stops after ten passes, a bound on its run time. A net left
+# open stops the flow before its final report, and the count left is judged
+# by syn/pnr/check_reports, so an unfinished route never passes.
 export DETAILED_ROUTE_END_ITERATION = 10
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
