@@ -174,9 +174,12 @@ package lrb_tb_pkg;
 
   // Outcome of a decision that passes every check
   localparam int DEC_FORWARD = 0;
-  // A NODE_CFG or NODE_REVIVE write is seen by the node scan from the cycle
-  // of the write or the next one
-  localparam longint unsigned CHOICE_CFG_SETTLE = 2;
+  // Cycles after the access cycle of a NODE_CFG or NODE_REVIVE write, and
+  // after the check cycle of a retry's miss, from which the scan and the
+  // grant check see the change
+  localparam longint unsigned CHOICE_CFG_SETTLE = 1;
+  localparam longint unsigned CHOICE_REVIVE_SETTLE = 2;
+  localparam longint unsigned CHOICE_DEATH_SETTLE = 2;
   localparam longint unsigned CHOICE_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // ==========================================================================
@@ -284,6 +287,7 @@ package lrb_tb_pkg;
   typedef struct {
     longint unsigned cycle;
     bit              ok;
+    bit              second;
     string           text;
   } choice_check_t;
 
@@ -543,6 +547,7 @@ package lrb_tb_pkg;
     longint unsigned change_ids = 0;
     choice_check_t choice_pending[$];
     longint unsigned choices_judged = 0;
+    longint unsigned choices_second = 0;
     longint unsigned choices_dropped = 0;
     bit choice_off = 1'b0;
 
@@ -559,6 +564,8 @@ package lrb_tb_pkg;
     // Targets of records and notices against NODE_CFG
     longint unsigned node_cfg_written[MAX_NODES];
     longint unsigned target_settle = 0;
+    longint unsigned table_full_at = 0;
+    bit table_was_full = 1'b0;
     longint unsigned targets_checked = 0;
     longint unsigned targets_unchecked = 0;
     longint unsigned flood_slack = 0;
@@ -876,7 +883,7 @@ package lrb_tb_pkg;
       end
       mask = rw_mask(addr);
       if (addr == REG_NODE_REVIVE && strb[0] && wdata[7:0] < cfg.nodes) begin
-        void'(node_change(wdata[7:0], now - 1, now + CHOICE_CFG_SETTLE));
+        void'(node_change(wdata[7:0], now + CHOICE_REVIVE_SETTLE, now + CHOICE_REVIVE_SETTLE - 1));
         node_alive[wdata[7:0]]  = 1'b1;
         node_misses[wdata[7:0]] = 0;
         note($sformatf("node %0d revived at %0d", wdata[7:0], now));
@@ -888,7 +895,9 @@ package lrb_tb_pkg;
       if (is_node_reg(addr, REG_NODE_CFG)) begin
         node_cfg_written[(addr-REG_NODE_CFG)/4] = now;
         last_dec_activity = now;
-        void'(node_change((addr - REG_NODE_CFG) / 4, now - 1, now + CHOICE_CFG_SETTLE));
+        void'(node_change(
+            (addr - REG_NODE_CFG) / 4, now + CHOICE_CFG_SETTLE, now + CHOICE_CFG_SETTLE - 1
+        ));
       end
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
       if (addr == REG_LINK_EN) follow_link_en(now);
@@ -2051,6 +2060,10 @@ package lrb_tb_pkg;
           reassigns: 0,
           late_reported: 1'b0
       };
+      if (entries.size() >= cfg.handles) begin
+        table_was_full = 1'b1;
+        table_full_at  = now;
+      end
       allocation_race(h, pick_floor, now);
       blocked_at[h]  = stream_blocked;
       stamp_slack[h] = blocked_within(overdue_min_age(), now) + 1024;
@@ -2149,18 +2162,25 @@ package lrb_tb_pkg;
     // Decisions against retries and allocations, interface.rst 12
     // ------------------------------------------------------------------------
 
-    function longint unsigned selection_latency();
-      return longint'(($clog2(cfg.nodes) + 1) / 2 + 1);
+    // Cycles between record picks, and so between allocations while the
+    // table has a free entry: G + R + 1
+    function longint unsigned pick_spacing();
+      return longint'(scan_groups() + scan_delay() + 1);
     endfunction
 
     // Cycles from a decision's acceptance to its check. Allocations take
-    // cycles from the stage too, at most one per pick.
+    // cycles from the stage too, at most one per pick spacing.
     function longint unsigned stage_window(dec_seen_t seen);
       longint unsigned cycles;
-      longint unsigned latency;
+      longint unsigned spacing;
       cycles  = RACE_STAGE + (dec_held - seen.held_at);
-      latency = selection_latency();
-      return (cycles * (latency + 1) + latency - 1) / latency;
+      spacing = pick_spacing();
+      cycles  = (cycles * spacing + spacing - 2) / (spacing - 1);
+
+      // With the table full, the records picked ahead are allocated as
+      // entries free, so their allocations can come back to back
+      if (table_was_full && seen.cycle <= table_full_at + cycles) cycles += RACE_RECORDS;
+      return cycles;
     endfunction
 
     // Longest time from a decision's acceptance to the forced accept or
@@ -2585,9 +2605,16 @@ package lrb_tb_pkg;
       return change.id;
     endfunction
 
-    // A pick or a move to the node, which every later pick sees
+    // A record pick restarts the scan, so every later pick sees it
     function void node_charge(int unsigned n);
       foreach (node_hist[n][i]) node_hist[n][i].out++;
+      outstanding[n]++;
+    endfunction
+
+    // A move restarts nothing, so a choice read before its charge can still
+    // be offered after it
+    function void node_move_charge(int unsigned n, longint unsigned early, longint unsigned late);
+      void'(node_change(n, early, late));
       outstanding[n]++;
     endfunction
 
@@ -2675,11 +2702,12 @@ package lrb_tb_pkg;
     endfunction
 
     // A record's node must be eligible and of lowest load, ties to the lower
-    // number, among the nodes as the scan read them. The grant lies between
-    // the first beat of the third record before and the record's own first
-    // beat, and the choice it takes was read from R to R + 2G - 2 cycles
-    // before the grant. Each node is read in its own cycle of that window,
-    // so a node is passed over only if it was never better.
+    // number, among the nodes as the scan read them, or second to one node
+    // that may have lost its eligibility by the grant. The grant lies
+    // between the first beat of the third record before and the record's
+    // own first beat, and the choice it takes was read from R to R + 2G - 2
+    // cycles before the grant. Each node is read in its own cycle of that
+    // window, so a node is passed over only if it was never better.
     function void judge_choice(int unsigned node, longint unsigned pick_floor,
                                logic [L1ID_W-1:0] l1id, longint unsigned now);
       bit eligible;
@@ -2688,6 +2716,7 @@ package lrb_tb_pkg;
       longint unsigned lo;
       longint unsigned hi;
       longint unsigned oldest;
+      int better;
       bit ok;
       string text;
       if (choice_off || node >= cfg.nodes) return;
@@ -2699,16 +2728,40 @@ package lrb_tb_pkg;
       ok = eligible;
       text = $sformatf("record 0x%08h to node %0d, never read eligible from %0d to %0d", l1id, node,
                        lo, hi);
+      better = -1;
       for (int m = 0; m < cfg.nodes && ok; m++) begin
         bit other_eligible;
         longint unsigned other_low;
         longint unsigned other_high;
+        bit grant_eligible;
+        longint unsigned grant_low;
+        longint unsigned grant_high;
         if (m == node) continue;
         view_range(m, lo, hi, other_eligible, other_low, other_high);
-        if (other_high < low || (other_high == low && m < node)) begin
-          ok = 1'b0;
+        if (!(other_high < low || (other_high == low && m < node))) continue;
+
+        // Passed over as the lowest node only if ineligible at some cycle
+        // the grant may have fallen in
+        view_range(m, pick_floor, now, grant_eligible, grant_low, grant_high);
+        if (better < 0 && grant_high == CHOICE_NEVER) begin
+          better = m;
+          continue;
+        end
+        ok = 1'b0;
+        if (better >= 0) begin
           text = $sformatf(
-              "record 0x%08h to node %0d (load %0d at best), node %0d eligible at load %0d at most from %0d to %0d",
+              "record 0x%08h to node %0d (load %0d at best), nodes %0d and %0d eligible at lower loads from %0d to %0d",
+              l1id,
+              node,
+              low,
+              better,
+              m,
+              lo,
+              hi
+          );
+        end else begin
+          text = $sformatf(
+              "record 0x%08h to node %0d (load %0d at best), node %0d eligible at load %0d at most from %0d to %0d and at the grant",
               l1id,
               node,
               low,
@@ -2719,7 +2772,7 @@ package lrb_tb_pkg;
           );
         end
       end
-      choice_pending.push_back('{cycle: now, ok: ok, text: text});
+      choice_pending.push_back('{cycle: now, ok: ok, second: ok && better >= 0, text: text});
     endfunction
 
     // A notice or forced accept may carry a charge or a return from before
@@ -2733,6 +2786,7 @@ package lrb_tb_pkg;
       while (choice_pending.size() > 0 &&
              (final_pass || now > choice_pending[0].cycle + VIEW_SETTLE)) begin
         choices_judged++;
+        if (choice_pending[0].second) choices_second++;
         check(choice_pending[0].ok, choice_pending[0].text);
         void'(choice_pending.pop_front());
       end
@@ -2887,7 +2941,7 @@ package lrb_tb_pkg;
       choice_drop();
       void'(node_change(old_node, (now > VIEW_SETTLE) ? now - VIEW_SETTLE : 0, now));
       if (outstanding[old_node] > 0) outstanding[old_node]--;
-      node_charge(new_node);
+      node_move_charge(new_node, (now > VIEW_SETTLE) ? now - VIEW_SETTLE : 0, now);
       log.reassigned(old_node, new_node, entries[h].l1id, now);
       node_missed(old_node, now);
       entries[h].node = NODE_W'(new_node);

@@ -996,8 +996,8 @@ module lrb_tb_top;
     $display(
         "tb: %0d retry outcomes judged, %0d not judged, %0d records to nodes dead since their pick",
         model.views_judged, model.views_dropped, model.late_dead_records);
-    $display("tb: %0d record nodes judged, %0d not judged", model.choices_judged,
-             model.choices_dropped);
+    $display("tb: %0d record nodes judged (%0d to the second node), %0d not judged",
+             model.choices_judged, model.choices_second, model.choices_dropped);
     if (model.errors == 0) begin
       $display("LRB-TEST PASS %s checks=%0d", name, model.checks);
     end else begin
