@@ -35,10 +35,9 @@ localparam int unsigned FLOOD_BURST_MIN = 256;
 // a + h, or LOW_RUN_TAKEN + a with no output beat held (h = 0), and V valid
 // cycles with no output beat held and no retry accept at least
 // (V - a - SHARE_OFFSET) / SHARE_DIVISOR decisions. Allocations (a) are not
-// seen at the ports, so each bound takes the most that section 7 allows,
-// one every ALLOC_SPACING cycles over the cycles of the bound and the cycle
-// before them.
-localparam int unsigned ALLOC_SPACING = 6;
+// seen at the ports, so each bound takes the most that the scan allows, one
+// every G + R + 1 cycles over the cycles of the bound and the cycle before
+// them, while the table has a free entry.
 localparam int unsigned LOW_RUN_HELD = 7;
 localparam int unsigned LOW_RUN_TAKEN = 6;
 localparam int unsigned SHARE_DIVISOR = 3;
@@ -128,21 +127,30 @@ always @(posedge clk) begin
   end
 end
 
+function automatic longint alloc_spacing();
+  return longint'(model.pick_spacing());
+endfunction
+
 function automatic longint unsigned allocations_within(longint unsigned cycles);
-  return (cycles + ALLOC_SPACING - 1) / ALLOC_SPACING;
+  return (cycles + alloc_spacing() - 1) / alloc_spacing();
 endfunction
 
 // Runs of TREADY low, and every window of valid cycles with no output beat
-// held, judged as they end. A window of V cycles from prefix s to prefix e
-// meets the share bound when G(e) - G(s) >= -(6 + 6 * SHARE_OFFSET), with
-// G(i) = 6 * SHARE_DIVISOR * K(i) - 5i and K(i) the decisions accepted in
-// the first i cycles, which is the bound multiplied out with a at most
-// (V + 6) / 6. The highest G of the allowed starts is kept.
+// held, judged as they end. With S the allocation spacing, a window of V
+// cycles from prefix s to prefix e meets the share bound when
+// G(e) - G(s) >= -(S + S * SHARE_OFFSET), with
+// G(i) = S * SHARE_DIVISOR * K(i) - (S - 1)i and K(i) the decisions accepted
+// in the first i cycles, which is the bound multiplied out with a at most
+// (V + S) / S. The highest G of the allowed starts is kept.
 function automatic void fwd_acceptance_bounds();
   bit out_held;
   longint limit;
   longint level;
+  longint spacing;
+  longint share_floor;
   out_held = dec_out_tvalid === 1'b1 && dec_out_tready !== 1'b1;
+  spacing = alloc_spacing();
+  share_floor = spacing + spacing * SHARE_OFFSET;
 
   // TREADY low runs
   if (dec_in_tready !== 1'b1) begin
@@ -177,14 +185,15 @@ function automatic void fwd_acceptance_bounds();
     end
     fwd_share_index++;
     if (dec_in_tready === 1'b1) fwd_share_accepted++;
-    level = longint'(6 * SHARE_DIVISOR * fwd_share_accepted) - 5 * longint'(fwd_share_index);
+    level = spacing * SHARE_DIVISOR * longint'(fwd_share_accepted) -
+        (spacing - 1) * longint'(fwd_share_index);
     if (out_held) begin
       fwd_share_open = 1'b0;
     end else begin
       if (fwd_share_open) begin
-        if (fwd_share_margin < 0 || level - fwd_share_peak + 6 + 6 * SHARE_OFFSET < fwd_share_margin)
-          fwd_share_margin = level - fwd_share_peak + 6 + 6 * SHARE_OFFSET;
-        if (level - fwd_share_peak < -longint'(6 + 6 * SHARE_OFFSET)) begin
+        if (fwd_share_margin < 0 || level - fwd_share_peak + share_floor < fwd_share_margin)
+          fwd_share_margin = level - fwd_share_peak + share_floor;
+        if (level - fwd_share_peak < -share_floor) begin
           if (fwd_share_over == 0) begin
             model.fail($sformatf(
                        "decision input accepted too few in a window of valid cycles ending at cycle %0d",
