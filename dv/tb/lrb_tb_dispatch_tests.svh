@@ -14,6 +14,8 @@ typedef struct {
   longint unsigned   prev_first;
   longint unsigned   prev_last;
   int unsigned       phase;
+  int unsigned       node;
+  int unsigned       notices;
 } dispatch_timing_t;
 
 bit dispatch_watch = 1'b0;
@@ -24,6 +26,7 @@ longint unsigned dispatch_end_at[logic [L1ID_W-1:0]];
 bit dispatch_in_packet = 1'b0;
 longint unsigned dispatch_first_beat = 0;
 longint unsigned dispatch_last_beat = 0;
+int unsigned dispatch_notices = 0;
 dispatch_timing_t dispatch_log[$];
 
 // Link 0 carries every event, so its end word is the last one of the event
@@ -51,9 +54,15 @@ always @(posedge clk) begin
         timing.prev_first = dispatch_first_beat;
         timing.prev_last = dispatch_last_beat;
         timing.phase = dispatch_phase;
+        timing.node = rec_tdest;
+        timing.notices = dispatch_notices;
         dispatch_log.push_back(timing);
         dispatch_first_beat = cycle;
+        dispatch_notices = 0;
       end
+
+      // A notice takes a cycle of the record stream between two records
+      if (!dispatch_in_packet && head.kind == KIND_NOTICE) dispatch_notices++;
       dispatch_in_packet = !rec_tlast;
       if (rec_tlast) dispatch_last_beat = cycle;
     end
@@ -69,11 +78,37 @@ function automatic int unsigned scan_pick_spacing();
   return model.scan_groups() + model.scan_delay() + 1;
 endfunction
 
-// Latest read of a node after a change: the next pass over its group ends
-// within 2G - 1 cycles and offers its choice R cycles later
+// Latest offer of a choice that counts a NODE_CFG write, from its access
+// cycle: the node's group is read within G cycles of the write reaching the
+// scan, that pass ends at most G - 1 cycles later and offers R cycles after
 function automatic int unsigned scan_seen_within();
-  return 2 * model.scan_groups() - 1 + model.scan_delay();
+  return CHOICE_CFG_SETTLE + 2 * model.scan_groups() - 2 + model.scan_delay();
 endfunction
+
+// Longest grant wait after a NODE_CFG write or a death takes the nodes of
+// the offered choice: a pass that read every node after it, 2G + R
+function automatic int unsigned scan_retaken_within();
+  return 2 * model.scan_groups() + model.scan_delay();
+endfunction
+
+// Nodes of the phase whose choice is taken
+function automatic int unsigned retake_first();
+  return NODES / 4;
+endfunction
+
+function automatic int unsigned retake_second();
+  return (3 * NODES) / 4;
+endfunction
+
+function automatic int unsigned retake_spare();
+  return NODES - 1;
+endfunction
+
+// The port monitor records a write's access cycle in the model at the same
+// edge as the write returns, so the model is read a cycle later
+task automatic cfg_settled();
+  @(posedge clk);
+endtask
 
 function automatic void send_short_event(logic [L1ID_W-1:0] l1id);
   send_event(l1id, fixed_opts(0, 0, 1), LINKS'(1));
@@ -123,6 +158,10 @@ task automatic test_dispatch_short();
   longint unsigned notices_before;
   longint unsigned moved_longest;
   longint unsigned moved_over;
+  longint unsigned retaken_longest;
+  longint unsigned retake_wait;
+  longint unsigned retake_at[$];
+  int unsigned retake_round[$];
   bit churn_active;
 
   events_burst = 1500;
@@ -197,18 +236,18 @@ task automatic test_dispatch_short();
   tb_check(model.emitted == count, $sformatf(
            "%0d records left with no node eligible", model.emitted - count));
   tb_check(busy === 1'b1, "BUSY low with no node eligible");
-  enable_at = cycle;
   enable_nodes(1, 255, NODES / 2 + 1, 1);
+  cfg_settled();
+  enable_at = model.node_cfg_written[NODES/2+1];
   wait_emitted(count + 1, 5000);
   foreach (dispatch_log[i]) begin
     if (dispatch_log[i].phase != 4 || dispatch_log[i].prev_first >= enable_at) continue;
     $display("tb: first record %0d cycles after the node was enabled, bound %0d",
-             dispatch_log[i].first - enable_at, scan_seen_within() + CHOICE_CFG_SETTLE + base);
-    tb_check(dispatch_log[i].first - enable_at <= scan_seen_within() + CHOICE_CFG_SETTLE + base,
-             $sformatf(
+             dispatch_log[i].first - enable_at, scan_seen_within() + base);
+    tb_check(dispatch_log[i].first - enable_at <= scan_seen_within() + base, $sformatf(
              "first record %0d cycles after the only node was enabled, bound %0d",
              dispatch_log[i].first - enable_at,
-             scan_seen_within() + CHOICE_CFG_SETTLE + base
+             scan_seen_within() + base
              ));
   end
   while (!model.idle()) @(posedge clk);
@@ -263,6 +302,51 @@ task automatic test_dispatch_short();
   foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
   drain(600000);
 
+  // NODE_CFG writes that take the offered choice. Two nodes of weight 15
+  // take most records and a third of weight 1 the rest, and the two of
+  // weight 15 are then disabled by back-to-back writes. In odd rounds only
+  // the first node is enabled, so the choice holds one eligible node, and
+  // the third is enabled just before the first is disabled.
+  disable_all_nodes();
+  retake_at.delete();
+  retake_round.delete();
+  dispatch_phase = 9;
+  churn_active   = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < events_burst; i++) send_short_event(l1id++);
+      wait_links();
+      churn_active = 1'b0;
+    end
+    begin
+      int unsigned round;
+      round = 0;
+      while (churn_active) begin
+        bit two;
+        two = (round % 2) == 0;
+        enable_nodes(1, 255, retake_first(), 15);
+        apb_write(REG_NODE_CFG + 16'(4 * retake_second()), two ? 32'h1_0FFF : 0);
+        apb_write(REG_NODE_CFG + 16'(4 * retake_spare()), two ? 32'h1_01FF : 0);
+        repeat ($urandom_range(400, 200)) @(posedge clk);
+        if (!churn_active) break;
+        if (!two) enable_nodes(1, 255, retake_spare(), 1);
+        apb_write(REG_NODE_CFG + 16'(4 * retake_first()), 0);
+        if (two) apb_write(REG_NODE_CFG + 16'(4 * retake_second()), 0);
+        cfg_settled();
+        retake_at.push_back(model.node_cfg_written[two?retake_second() : retake_first()]);
+        retake_round.push_back(round);
+        repeat (200) @(posedge clk);
+        round++;
+      end
+    end
+  join
+  wait_links();
+  apb_write(REG_NODE_CFG + 16'(4 * retake_first()), 0);
+  apb_write(REG_NODE_CFG + 16'(4 * retake_second()), 0);
+  apb_write(REG_NODE_CFG + 16'(4 * retake_spare()), 0);
+  foreach (spread[i]) enable_nodes(1, 12, spread[i], $urandom_range(15, 1));
+  drain(600000);
+
   // Overdue entries moved under back-to-back traffic. Four of the spread
   // nodes stay silent, so their records fall overdue and are reassigned
   // while records wait behind each other. No node dies. OVERDUE is two
@@ -290,8 +374,8 @@ task automatic test_dispatch_short();
   drain(600000);
   dispatch_watch = 1'b0;
 
-  // Waits on dispatch. The bound of interface.rst 7.3 holds with no
-  // configuration change and no death, so the churn phase is only reported.
+  // Waits on dispatch. The writes of the churn phase can leave every node
+  // at its credit limit or disabled, so that phase is only reported.
   wait_longest = 0;
   wait_l1id = '0;
   churn_longest = 0;
@@ -300,11 +384,13 @@ task automatic test_dispatch_short();
   gap_shortest = 0;
   moved_longest = 0;
   moved_over = 0;
+  retaken_longest = 0;
   foreach (dispatch_log[i]) begin
     dispatch_timing_t timing;
     longint unsigned  ready;
+    longint unsigned  limit;
     timing = dispatch_log[i];
-    if (!(timing.phase inside {2, 3, 6, 7, 8})) continue;
+    if (!(timing.phase inside {2, 3, 6, 7, 8, 9})) continue;
     tb_check(timing.end_word > 0, $sformatf("record 0x%08h without an end word", timing.l1id));
     ready = timing.end_word + base;
     if (timing.prev_first > ready) begin
@@ -323,24 +409,34 @@ task automatic test_dispatch_short();
       if (waited > churn_longest) churn_longest = waited;
       continue;
     end
+
+    // A move charged as the choice is first offered adds a cycle, and a
+    // notice on the record stream ahead of the record one more each. A
+    // NODE_CFG write that takes the choice adds up to 2G + R.
+    limit = spacing;
     if (timing.phase == 8) begin
+      limit = spacing + 1 + timing.notices;
       if (waited > moved_longest) moved_longest = waited;
       if (waited > spacing) moved_over++;
-      continue;
-    end
-    if (waited > wait_longest) begin
+    end else if (timing.phase == 9) begin
+      limit = spacing + 1 + scan_retaken_within();
+      if (waited > retaken_longest) retaken_longest = waited;
+    end else if (waited > wait_longest) begin
       wait_longest = waited;
       wait_l1id = timing.l1id;
     end
-    tb_check(waited <= spacing, $sformatf(
-             "record 0x%08h waited %0d cycles on dispatch (end word at %0d, previous first beat at %0d, first beat at %0d), bound %0d",
+    tb_check(waited <= limit, $sformatf(
+             "record 0x%08h in phase %0d waited %0d cycles on dispatch (end word at %0d, previous first beat at %0d, first beat at %0d, %0d notices between), bound %0d",
              timing.l1id,
+             timing.phase,
              waited,
              timing.end_word,
              timing.prev_first,
              timing.first,
-             spacing
+             timing.notices,
+             limit
              ));
+    if (timing.phase == 9) continue;
 
     // Record stream idle at the end word: the latency bound of 6.6
     if (timing.prev_last < timing.end_word) begin
@@ -357,6 +453,39 @@ task automatic test_dispatch_short();
   $display("tb: longest wait under NODE_CFG writes %0d cycles", churn_longest);
   $display("tb: %0d notices, longest wait with reassignments %0d cycles, %0d records above %0d",
            model.block_count[BC_NOTICES] - notices_before, moved_longest, moved_over, spacing);
+  $display("tb: longest wait with the choice taken by NODE_CFG writes %0d cycles, bound %0d",
+           retaken_longest, spacing + 1 + scan_retaken_within());
+
+  // First record to a node left eligible after the writes that took the
+  // choice: a pass that read every node after the last write, 2G + R
+  // cycles, and the base from the pick to the first beat
+  retake_wait = 0;
+  foreach (retake_at[k]) begin
+    bit found;
+    found = 1'b0;
+    foreach (dispatch_log[i]) begin
+      if (dispatch_log[i].phase != 9 || dispatch_log[i].first <= retake_at[k]) continue;
+      if (dispatch_log[i].node inside {retake_first(), retake_second()}) continue;
+      found = 1'b1;
+      if (dispatch_log[i].first - retake_at[k] > retake_wait)
+        retake_wait = dispatch_log[i].first - retake_at[k];
+      tb_check(dispatch_log[i].first - retake_at[k] <= scan_retaken_within() + base, $sformatf(
+               "round %0d: first record to node %0d %0d cycles after the choice was taken at %0d, bound %0d",
+               retake_round[k],
+               dispatch_log[i].node,
+               dispatch_log[i].first - retake_at[k],
+               retake_at[k],
+               scan_retaken_within() + base
+               ));
+      break;
+    end
+    tb_check(found, $sformatf(
+             "round %0d: no record after the choice was taken at %0d", retake_round[k], retake_at[k]
+             ));
+  end
+  $display("tb: %0d rounds with the choice taken, first record after at most %0d cycles, bound %0d",
+           retake_at.size(), retake_wait, scan_retaken_within() + base);
+  tb_check(retake_at.size() >= 8, $sformatf("%0d rounds with the choice taken", retake_at.size()));
   tb_check(model.block_count[BC_NOTICES] > notices_before, "no reassignment under traffic");
   $display(
       "tb: %0d records, %0d waiting behind the previous one, %0d latencies with the record stream idle",
