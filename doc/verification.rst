@@ -305,7 +305,8 @@ outputs ahead in the output FIFO at up to three cycles each, rounded up. The
 output, notice and reassignment readies are never low for more than two
 cycles in a row, and cycles of a flush are not counted. This bound lies far
 beyond the depth that a bounded proof reaches, so it is checked in simulation only
-(``fv_decide``, longest wait 544 cycles over 20,000 cycles in ``make test``).
+(``fv_decide``, longest wait 358 cycles over 20,000 cycles in
+``make test T=fv_decide``).
 
 1.5 Run time
 ------------
@@ -874,12 +875,17 @@ tests of the table above, which never fill the decision table, and not in
 cycles in which the decision output held a presented beat, counted over the
 run and the cycle before it, and a is the number of allocations over the
 same cycles. Allocations are not seen at the ports, so a is taken as the
-most that section 7 allows, one every six cycles, which is the loosest
-reading of the bound. A window of valid cycles is judged only when the
+most that sections 7.2 and 8.5 allow while the table has a free entry, one
+every G + R + 1 cycles (22 at full size and 7 in the reduced build, which
+has 16 nodes). A window of valid cycles is judged only when the
 output took every beat over it and the cycle before it, and the tests
 assert that no entry fell overdue, so no retry entered the table pipeline.
 Every run and every window is judged while the test runs, and the longest
-run and the least margin of any window are reported.
+run and the least margin of any window are reported. In a copy with the
+limits tightened to a for a run of TREADY low and to (V - a) / 3 for a
+window, ``top_fwd_flood`` failed 500 of its 514 runs and 493 windows
+(``scripts/run_tests`` on the copy), so both checks can fail at this
+spacing.
 
 3.3 Results
 -----------
@@ -1666,12 +1672,12 @@ a write to its group. The harnesses are listed below.
 Three one-line faults of the folded path, applied to a copy, were each
 caught by ``wrappers_macro``: a full write mask, a lane select not held
 between reads, and a read lane taken from the write address.
-=======
+
 11 Node choice and dispatch wait
 ================================
 
 11.1 Reference model
--------------------
+--------------------
 
 The reference model judges the node of every record against the scan of
 section 7 of the interface specification. For every node it keeps the states
@@ -1688,19 +1694,28 @@ as the ports show it. These ranges are listed below.
    * - Credit returned by a forwarded decision
      - From its acceptance on the decision input to its word on the
        decision output
-   * - ``NODE_CFG`` or ``NODE_REVIVE`` write
-     - From the cycle before the write completes to two cycles after it
+   * - ``NODE_CFG`` write
+     - From the cycle after its access cycle, exactly
+   * - ``NODE_REVIVE`` write
+     - From the second cycle after its access cycle, exactly
    * - Credit returned, and death, by a notice or a forced accept
      - Up to 2,048 cycles before it appears on its stream
-   * - Record pick, or the charge of a notice
-     - Seen by every later pick, so it is added to every kept state
+   * - Charge of a notice
+     - Up to 2,048 cycles before the notice appears, as a move restarts no
+       pass
+   * - Record pick
+     - Seen by every later pick, because a pick restarts the scan, so it is
+       added to every kept state
 
 The grant of a record lies between the first beat of the third record before
 it and its own first beat, and the choice that it takes was read from R to
 R + 2G - 2 cycles before the grant (5 to 35 cycles at full size). The
 record's node must have an eligible state in that window, and no other node
 may be better (a lower load, or the same load and a lower number) in every
-state it can have been read in. Each node is taken at a cycle of its own in
+state it can have been read in. The one exception is the grant's fallback to
+the second node of the choice: one better node is allowed if it had an
+ineligible state between the first beat of the third record before and the
+record's own first beat. Each node is taken at a cycle of its own in
 the window, which allows every reading order of the scan, so the check
 accepts every choice the scan can make and rejects a node that was never the
 lowest. While the record stream is held the window reaches back to the
@@ -1714,9 +1729,10 @@ moved for 2,048 cycles on either side.
 
 A copy of the model with the tie rule reversed (ties to the higher node
 number) failed 397 records of ``top_random_d`` (``make test`` on the copy).
-The records judged in some of the tests that dispatch most, in the last run of
-``make test`` on the design with the scan, are listed below. Every
-top-level test of ``dv/tb/tests.txt`` passed in that run.
+The records judged in some of the tests that dispatch most are listed below,
+from a run of ``make test JOBS=3`` of 27 dispatch, sweep, forwarding,
+latency and throughput tests, all of which passed. None of these records
+went to the second node of its choice.
 
 .. list-table:: Records judged by the model
    :header-rows: 1
@@ -1736,19 +1752,19 @@ top-level test of ``dv/tb/tests.txt`` passed in that run.
      - 0
    * - ``top_reassign_target`` (reduced)
      - 300
-     - 276
-     - 24
+     - 270
+     - 30
    * - ``top_hold_dispatch``
-     - 211
-     - 210
-     - 1
+     - 213
+     - 207
+     - 6
    * - ``top_req_notices``
+     - 54
      - 51
-     - 47
-     - 4
+     - 3
 
 11.2 Shortest records
---------------------
+---------------------
 
 ``top_dispatch_short`` sends events of one empty fragment on link 0, the only
 enabled link, so that each event is 13 link words and each record 6 beats.
@@ -1777,8 +1793,9 @@ counter.
    * - No node
      - Node 255 disabled, eight events. No record may leave within 3,000
        cycles and BUSY must be high. Node 129 is then enabled, and the first
-       record must start within 2G - 1 + R cycles, two cycles of register
-       path and the base after the write
+       record must start within 2G - 1 + R cycles and the base after the
+       write's access cycle, as the write reaches the scan one cycle after
+       it
    * - Credit limit
      - Sixteen of the nodes with 2 credits and the answers held, 40 events.
        Exactly 32 records may leave until the answers are released
@@ -1795,24 +1812,59 @@ counter.
        records wait and no node dies. The other nodes answer within 3,000
        cycles (uniform), so no answer meets the sweep on its entry, which
        the model cannot order
+   * - Choice taken
+     - 1,500 events without a gap on nodes 64 and 192 (weight 15) and 255
+       (weight 1), all with 255 credits (nodes 4, 12 and 15 in the reduced
+       build). In each round, 200 to 400 cycles
+       after the nodes are set, nodes 64 and 192 are disabled by two
+       back-to-back writes, so that both nodes of the offered choice lose
+       their eligibility. In odd rounds only node 64 is enabled, so the
+       choice holds one eligible node, and node 255 is enabled just before
+       node 64 is disabled
 
 The wait of a record on dispatch is the cycles from the later of its end word
 plus the base and the previous record's first beat to its own first beat.
 The test takes the first beat to follow the pick by the same number of
 cycles for every record while the stream is ready, so that the gap between
 two first beats is the gap between their picks.
-Section 7.3 of the interface specification bounds it by G + R + 1 cycles (22
-at full size) while no configuration changes and no node dies, so the test
-fails on a longer wait in the back-to-back, one-node and gap phases and
-only reports the longest wait under ``NODE_CFG`` writes and with
-reassignments (design review row 50). It also fails if no
-record waited behind the previous one, which would mean that the events did
-not outrun the scan, and checks the 48 cycles of section 6.6 for every record
-whose end word found the record stream idle. ``top_dispatch_short_reduced``
-runs the same on the reduced build with 600 events in place of 1,500.
+The limits on the wait come from sections 6.6 and 7.3 of the interface
+specification and are listed below. A notice presented on the record stream
+between two records delays the later first beat by one cycle, so the test
+adds one cycle for each such notice in the reassignment phase.
 
-The figures below were measured by ``make test`` on the simulator, two tests
-at a time, on the design with the scan.
+.. list-table:: Wait limits of ``top_dispatch_short``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Phase
+     - Wait on dispatch
+   * - Back to back, one node, gaps
+     - G + R + 1 cycles (22 at full size, 7 at 16 nodes)
+   * - Reassignments
+     - G + R + 2 cycles, plus one per notice ahead of the record
+   * - Choice taken
+     - G + R + 2 + 2G + R cycles for every record, and the first record
+       to a node other than the two of weight 15 within 2G + R cycles and
+       the base
+       after the access cycle of the last write of the round
+   * - ``NODE_CFG`` writes
+     - Reported only, because the writes can leave every node disabled or
+       at its credit limit
+
+The test also fails if no record waited behind the previous one while the
+pick spacing exceeds the 13 cycles of an event, which would mean that the
+events did not outrun the scan. It checks the 48 cycles of section 6.6 for
+every record whose end word found the record stream idle, in every phase
+but those with ``NODE_CFG`` writes. The model checks every record's node
+against the scan's choice, and allows the second node of a choice only when
+the lowest can have lost its eligibility by the grant.
+``top_dispatch_short_reduced`` runs the same on the reduced build with 600
+events in place of 1,500. Its 16 nodes give a pick spacing of 7 cycles, so
+its records never wait behind each other.
+
+The figures below were measured by ``make test JOBS=3`` on the simulator,
+three tests at a time, on the design whose records go ahead of pending
+reassignments.
 
 .. list-table:: Results of ``top_dispatch_short``
    :header-rows: 1
@@ -1823,59 +1875,71 @@ at a time, on the design with the scan.
      - Reduced
      - Limit
    * - Records
-     - 7,430
-     - 4,748
+     - 9,002
+     - 7,403
      -
-   * - Records judged by the model, before the reassignment phase all
-     - 7,038
-     - 4,351
+   * - Record nodes judged by the model, and not judged
+     - 8,688 and 314
+     - 6,990 and 413
+     - every record before the reassignment phase judged
+   * - Records judged as the second node of a choice
+     - 1
+     - 0
      -
    * - Records waiting behind the previous one (back to back)
      - 1,497
-     - 597
-     - more than zero
+     - 0
+     - more than zero at full size
    * - Latency of an isolated record
      - 18 cycles
      - 18 cycles
      - 48 cycles
-   * - Longest wait on dispatch
+   * - Longest wait on dispatch (back to back, one node, gaps)
      - 22 cycles
-     - 22 cycles
-     - 22 cycles
+     - 0 cycles
+     - 22 and 7 cycles
    * - Shortest gap between records waiting back to back
      - 22 cycles
-     - 22 cycles
+     - none waited
      - 22 cycles
    * - First record after the only node was enabled
-     - 34 cycles
-     - 34 cycles
-     - 56 cycles
+     - 31 cycles
+     - 9 cycles
+     - 54 and 24 cycles
    * - Records checked against 6.6 with the stream idle
-     - 507
-     - 221
+     - 539
+     - 230
      - 48 cycles each
    * - Longest wait under ``NODE_CFG`` writes
-     - 150 cycles
-     - 38 cycles
+     - 22 cycles
+     - 162 cycles
      - reported only
    * - Notices, and longest wait with reassignments
-     - 92, 622 cycles
-     - 72, 502 cycles
-     - reported only
+     - 82, 23 cycles
+     - 115, 0 cycles
+     - 23 and 8 cycles, plus notices ahead
+   * - Longest wait with the choice taken
+     - 38 cycles
+     - 0 cycles
+     - 60 and 15 cycles
+   * - Rounds with the choice taken, and longest time from the last write
+       to the first record to a node left eligible
+     - 55, 26 cycles
+     - 14, 19 cycles
+     - 55 and 25 cycles
    * - Run time
-     - 11 s
-     - 6 s
+     - 28 s
+     - 13 s
      -
 
 Records wait exactly G + R + 1 cycles behind each other, so the scan picks
-no faster and no slower than section 7.3 states. In Verilator
-(``make test SIM=verilator T=top_dispatch_short``, built afresh) the
-full-size test passed with the same longest wait and shortest gap of 22
-cycles, and a wait of 646 cycles with reassignments (88 notices). The wait under
-``NODE_CFG`` writes has no bound, because the writes disable nodes and draw
-credit limits of 1 to 6 for about 70 records outstanding on 24 nodes, so
-every node can be at its limit for a while. Records wait while a live entry
-heads the overdue queue in reassign mode, and every move discards the scan's
-passes, so a run of moves holds the records for G + R + 1 cycles or more per
-move. The same test on the design before the scan, whose picks waited six
-cycles after a move, saw 377 cycles at most in this phase (106 notices).
+no faster and no slower than section 7.3 states, and with reassignments one
+record waited G + R + 2 cycles, the case of a move charged as the choice is
+first offered. In Verilator (``make test SIM=verilator
+T=top_dispatch_short``) the full-size test passed with the same longest wait
+and shortest gap of 22 cycles, 22 cycles with reassignments (95 notices), 38
+cycles with the choice taken and 27 cycles from the last write to the next
+record. The wait under ``NODE_CFG`` writes has no bound, because the writes
+disable nodes and draw credit limits of 1 to 6 for about 70 records
+outstanding on 24 nodes, so every node can be at its limit for a while. That
+wait was 230 cycles in the Verilator run, whose random draws differ.
