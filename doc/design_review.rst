@@ -615,7 +615,7 @@ gives the result of the make target named in it, on the design as it stands.
      - The bound uses P, the pass bound of the configuration from the table
        of section 8.3, and P is 16,320 cycles at full size.
      - none, a specification wording. ``fv_decide`` keeps its own bound
-       (longest wait 544 cycles)
+       (longest wait 358 cycles, ``make test T=fv_decide``)
      - closed by the wording
    * - 47
      - Wording: with room for one only the even entry of a pair is queued;
