@@ -1933,9 +1933,13 @@ reassignments.
      -
 
 Records wait exactly G + R + 1 cycles behind each other, so the scan picks
-no faster and no slower than section 7.3 states, and with reassignments one
-record waited G + R + 2 cycles, the case of a move charged as the choice is
-first offered. In Verilator (``make test SIM=verilator
+no faster and no slower than section 7.3 states. With reassignments one
+record waited G + R + 2 cycles, with a notice presented between it and the
+record before. In a copy with the wait limit of the reassignment phase cut to
+G + R + 1, the 2G + R of the choice-taken phase cut to R, and the model's
+second-node exception removed, the test failed on that record, on 45 waits
+and first records of the choice-taken phase, and on the one record that went
+to the second node (``scripts/run_tests`` on the copy). In Verilator (``make test SIM=verilator
 T=top_dispatch_short``) the full-size test passed with the same longest wait
 and shortest gap of 22 cycles, 22 cycles with reassignments (95 notices), 38
 cycles with the choice taken and 27 cycles from the last write to the next
