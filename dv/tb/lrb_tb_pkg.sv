@@ -2125,8 +2125,10 @@ package lrb_tb_pkg;
 
       // Kept for the races with a retry or an allocation of the entry
       if (h < cfg.handles) begin
-        while (dec_seen[h].size() > 0 && dec_seen[h][0].cycle + SEEN_SPAN < now) begin
-          void'(dec_seen[h].pop_front());
+        if (dec_seen.exists(h)) begin
+          while (dec_seen[h].size() > 0 && dec_seen[h][0].cycle + SEEN_SPAN < now) begin
+            void'(dec_seen[h].pop_front());
+          end
         end
         dec_seen[h].push_back(seen);
       end
