@@ -619,7 +619,7 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-over all 267 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
+over all 296 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
 RoIB-R at full size included, in a clean clone under ``make ci``.
 
 .. list-table:: Line and branch coverage of the RTL
@@ -631,13 +631,13 @@ RoIB-R at full size included, in a clean clone under ``make ci``.
      - Total
      - Coverage
    * - Line
-     - 779
-     - 781
-     - 99.7 % (target 90 %)
+     - 777
+     - 783
+     - 99.2 % (target 90 %)
    * - Branch
-     - 1,170
-     - 1,176
-     - 99.5 % (target 90 %)
+     - 1,182
+     - 1,196
+     - 98.8 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
 
@@ -651,8 +651,8 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - Total
    * - ``lrb_assemble_seq.sv``
      - 65 of 66
-     - 67 of 68
-     - 98.5 %
+     - 73 of 74
+     - 98.6 %
    * - ``lrb_flush.sv``
      - 7 of 7
      - 9 of 10
@@ -661,6 +661,10 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - 54 of 55
      - 84 of 84
      - 99.3 %
+   * - ``lrb_ram_1r1w.sv``
+     - 10 of 14
+     - 6 of 14
+     - 57.1 %
    * - ``lrb_robreq_map.sv``
      - 21 of 21
      - 35 of 36
@@ -673,7 +677,10 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
 The points not reached are the byte-strobe arms of the request-builder
 registers, one wrap case of the request map, two rare arms of the L1ID
 sequence tracker, one arm of the flush sequence and one arm of the link
-receiver's trailer handling.
+receiver's trailer handling. The points missed in ``lrb_ram_1r1w.sv`` are
+those of the two constant functions that size the wrapper's macro form,
+which are evaluated when the design is elaborated and never run in
+simulation. They are not excluded.
 
 2.5 Cover points
 ----------------
@@ -720,15 +727,15 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
    * - Decision flood: the sweep takes a cycle from a presented decision (row 16)
      - ``cover_decision_flood``
      - ``top_decision_flood``
-     - 163,485
+     - 218,019
    * - Sixteen first L1IDs after a flush: every link's first L1ID differs and every first fragment is placed (row 24)
      - ``cover_vote_sixteen_first``
      - ``top_vote_sixteen``
-     - 61,112
+     - 61,245
    * - A reassignment takes its new node's last credit (row 17)
      - ``cover_reassign_last_credit``
      - ``top_hold_dispatch``
-     - 7
+     - 8
    * - A fragment held behind L is dropped at its hold time-out (row 21)
      - ``cover_fragment_behind_last``
      - ``top_seq_behind_last``
@@ -737,16 +744,17 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
        held request stream
      - ``cover_server_write_stalled``
      - ``top_req_table_writes``
-     - 2,620
+     - 1,973
 
 2.6 Run time
 ------------
 
-``make coverage`` at 8 jobs, from an empty build folder, took 21.8 minutes of
-wall time for its builds and test runs (``make ci`` in a clean clone, with
-little other load). The 37 Verilator builds took 75.0 minutes in all, the
-longest being the RoIB-R top-level testbench at 6.5 minutes, and the 267 test
-runs 93.5 minutes in all, the longest being ``top_fwd_load`` at 8.3 minutes.
+``make coverage`` at 8 jobs, from an empty build folder, took 18.8 minutes of
+wall time for its builds and test runs (``make ci`` in a clean clone, with a
+layout, a synthesis and the long runs on the same machine). The 39 Verilator
+builds took 63.0 minutes in all, the longest being the RoIB-R top-level
+testbench at 3.9 minutes, and the 296 test runs 74.6 minutes in all, the
+longest being ``decide_sweep_dead_eight_held`` at 5.9 minutes.
 
 3 Decision forwarding under load
 ================================
