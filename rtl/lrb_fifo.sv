@@ -92,27 +92,44 @@ module lrb_fifo #(
     // ---------------------------------------------------------------------------
 
     // The RAM read takes a cycle, so two output registers are needed to pop
-    // every cycle. A push that finds the RAM and the read in flight empty goes
-    // straight to the output stage to keep the fall-through latency at one.
+    // every cycle. A push that finds the RAM empty goes straight to the output
+    // stage, behind the read data if a read is in flight. Sent to the RAM
+    // instead, it would leave the head empty for a cycle once the stage drains.
     logic  [  PtrWidth-1:0] wr_ptr_q;
     logic  [  PtrWidth-1:0] rd_ptr_q;
     logic  [CountWidth-1:0] ram_count_q;
     logic                   read_pending_q;
     logic  [           1:0] out_count_q;
-    data_t                  out_q          [2];
+    data_t                  out_q                [2];
 
+    logic  [           1:0] out_after_pop;
+    logic  [           1:0] bypass_slot;
+    logic                   ram_empty;
+    logic                   room_after_pop;
+    logic                   room_kept;
+    logic                   room;
     logic                   bypass;
     logic                   ram_write;
     logic                   ram_read;
-    logic  [           1:0] out_after_pop;
-    logic                   out_load;
-    data_t                  out_load_data;
+    logic  [CountWidth-1:0] ram_count_after_read;
+    logic  [CountWidth-1:0] ram_count_kept;
     logic  [ DataWidth-1:0] ram_rdata;
 
+    // Room in the output stage for one more word, counting the read in flight.
+    // The pop arrives late, so both cases are formed ahead and the pop selects.
     assign out_after_pop = out_count_q - 2'(pop);
-    assign bypass = push && (ram_count_q == '0) && !read_pending_q && (out_after_pop < 2'd2);
+    assign bypass_slot = out_after_pop + 2'(read_pending_q);
+    assign ram_empty = (ram_count_q == '0);
+    assign room_after_pop = (3'(out_count_q) + 3'(read_pending_q)) < 3'd3;
+    assign room_kept = (3'(out_count_q) + 3'(read_pending_q)) < 3'd2;
+    assign room = pop ? room_after_pop : room_kept;
+
+    assign bypass = push && ram_empty && room;
     assign ram_write = push && !bypass;
-    assign ram_read = (ram_count_q != '0) && ((out_after_pop + 2'(read_pending_q)) < 2'd2);
+    assign ram_read = !ram_empty && room;
+
+    assign ram_count_kept = ram_count_q + CountWidth'(push);
+    assign ram_count_after_read = ram_empty ? '0 : ram_count_q + CountWidth'(push) - 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -127,9 +144,7 @@ module lrb_fifo #(
         if (ram_read) begin
           rd_ptr_q <= (rd_ptr_q == LastEntry) ? '0 : rd_ptr_q + 1'b1;
         end
-        if (ram_write != ram_read) begin
-          ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
-        end
+        ram_count_q    <= room ? ram_count_after_read : ram_count_kept;
         read_pending_q <= ram_read;
       end
     end
@@ -148,14 +163,11 @@ module lrb_fifo #(
     );
 
     // Output stage
-    assign out_load = read_pending_q || bypass;
-    assign out_load_data = read_pending_q ? data_t'(ram_rdata) : push_data_i;
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_count_q <= '0;
       end else begin
-        out_count_q <= out_after_pop + 2'(out_load);
+        out_count_q <= bypass_slot + 2'(bypass);
       end
     end
 
@@ -163,8 +175,11 @@ module lrb_fifo #(
       if (pop) begin
         out_q[0] <= out_q[1];
       end
-      if (out_load) begin
-        out_q[out_after_pop[0]] <= out_load_data;
+      if (read_pending_q) begin
+        out_q[out_after_pop[0]] <= data_t'(ram_rdata);
+      end
+      if (bypass) begin
+        out_q[bypass_slot[0]] <= push_data_i;
       end
     end
 
@@ -190,11 +205,7 @@ module lrb_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q == '0) |-> !pop)
   else $error("lrb_fifo: pop while empty");
 
-  if (!UseRam) begin : g_flop_checks
-    a_valid_matches_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o == (count_q != '0))
-    else $error("lrb_fifo: pop_valid_o disagrees with count");
-  end else begin : g_ram_checks
+  if (UseRam) begin : g_ram_checks
     a_ram_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(g_ram.ram_count_q) + 32'(g_ram.out_count_q) + 32'(g_ram.read_pending_q) == 32'(count_q))
@@ -203,7 +214,16 @@ module lrb_fifo #(
     a_out_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) g_ram.out_count_q <= 2'd2)
     else $error("lrb_fifo: output stage overflow");
+
+    a_ram_behind_full_stage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (g_ram.ram_count_q != '0) |-> (32'(g_ram.out_count_q) + 32'(g_ram.read_pending_q) == 2))
+    else $error("lrb_fifo: RAM holds words while the output stage has room");
   end
+
+  a_head_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o == (count_o != '0))
+  else $error("lrb_fifo: head empty while the FIFO holds a word");
 `endif
 
 endmodule
