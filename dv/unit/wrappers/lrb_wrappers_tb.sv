@@ -8,7 +8,7 @@ module lrb_wrappers_tb;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned ResetAt = 2100;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
-  localparam int unsigned Harnesses = 27;
+  localparam int unsigned Harnesses = 29;
 
   typedef struct packed {
     logic [63:0] payload;
@@ -228,6 +228,27 @@ module lrb_wrappers_tb;
       .errors_o(errors[12])
   );
 
+  // One whole macro tile, and two entries folded into each macro word
+  tb_fifo #(
+      .DEPTH (128),
+      .data_t(logic [63:0])
+  ) u_fifo_ram_tile (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .checks_o(checks[27]),
+      .errors_o(errors[27])
+  );
+
+  tb_fifo #(
+      .DEPTH (200),
+      .data_t(logic [23:0])
+  ) u_fifo_ram_fold (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .checks_o(checks[28]),
+      .errors_o(errors[28])
+  );
+
   tb_fifo #(
       .DEPTH (4),
       .data_t(logic [2047:0])
@@ -333,6 +354,8 @@ module lrb_wrappers_tb;
     u_fifo_4.finish();
     u_fifo_5.finish();
     u_fifo_ram.finish();
+    u_fifo_ram_tile.finish();
+    u_fifo_ram_fold.finish();
     u_fifo_ram_4.finish();
     u_fifo_wide_3.finish();
     u_arb_4.finish();

@@ -18,9 +18,6 @@ module tb_fifo #(
   localparam int unsigned DataWidth = $bits(data_t);
   localparam bit UseRam = (DEPTH * DataWidth > 4096) && (DEPTH >= 4);
 
-  // Cycles after which a held entry must be at the head
-  localparam int unsigned HeadLatency = UseRam ? 3 : 1;
-
   logic                   push_valid = 1'b0;
   logic                   push_ready;
   data_t                  push_data;
@@ -51,12 +48,14 @@ module tb_fifo #(
   typedef enum int {
     PhaseRandom,
     PhaseDrain,
+    PhaseBurst,
     PhaseFill,
     PhaseStream
   } phase_e;
 
+  localparam int unsigned Phases = 5;
+
   data_t  model_queue         [$];
-  int     held_cycles = 0;
   int     cycle = 0;
   phase_e phase = PhaseRandom;
   int     stream_pops = 0;
@@ -64,6 +63,10 @@ module tb_fifo #(
   int     stream_starts = 0;
   bit     stream_fresh = 1'b1;
   bit     saw_full = 1'b0;
+  int     push_run = 0;
+  bit     push_on = 1'b0;
+  int     pop_run = 0;
+  int     gap_cases = 0;
 
   function automatic data_t random_data();
     logic [DataWidth-1:0] bits;
@@ -90,8 +93,9 @@ module tb_fifo #(
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       model_queue.delete();
-      held_cycles  = 0;
       stream_fresh = 1'b1;
+      push_run     = 0;
+      pop_run      = 0;
       push_valid <= 1'b0;
       pop_ready  <= 1'b0;
     end else begin
@@ -107,9 +111,8 @@ module tb_fifo #(
                 "head %h, expected %h", pop_data, model_queue[0]));
         end
       end
-      if (held_cycles >= int'(HeadLatency)) begin
-        check(pop_valid, $sformatf("no pop_valid after %0d cycles with data held", held_cycles));
-      end
+      check(pop_valid == (model_queue.size() > 0), $sformatf(
+            "pop_valid %0b with %0d held", pop_valid, model_queue.size()));
       if (model_queue.size() == DEPTH) begin
         saw_full = 1'b1;
       end
@@ -133,14 +136,10 @@ module tb_fifo #(
       if (push_valid && push_ready) begin
         model_queue.push_back(push_data);
       end
-      held_cycles = (model_queue.size() > 0) ? held_cycles + 1 : 0;
-      if (pop_valid && pop_ready) begin
-        held_cycles = (model_queue.size() > 0) ? 1 : 0;
-      end
 
       // Phase schedule
       cycle++;
-      phase = phase_e'((cycle / int'(PHASE_CYCLES)) % 4);
+      phase = phase_e'((cycle / int'(PHASE_CYCLES)) % int'(Phases));
       if (phase != PhaseStream) begin
         stream_fresh = 1'b1;
       end
@@ -159,12 +158,44 @@ module tb_fifo #(
           push_valid <= 1'b1;
           pop_ready  <= 1'b1;
         end
+        // Push and pop each in runs of one to four cycles. Pushes pause at
+        // four words held, to keep the RAM form close to its output stage.
+        PhaseBurst: begin
+          if (push_run == 0) begin
+            push_on  = !push_on;
+            push_run = $urandom_range(4, 1);
+          end
+          if (pop_run == 0) begin
+            pop_ready <= !pop_ready;
+            pop_run = $urandom_range(4, 1);
+          end
+          push_run--;
+          pop_run--;
+          push_valid <= push_on && (model_queue.size() < 4);
+        end
         default: begin
           push_valid <= ($urandom_range(1, 0) != 0);
           pop_ready  <= ($urandom_range(1, 0) != 0);
         end
       endcase
       push_data <= random_data();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Push and pop against a read in flight
+  // ---------------------------------------------------------------------------
+
+  // A push and a pop with one word in the output stage, one read from the
+  // RAM on its way and the RAM empty. The push must not wait in the RAM, or
+  // the head empties for a cycle while the FIFO holds a word.
+  if (UseRam) begin : g_gap_cover
+    always @(posedge clk_i) begin
+      if (rst_ni && push_valid && push_ready && pop_valid && pop_ready &&
+          u_dut.g_ram.read_pending_q && (u_dut.g_ram.ram_count_q == '0) &&
+          (u_dut.g_ram.out_count_q == 2'd1)) begin
+        gap_cases++;
+      end
     end
   end
 
@@ -176,6 +207,9 @@ module tb_fifo #(
   task automatic finish();
     check(saw_full, "FIFO never reached full");
     check(stream_cycles > 0, "no streaming phase ran");
+    if (UseRam) begin
+      check(gap_cases > 0, "no push met a pop and a read in flight with the RAM empty");
+    end
     // A FIFO of one entry is full whenever it holds a word, so it runs at half rate.
     check((DEPTH > 1 ? stream_pops : 2 * stream_pops) + 4 * stream_starts >= stream_cycles,
           $sformatf("streaming popped %0d in %0d cycles", stream_pops, stream_cycles));
