@@ -1628,8 +1628,11 @@ runner of ``make test``). Each run left 1 to 84 discards open, and only seed 46
 left one open against a retry. Seed 46 also passes in Verilator
 (``make test T=top_decision_flood SIM=verilator``).
 
-10 RAM wrappers
-===============
+10 RAM and FIFO wrappers
+========================
+
+10.1 One-write one-read RAM
+---------------------------
 
 The one-write one-read RAM wrapper keeps arrays of up to 4,096 bits in flops
 and tiles larger ones onto the register-file macros when synthesis reads it.
@@ -1680,6 +1683,64 @@ a write to its group. The harnesses are listed below.
 Three one-line faults of the folded path, applied to a copy, were each
 caught by ``wrappers_macro``: a full write mask, a lane select not held
 between reads, and a read lane taken from the write address.
+
+10.2 FIFO
+---------
+
+The FIFO wrapper keeps arrays of up to 4,096 bits, and every FIFO of fewer
+than four entries, in flops. A larger FIFO is held in the one-write one-read
+RAM wrapper behind a two-entry output stage. A push that finds the RAM empty
+enters the output stage directly, behind the read data if a read of the RAM
+is in flight, and any other push is written to the RAM. The RAM is read
+whenever the output stage has room for the read data. In both forms
+``pop_valid_o`` is asserted in exactly the cycles in which ``count_o`` is
+not zero (assertion ``a_head_valid``), so a consumer can pop one word per
+cycle at any occupancy, and a word pushed into an empty FIFO is at the head
+in the next cycle. ``push_ready_o`` depends on the count alone and never on
+a pop in the same cycle. At full size four FIFOs take the RAM form: the close
+queue of the assembler (256 x 73), the error log (256 x 92), the handle free
+list (16,384 x 14) and the monitor FIFO (512 x 133).
+
+The same wrapper testbench drives each FIFO harness with its own queue
+model. In every cycle it checks the count, ``push_ready_o``, the head word
+and that ``pop_valid_o`` is asserted exactly when the model holds a word.
+Traffic runs in phases of 300 cycles: random, draining, bursts, filling and
+streaming. In the burst phase push and pop are each held for runs of one to
+four cycles and pushes pause at four words held, which keeps the RAM form
+close to its output stage. Every harness must reach full and must pop in
+every streaming cycle except four after the start of the phase. Each RAM
+harness must also see a push and a pop meet while the output stage holds one
+word, a read of the RAM is in flight and the RAM is empty. The FIFO harnesses
+are listed below.
+
+.. list-table:: FIFO wrapper harnesses
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Depth x width
+     - Form
+   * - 1 x 8
+     - Flops, full whenever it holds a word, so it passes a word every
+       other cycle
+   * - 4 x 8, 5 x 71
+     - Flops
+   * - 3 x 2,048
+     - Flops, too shallow for the RAM form
+   * - 4 x 2,048
+     - RAM, the smallest depth of that form
+   * - 100 x 71
+     - RAM, depth not a power of two, two tiles in width with the macros
+   * - 128 x 64
+     - RAM, one whole tile with the macros
+   * - 200 x 24
+     - RAM, two entries a word with the macros
+
+The earlier RAM form, which sent a push to the RAM while a read was in
+flight, was applied to a copy and failed all four wrapper tests on every RAM
+harness, each with 7 to 19 cycles in which the head was empty while one or
+two words were held (``scripts/run_tests`` on the copy, the runner of
+``make test``). In each of those runs every RAM harness met the case of
+the paragraph above 11 to 39 times.
 
 11 Node choice and dispatch wait
 ================================
