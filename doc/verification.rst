@@ -1423,9 +1423,10 @@ phases. Both scenarios also passed at seeds 1 to 30 (``scripts/run_tests
 --seed``) and under ``make test SIM=verilator``, where the simulator's own
 seed draws other traffic.
 
-While the input queue of the builder was a plain FIFO, whose head stays
-empty for a cycle when a push meets a read of its RAM in flight, 7 of the
-48 runs at seeds 1 to 24 missed the bound by one cycle. The queue of
+While the input queue of the builder was the RAM form of ``lrb_fifo`` as it
+then stood, whose head stayed empty for a cycle when a push met a read of
+its RAM in flight, 7 of the 48 runs at seeds 1 to 24 missed the bound by one
+cycle. The FIFO wrapper no longer has that gap (section 10.2). The queue of
 ``lrb_robreq_queue`` puts such a push into its output stage behind the read
 data, and its assertion ``a_head_valid`` checks that the head is valid
 whenever the queue holds a beat. A fault planted in a copy of
