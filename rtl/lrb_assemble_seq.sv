@@ -694,6 +694,7 @@ module lrb_assemble_seq
       .rst_ni        (rst_ni),
       .link_en_next_i(link_en_next_i),
       .timeout_i     (timeout_i),
+      .pre_link_i    (pre_link_i),
       .pre_l1id_i    (pre_l1id_i),
       .cmp_key_i     (cmp_key),
       .cmp_voting_i  (sel_voting_q),

@@ -22,6 +22,7 @@ module lrb_assemble_vote
     // L1ID whose vote is counted: the incoming one, or the candidate of a
     // link that holds one. Each stage sees the decision of its cycle, with
     // its slot-count blocks either side.
+    input logic [ LinkBits-1:0] pre_link_i,
     input logic [   L1ID_W-1:0] pre_l1id_i,
     input logic [   L1ID_W-1:0] cmp_key_i,
     input logic                 cmp_voting_i,
@@ -54,14 +55,17 @@ module lrb_assemble_vote
   typedef logic [LinkBits-1:0] link_t;
   typedef logic [Links-1:0] mask_t;
   typedef logic [CountBits-1:0] count_t;
+  typedef logic signed [CountBits:0] diff_t;
   typedef logic [STAMP_W-1:0] stamp_t;
 
   mask_t  cand_q;
   mask_t  lapse_q;
-  l1id_t  l1id_q  [Links];
-  block_t up_q    [Links];
-  block_t down_q  [Links];
-  stamp_t age_q   [Links];
+  l1id_t  l1id_q    [Links];
+  block_t up_q      [Links];
+  block_t down_q    [Links];
+  stamp_t age_q     [Links];
+  logic   enter;
+  mask_t  enter_bit;
 
   // Less than a slot count apart, with b's stepped blocks kept in flops
   function automatic logic near(l1id_t a, l1id_t b, block_t b_up, block_t b_down);
@@ -78,12 +82,15 @@ module lrb_assemble_vote
   // stage, and the one entered by the decision of that cycle against the
   // decision's L1ID. A link's own candidate is matched against the others
   // when it is entered, and kept in a matrix, so a recount selects a row
-  // instead of an L1ID.
+  // instead of an L1ID. The row of the tag read stage's link is taken there,
+  // with the entry of that cycle's decision.
   mask_t pre_match;
   mask_t match_pre_q;
   logic  pre_near_q;
   mask_t near_q      [Links];
   mask_t dec_near;
+  mask_t row;
+  mask_t row_q;
 
   always_comb begin
     for (int k = 0; k < int'(Links); k++) begin
@@ -92,9 +99,21 @@ module lrb_assemble_vote
     end
   end
 
+  always_comb begin
+    row = near_q[pre_link_i];
+    if (enter) begin
+      if (dec_link_i == pre_link_i) begin
+        row = dec_near | (mask_t'(1) << dec_link_i);
+      end else begin
+        row[dec_link_i] = dec_near[pre_link_i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     match_pre_q <= pre_match;
     pre_near_q  <= near(pre_l1id_i, dec_key_i, dec_up_i, dec_down_i);
+    row_q       <= row;
   end
 
   // The vote is counted at the compare stage over the candidates that stay
@@ -102,21 +121,27 @@ module lrb_assemble_vote
   // link, or end every vote, and the decision stage picks the matching
   // result. Enables are those of the register, which the decision stage sees
   // one cycle later.
+  //
+  // Both the incoming L1ID's vote and the held candidate's recount are
+  // counted, and cmp_voting_i picks between the results only at the flops.
+  // Its select would otherwise fan out ahead of the adder tree.
   logic   prev_enter_q;
-  link_t  prev_link_q;
-  mask_t  match;
-  mask_t  counted;
-  count_t count;
+  mask_t  prev_bit_q;
+  mask_t  live;
+  mask_t  match_in;
+  mask_t  counted_in;
+  mask_t  counted_row;
   count_t half;
+  diff_t  margin_in;
+  diff_t  margin_row;
 
-  always_comb begin
-    match = match_pre_q;
-    if (prev_enter_q) match[prev_link_q] = pre_near_q;
-    if (cmp_voting_i) match = near_q[cmp_link_i];
-    counted = match & cand_q & ~lapse_q & link_en_next_i;
-    count   = CountBits'($countones(counted));
-    half    = CountBits'($countones(link_en_next_i) >> 1);
-  end
+  assign match_in = (match_pre_q & ~prev_bit_q) | (pre_near_q ? prev_bit_q : '0);
+  assign live = cand_q & ~lapse_q & link_en_next_i;
+  assign counted_in = match_in & live;
+  assign counted_row = row_q & live;
+  assign half = CountBits'($countones(link_en_next_i) >> 1);
+  assign margin_in = diff_t'($countones(counted_in)) - diff_t'(half);
+  assign margin_row = diff_t'($countones(counted_row)) - diff_t'(half);
 
   mask_t match_q;
   logic  near_prev_q;
@@ -129,14 +154,14 @@ module lrb_assemble_vote
   logic  half_zero_q;
 
   always_ff @(posedge clk_i) begin
-    match_q        <= match;
+    match_q        <= cmp_voting_i ? row_q : match_in;
     near_prev_q    <= near(cmp_key_i, dec_key_i, dec_up_i, dec_down_i);
-    prev_counted_q <= counted[dec_link_i];
+    prev_counted_q <= cmp_voting_i ? counted_row[dec_link_i] : counted_in[dec_link_i];
     prev_enabled_q <= link_en_next_i[dec_link_i];
-    count_ge_q     <= (32'(count) >= 32'(half));
-    count_up_ge_q  <= (32'(count) + 1 >= 32'(half));
-    count_ge1_q    <= (32'(count) >= 32'(half) + 1);
-    count_ge2_q    <= (32'(count) >= 32'(half) + 2);
+    count_ge_q     <= cmp_voting_i ? !margin_row[CountBits] : !margin_in[CountBits];
+    count_up_ge_q  <= cmp_voting_i ? (margin_row >= diff_t'(-1)) : (margin_in >= diff_t'(-1));
+    count_ge1_q    <= cmp_voting_i ? (margin_row >= diff_t'(1)) : (margin_in >= diff_t'(1));
+    count_ge2_q    <= cmp_voting_i ? (margin_row >= diff_t'(2)) : (margin_in >= diff_t'(2));
     half_zero_q    <= (half == '0);
   end
 
@@ -146,7 +171,6 @@ module lrb_assemble_vote
 
   logic  prev_withdraw_q;
   logic  prev_acquire_q;
-  mask_t prev_bit;
   mask_t holders;
   logic  counted_up;
   logic  counted_down;
@@ -154,8 +178,7 @@ module lrb_assemble_vote
   // Links holding a candidate near the decision's L1ID. The link entered by
   // the decision before was compared with its old candidate and is taken
   // from the direct compare of the two L1IDs.
-  assign prev_bit = prev_enter_q ? (mask_t'(1) << prev_link_q) : '0;
-  assign holders = cand_q & ((match_q & ~prev_bit) | (near_prev_q ? prev_bit : '0));
+  assign holders = cand_q & ((match_q & ~prev_bit_q) | (near_prev_q ? prev_bit_q : '0));
 
   assign counted_up = prev_enter_q && near_prev_q && prev_enabled_q;
   assign counted_down = prev_withdraw_q && prev_counted_q;
@@ -195,8 +218,6 @@ module lrb_assemble_vote
   // State
   // ==========================================================================
 
-  logic  enter;
-  mask_t enter_bit;
   mask_t leave;
 
   assign enter = enter_i && !acquire_i;
@@ -211,14 +232,14 @@ module lrb_assemble_vote
       prev_enter_q    <= 1'b0;
       prev_withdraw_q <= 1'b0;
       prev_acquire_q  <= 1'b0;
-      prev_link_q     <= '0;
+      prev_bit_q      <= '0;
     end else begin
       cand_q          <= (cand_q & ~lapse_q & leave) | enter_bit;
       lapse_q         <= due & ~lapse_q;
       prev_enter_q    <= enter;
       prev_withdraw_q <= withdraw_i;
       prev_acquire_q  <= acquire_i;
-      prev_link_q     <= dec_link_i;
+      prev_bit_q      <= enter_bit;
     end
   end
 
@@ -330,6 +351,11 @@ module lrb_assemble_vote
   a_matrix :
   assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_ok)
   else $error("lrb_assemble_vote: stored window matches differ from the candidates");
+
+  a_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_voting_i |-> ((row_q & cand_q) == (near_q[cmp_link_i] & cand_q)))
+  else $error("lrb_assemble_vote: row of link %0d taken early differs from the matrix", cmp_link_i);
 
   a_acquire_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_i |=> (cand_q == '0))
