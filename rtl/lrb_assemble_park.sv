@@ -51,8 +51,12 @@ module lrb_assemble_park
   logic   [Links-1:0] parked_q;
   logic   [Links-1:0] ready_q;
   logic   [Links-1:0] vote_q;
-  slot_t              slot_q      [Links];
-  entry_t             entry_q     [Links];
+  slot_t              slot_q        [Links];
+  entry_t             entry_q       [Links];
+  logic   [Links-1:0] stage_hit_q;
+  entry_t             stage_entry_q;
+  slot_t              stage_slot_q;
+  slot_t              slot_view     [Links];
   logic   [Links-1:0] grant;
   link_t              grant_link;
   logic               grant_valid;
@@ -73,9 +77,25 @@ module lrb_assemble_park
       .gnt_valid_o(grant_valid)
   );
 
+  // The entry is picked by the one-hot grant, and a commit parked in the
+  // cycle before is taken from its staging register. A binary select from
+  // the grant index fans out to every entry bit of every link, after the
+  // pointer compare.
+  typedef logic [$bits(entry_t)-1:0] entry_bits_t;
+
+  entry_bits_t pick;
+
+  always_comb begin
+    pick = '0;
+    for (int k = 0; k < int'(Links); k++) begin
+      pick = pick | ({$bits(entry_t) {grant[k]}} &
+                     (stage_hit_q[k] ? entry_bits_t'(stage_entry_q) : entry_bits_t'(entry_q[k])));
+    end
+  end
+
   assign retry_valid_o = grant_valid;
   assign retry_link_o  = grant_link;
-  assign retry_entry_o = entry_q[grant_link];
+  assign retry_entry_o = entry_t'(pick);
 
   // ==========================================================================
   // Per-link state
@@ -107,7 +127,7 @@ module lrb_assemble_park
           parked_q[k] <= 1'b0;
           ready_q[k]  <= 1'b0;
         end else if (parked_q[k] && (vote_q[k] ? wake_vote_i[k] :
-                     (wake_all_i || (wake_slot_valid_i && (wake_slot_i == slot_q[k]))))) begin
+                     (wake_all_i || (wake_slot_valid_i && (wake_slot_i == slot_view[k]))))) begin
           ready_q[k] <= 1'b1;
           vote_q[k]  <= 1'b0;
         end
@@ -115,10 +135,31 @@ module lrb_assemble_park
     end
   end
 
+  // A parked entry is written to its link a cycle after the decision, from
+  // one staging register, so the decision stage drives one load per bit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_hit_q <= '0;
+    end else begin
+      stage_hit_q <= '0;
+      if (resolve_i && resolve_wait_i) stage_hit_q[resolve_link_i] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (resolve_i && resolve_wait_i) begin
-      slot_q[resolve_link_i]  <= resolve_slot_i;
-      entry_q[resolve_link_i] <= resolve_entry_i;
+    stage_entry_q <= resolve_entry_i;
+    stage_slot_q  <= resolve_slot_i;
+    for (int k = 0; k < int'(Links); k++) begin
+      if (stage_hit_q[k]) begin
+        entry_q[k] <= stage_entry_q;
+        slot_q[k]  <= stage_slot_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < int'(Links); k++) begin
+      slot_view[k] = stage_hit_q[k] ? stage_slot_q : slot_q[k];
     end
   end
 
