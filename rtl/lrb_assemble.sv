@@ -171,6 +171,10 @@ module lrb_assemble
   logic                             newest_valid_q;
   logic                             any_open;
 
+  logic        [         Slots-1:0] stored_open;
+  logic                             table_write_valid;
+  slot_t                            table_write_slot;
+  logic                             table_write_open;
   slot_t                            ptr_slot;
   l1id_t                            ptr_l1id;
   logic                             ptr_step;
@@ -397,7 +401,11 @@ module lrb_assemble
       .clear_keep_i      (clear_keep_q),
       .clear_keep_valid_i(clear_keep_valid_q),
       .slot_open_o       (slot_open_o),
-      .slot_cover_o      (slot_cover_o)
+      .slot_cover_o      (slot_cover_o),
+      .stored_open_o     (stored_open),
+      .write_valid_o     (table_write_valid),
+      .write_slot_o      (table_write_slot),
+      .write_open_o      (table_write_open)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -617,18 +625,21 @@ module lrb_assemble
   lrb_assemble_oldest #(
       .CFG(CFG)
   ) u_oldest (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_open_i (slot_open_o),
-      .active_i    (any_open),
-      .hold_valid_i({d_valid_q, s2_valid_q}),
-      .hold_slot_i ({d_q.slot, s2_q.slot}),
-      .set_i       (set_ptr),
-      .set_l1id_i  (d_q.l1id),
-      .slot_o      (ptr_slot),
-      .l1id_o      (ptr_l1id),
-      .step_o      (ptr_step),
-      .settled_o   (ptr_settled)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stored_open_i(stored_open),
+      .write_valid_i(table_write_valid),
+      .write_slot_i (table_write_slot),
+      .write_open_i (table_write_open),
+      .active_i     (any_open),
+      .hold_valid_i ({d_valid_q, s2_valid_q}),
+      .hold_slot_i  ({d_q.slot, s2_q.slot}),
+      .set_i        (set_ptr),
+      .set_l1id_i   (d_q.l1id),
+      .slot_o       (ptr_slot),
+      .l1id_o       (ptr_l1id),
+      .step_o       (ptr_step),
+      .settled_o    (ptr_settled)
   );
 
   // A wait on the window ends only when the pointer moves forward or the

@@ -12,7 +12,11 @@ module lrb_assemble_oldest
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [CFG.slots-1:0] slot_open_i,
+    // Open slots as stored, and the table's write on its way to them
+    input logic [CFG.slots-1:0] stored_open_i,
+    input logic                 write_valid_i,
+    input logic [ SlotBits-1:0] write_slot_i,
+    input logic                 write_open_i,
     input logic                 active_i,
 
     // Slots of operations that have compared against the pointer but not
@@ -64,13 +68,25 @@ module lrb_assemble_oldest
   assign next_base  = group_base + slot_t'(GroupSize);
   assign offset     = offset_t'(slot_q);
 
+  // The group is read from the stored states and the table's pending write
+  // is laid over it here, so that write reaches sixteen bits rather than
+  // every slot ahead of the group select.
+  logic [GroupSize-1:0] stored_group;
+
   if (Groups > 1) begin : g_groups
     logic [Groups-1:0][GroupSize-1:0] open_by_group;
 
-    assign open_by_group = slot_open_i;
-    assign group_open    = open_by_group[slot_q[SlotBits-1:GroupBits]];
+    assign open_by_group = stored_open_i;
+    assign stored_group  = open_by_group[slot_q[SlotBits-1:GroupBits]];
   end else begin : g_one_group
-    assign group_open = slot_open_i;
+    assign stored_group = stored_open_i;
+  end
+
+  always_comb begin
+    group_open = stored_group;
+    if (write_valid_i && ((write_slot_i & ~slot_t'(GroupSize - 1)) == group_base)) begin
+      group_open[offset_t'(write_slot_i)] = write_open_i;
+    end
   end
 
   always_comb begin
@@ -130,9 +146,13 @@ module lrb_assemble_oldest
   )) <= GroupSize)
   else $error("lrb_assemble_oldest: pointer moved by more than one group");
 
+  logic open_now;
+
+  assign open_now = (write_valid_i && (write_slot_i == slot_q)) ? write_open_i :
+      stored_open_i[slot_q];
+
   a_stop_at_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (active_i && slot_open_i[slot_q]) |-> !step)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (active_i && open_now) |-> !step)
   else $error("lrb_assemble_oldest: pointer leaves open slot %0d", slot_q);
 
   a_stop_at_hold :

@@ -35,7 +35,13 @@ module lrb_assemble_table
     input logic                clear_keep_valid_i,
 
     output logic [CFG.slots-1:0] slot_open_o,
-    output logic [CFG.slots-1:0] slot_cover_o
+    output logic [CFG.slots-1:0] slot_cover_o,
+
+    // Open slots as stored, and the write still on its way to them
+    output logic [CFG.slots-1:0] stored_open_o,
+    output logic                 write_valid_o,
+    output logic [ SlotBits-1:0] write_slot_o,
+    output logic                 write_open_o
 );
 
   localparam int unsigned Slots = CFG.slots;
@@ -151,9 +157,14 @@ module lrb_assemble_table
 
   always_comb begin
     foreach (state_q[s]) begin
-      slot_open_o[s] = (state[s] == SLOT_OPEN);
+      slot_open_o[s]   = (state[s] == SLOT_OPEN);
+      stored_open_o[s] = (state_q[s] == SLOT_OPEN);
     end
   end
+
+  assign write_valid_o = write_q;
+  assign write_slot_o  = write_slot_q;
+  assign write_open_o  = (write_state_q == SLOT_OPEN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
