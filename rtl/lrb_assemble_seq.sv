@@ -254,8 +254,31 @@ module lrb_assemble_seq
 
   assign op   = dec_entry_i;
   assign link = dec_link_i;
-  assign kind = hold_kind_q[link];
   assign held = hold_q[link];
+
+  // The decision's link also comes one-hot from the compare stage. The
+  // per-link states on the way to the vote and to every link's hold kind
+  // are picked with it, without a decoder and its fan-out.
+  mask_t                          link_hot_q;
+  logic  [$bits(hold_kind_e)-1:0] kind_bits;
+  logic                           link_first;
+  logic                           link_enabled;
+
+  always_ff @(posedge clk_i) begin
+    link_hot_q <= mask_t'(1) << cmp_link_i;
+  end
+
+  always_comb begin
+    kind_bits = '0;
+    for (int k = 0; k < int'(Links); k++) begin
+      kind_bits = kind_bits | ({$bits(hold_kind_e) {link_hot_q[k]}} & hold_kind_q[k]);
+    end
+  end
+
+  assign kind         = hold_kind_e'(kind_bits);
+  assign link_first   = |(first_q & link_hot_q);
+  assign link_enabled = |(link_en_i & link_hot_q);
+
   // Across an ECR the window also covers the reference before it, so the
   // links still behind the ECR keep their own window.
   logic old_win;
@@ -285,7 +308,7 @@ module lrb_assemble_seq
   assign ref_newer = ref_set_q ? rel_q.ref_newer_prev : rel_q.ref_newer;
   assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
       (ref_set_q ? rel_q.tag_ecr_start_prev : rel_q.tag_ecr_start);
-  assign fresh = first_q[link] || !ref_valid_q || !last_win;
+  assign fresh = link_first || !ref_valid_q || !last_win;
   // Until the first vote after a reset sets the reference, only a fragment
   // judged without a vote is placed at once.
   assign in_seq   = (!first_q[link] && (rel_q.next || rel_q.ecr)) ||
@@ -379,7 +402,7 @@ module lrb_assemble_seq
             // Only an enabled link votes. An L1ID behind the reference votes
             // too, because after 128 ECRs without a fragment a new L1ID
             // compares older than the reference.
-            if (!op.novote && (kind == HOLD_NONE) && link_en_i[link]) begin
+            if (!op.novote && (kind == HOLD_NONE) && link_enabled) begin
               take_vote = 1'b1;
               if (enter_win) begin
                 acquire  = 1'b1;
@@ -647,8 +670,8 @@ module lrb_assemble_seq
         old_down_q      <= ref_down_q;
         ref_old_valid_q <= 1'b1;
       end
-      if (write_hold || (new_kind != kind)) begin
-        hold_kind_q[link] <= new_kind;
+      for (int k = 0; k < int'(Links); k++) begin
+        if (link_hot_q[k] && (write_hold || (new_kind != kind))) hold_kind_q[k] <= new_kind;
       end
       release_q <= (release_q | aged_match | back_due_q) & held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
@@ -661,7 +684,7 @@ module lrb_assemble_seq
       // candidate again is left to it. A fragment waiting for the vote is
       // sent again after an enable change, to count its vote again.
       for (int k = 0; k < int'(Links); k++) begin
-        if (cand[k] && (acquire || vote_lapse[k]) && !(withdraw && (link == link_t'(k)))) begin
+        if (cand[k] && (acquire || vote_lapse[k]) && !(withdraw && link_hot_q[k])) begin
           hold_kind_q[k] <= (acquire && winners[k]) ? HOLD_TAKEN : HOLD_LAPSED;
           wake[k]        <= 1'b1;
         end
@@ -735,7 +758,7 @@ module lrb_assemble_seq
   // Cycles since each link's fragment was held
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < int'(Links); k++) begin
-      if (write_hold && (link == link_t'(k))) begin
+      if (write_hold && link_hot_q[k]) begin
         hold_age_q[k] <= stamp_t'(1);
       end else begin
         hold_age_q[k] <= age_next(hold_age_q[k]);
@@ -796,6 +819,11 @@ module lrb_assemble_seq
   always_comb begin
     foreach (hold_kind_q[k]) voting[k] = (hold_kind_q[k] == HOLD_VOTE);
   end
+
+  a_link_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_valid_i |-> (link_hot_q == (mask_t'(1) << link)))
+  else $error("lrb_assemble_seq: one-hot link %b differs from link %0d", link_hot_q, link);
 
   a_vote_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_vote |-> (dec_key_q == op.l1id))
