@@ -86,6 +86,16 @@ export CORE_MARGIN         = 2
 # 300,000 cells.
 export TNS_END_PERCENT              = 5
 
+# Hold repair after the clock tree and after global route pads every end to
+# 30 ps of hold slack, in ps as the libraries. The repair times each end at
+# both corners and works on the worse, which is BC for hold. With no margin
+# the routed hold slack at BC was +1.1 ps in RoIB-R and +8.4 ps in RoIB-D,
+# into page-bank register-file pins, less than a small change of the macro's
+# hold arcs or of the tree would take away. The 30 ps leave about 10 ps for
+# the detailed routes against the global-route estimate. Hold repair never
+# breaks setup, which keeps over 380 ps at WC.
+export HOLD_SLACK_MARGIN            = 30
+
 # The router stops after ten passes, a bound on its run time. A net left
 # open stops the flow before its final report, and the count left is judged
 # by syn/pnr/check_reports, so an unfinished route never passes.
