@@ -87,14 +87,14 @@ export CORE_MARGIN         = 2
 export TNS_END_PERCENT              = 5
 
 # Hold repair after the clock tree and after global route pads every end to
-# 30 ps of hold slack, in ps as the libraries. The repair times each end at
-# both corners and works on the worse, which is BC for hold. With no margin
-# the routed hold slack at BC was +1.1 ps in RoIB-R and +8.4 ps in RoIB-D,
-# into page-bank register-file pins, less than a small change of the macro's
-# hold arcs or of the tree would take away. The 30 ps leave about 10 ps for
-# the detailed routes against the global-route estimate. Hold repair never
-# breaks setup, which keeps over 380 ps at WC.
-export HOLD_SLACK_MARGIN            = 30
+# 50 ps of hold slack, in ps as the libraries. The repair times each end at
+# both corners and pads it at the worse, which is BC for hold. The routed
+# slack at BC falls below the estimate of global route, most at the data pins
+# of the page-bank register files: with a margin of 30 ps the worst end of
+# RoIB-D met 30 ps on the estimate and +11.9 ps routed, and with no margin the
+# routed slack was +1.1 ps in RoIB-R. The 50 ps leave room for that loss
+# above 20 ps. Hold repair never breaks setup, which keeps over 380 ps at WC.
+export HOLD_SLACK_MARGIN            = 50
 
 # The router stops after ten passes, a bound on its run time. A net left
 # open stops the flow before its final report, and the count left is judged
