@@ -93,7 +93,7 @@ export TNS_END_PERCENT              = 5
 # of the page-bank register files: with a margin of 30 ps the worst end of
 # RoIB-D met 30 ps on the estimate and +11.9 ps routed, and with no margin the
 # routed slack was +1.1 ps in RoIB-R. The 50 ps leave room for that loss
-# above 20 ps. Hold repair never breaks setup, which keeps over 380 ps at WC.
+# above 20 ps. Hold repair never breaks setup, which keeps over 340 ps at WC.
 export HOLD_SLACK_MARGIN            = 50
 
 # The router stops after ten passes, a bound on its run time. A net left
