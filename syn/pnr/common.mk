@@ -87,14 +87,13 @@ export CORE_MARGIN         = 2
 export TNS_END_PERCENT              = 5
 
 # Hold repair after the clock tree and after global route pads every end to
-# 50 ps of hold slack, in ps as the libraries. The repair times each end at
+# 30 ps of hold slack, in ps as the libraries. The repair times each end at
 # both corners and pads it at the worse, which is BC for hold. The routed
 # slack at BC falls below the estimate of global route, most at the data pins
-# of the page-bank register files: with a margin of 30 ps the worst end of
-# RoIB-D met 30 ps on the estimate and +11.9 ps routed, and with no margin the
-# routed slack was +1.1 ps in RoIB-R. The 50 ps leave room for that loss
-# above 20 ps. Hold repair never breaks setup, which keeps over 340 ps at WC.
-export HOLD_SLACK_MARGIN            = 50
+# of the page-bank register files. A margin of 50 ps left over 20 ps routed
+# but took 51,606 hold buffers in RoIB-D against 5,929 at 30 ps, so 30 ps is
+# kept and the routed margin is listed as a weakness.
+export HOLD_SLACK_MARGIN            = 30
 
 # The router stops after ten passes, a bound on its run time. A net left
 # open stops the flow before its final report, and the count left is judged
