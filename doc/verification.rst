@@ -330,11 +330,10 @@ beside smtbmc on ``slots`` and ``pages_order``, but smtbmc was ahead in
 both, so the second engine was dropped to leave its core to the other
 jobs.
 
-The last run of ``make formal`` in a working tree, with ``FORMAL_JOBS`` at
-4 on a machine shared with other work (load average falling from about 14
-to 6 on its 8 cores), took 568 s of wall time and 1,303 s of CPU time, and
-every job passed. ``decide_bmc`` was the longest job and set the wall time.
-The job times of the last run are listed below.
+The last run of ``make formal``, within ``make ci`` in a clean clone with a
+layout on the same machine, took 369 s of wall time and 926 s of CPU time,
+and every job passed. ``decide_bmc`` was the longest job and set the wall
+time. The job times of that run are listed below.
 
 .. list-table:: Job times (``make formal``)
    :header-rows: 1
@@ -346,40 +345,40 @@ The job times of the last run are listed below.
      - CPU time
    * - ``decide_bmc``
      - depth 14
-     - 568 s
-     - 523 s
+     - 369 s
+     - 368 s
    * - ``decide_cover``
      - cover, depth 17
-     - 408 s
-     - 364 s
+     - 234 s
+     - 233 s
    * - ``slots_cover``
      - cover, depth 17
-     - 231 s
-     - 191 s
+     - 183 s
+     - 181 s
    * - ``pages_order``
      - depth 14
-     - 107 s
-     - 85 s
+     - 57 s
+     - 56 s
    * - ``close_assembler``
      - unbounded
-     - 59 s
-     - 56 s
+     - 26 s
+     - 27 s
    * - ``slots_prove``
      - unbounded (k = 10)
+     - 19 s
      - 26 s
-     - 28 s
    * - ``close_sweep``
      - unbounded
-     - 26 s
-     - 27 s
+     - 15 s
+     - 18 s
    * - ``pages_counts``
      - unbounded (k = 11)
-     - 21 s
-     - 27 s
+     - 9 s
+     - 16 s
    * - ``credit``
      - unbounded
-     - 3 s
      - 2 s
+     - 1 s
 
 1.6 Simulation of the properties
 --------------------------------
@@ -632,13 +631,13 @@ RoIB-R at full size included, in a clean clone under ``make ci``.
      - Total
      - Coverage
    * - Line
-     - 777
-     - 783
+     - 788
+     - 794
      - 99.2 % (target 90 %)
    * - Branch
-     - 1,182
-     - 1,196
-     - 98.8 % (target 90 %)
+     - 1,204
+     - 1,218
+     - 98.9 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
 
@@ -651,7 +650,7 @@ Every file of ``rtl/`` reaches 100 % except the ones below.
      - Branch points
      - Total
    * - ``lrb_assemble_seq.sv``
-     - 65 of 66
+     - 69 of 70
      - 73 of 74
      - 98.6 %
    * - ``lrb_flush.sv``
@@ -750,12 +749,12 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
 2.6 Run time
 ------------
 
-``make coverage`` at 8 jobs, from an empty build folder, took 18.8 minutes of
+``make coverage`` at 8 jobs, from an empty build folder, took 17.1 minutes of
 wall time for its builds and test runs (``make ci`` in a clean clone, with a
-layout, a synthesis and the long runs on the same machine). The 39 Verilator
-builds took 63.0 minutes in all, the longest being the RoIB-R top-level
-testbench at 3.9 minutes, and the 296 test runs 74.6 minutes in all, the
-longest being ``decide_sweep_dead_eight_held`` at 5.9 minutes.
+layout on the same machine). The 39 Verilator builds took 62.1 minutes in
+all, the longest being the RoIB-R top-level testbench at 3.8 minutes, and
+the 296 test runs 66.8 minutes in all, the longest being
+``decide_sweep_dead_eight_held`` at 5.3 minutes.
 
 3 Decision forwarding under load
 ================================
