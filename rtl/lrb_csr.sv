@@ -32,8 +32,6 @@ module lrb_csr
     output reserve_t                              reserve_o,
     output dec_cfg_t                              dec_cfg_o,
     output node_cfg_t [CFG.nodes-1:0]             node_cfg_o,
-    output logic                                  node_wr_o,
-    output logic      [   NODE_W-1:0]             node_wr_idx_o,
     output logic                                  revive_valid_o,
     output logic      [   NODE_W-1:0]             revive_node_o,
     output mon_sel_t                              mon_sel_o,
@@ -134,7 +132,7 @@ module lrb_csr
   // Reset values
   // ==========================================================================
 
-  localparam logic [31:0] ID_VALUE = 32'h4C52_4201;
+  localparam logic [31:0] ID_VALUE = {LRB_ID_BLOCK, LRB_REV_MAJOR, LRB_REV_MINOR};
   localparam logic [31:0] BUILD_VALUE = (32'(CFG.robreq) << 24) | ($clog2(
       PAGES
   ) << 16) | ($clog2(
@@ -277,8 +275,6 @@ module lrb_csr
   logic      [        7:0]             dead_misses_q;
   logic      [  LINKS-1:0][WORD_W-1:0] src_id_q;
   node_cfg_t [  NODES-1:0]             node_cfg_q;
-  logic                                node_wr_q;
-  logic      [ NODE_W-1:0]             node_wr_idx_q;
   logic                                revive_valid_q;
   logic      [ NODE_W-1:0]             revive_node_q;
   mon_sel_t                            mon_sel_q;
@@ -522,8 +518,6 @@ module lrb_csr
         node_cfg_q[n].weight <= RST_WEIGHT;
         node_cfg_q[n].enable <= 1'b0;
       end
-      node_wr_q      <= 1'b0;
-      node_wr_idx_q  <= '0;
       revive_valid_q <= 1'b0;
       revive_node_q  <= '0;
     end else begin
@@ -533,10 +527,6 @@ module lrb_csr
           node_cfg_q[n].weight <= node_cfg_new[11:8];
           node_cfg_q[n].enable <= node_cfg_new[16];
         end
-      end
-      node_wr_q <= node_cfg_wr;
-      if (node_cfg_wr) begin
-        node_wr_idx_q <= word_idx;
       end
       revive_valid_q <= ctrl_wr[R_NODE_REVIVE] && strb_q[0] && (32'(wdata_q[7:0]) < NODES);
       if (ctrl_wr[R_NODE_REVIVE]) begin
@@ -747,8 +737,6 @@ module lrb_csr
   assign marks_o                = marks_q;
   assign reserve_o              = reserve_q;
   assign node_cfg_o             = node_cfg_q;
-  assign node_wr_o              = node_wr_q;
-  assign node_wr_idx_o          = node_wr_idx_q;
   assign revive_valid_o         = revive_valid_q;
   assign revive_node_o          = revive_node_q;
   assign mon_sel_o              = mon_sel_q;

@@ -13,8 +13,6 @@ module lrb_dispatch
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  node_cfg_t  [CFG.nodes-1:0] node_cfg_i,
-    input  logic                       node_wr_i,
-    input  logic       [   NODE_W-1:0] node_wr_idx_i,
     input  logic                       revive_valid_i,
     input  logic       [   NODE_W-1:0] revive_node_i,
     input  logic       [          7:0] dead_misses_i,
@@ -241,10 +239,9 @@ module lrb_dispatch
   assign reassign_second_o = NODE_W'(second_node);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Weights are read by the scan as they stand, so writes need no strobe.
-  // The pending reassignment is only checked against the moves.
+  // The pending reassignment is only checked against the moves
   logic unused_inputs;
-  assign unused_inputs = node_wr_i ^ (^node_wr_idx_i) ^ reassign_req_i;
+  assign unused_inputs = reassign_req_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -32,6 +32,7 @@ module lrb_dispatch_scan
   localparam int unsigned LaneLevels = $clog2(Lanes);
   localparam int unsigned Groups = (Nodes + Lanes - 1) / Lanes;
   localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned IndexGroups = (Groups > 1) ? 2 ** GroupWidth : 1;
   localparam int unsigned TreeStages = (LaneLevels + 1) / 2;
   localparam int unsigned CostWidth = 13;
   localparam int unsigned MaxCost = 4096;
@@ -150,10 +151,11 @@ module lrb_dispatch_scan
   // Read
   // ===========================================================================
 
-  // Slots past the last node read as ineligible
-  logic [Groups-1:0][Lanes-1:0]               pad_eligible;
-  logic [Groups-1:0][Lanes-1:0][CREDIT_W-1:0] pad_count;
-  logic [Groups-1:0][Lanes-1:0][WEIGHT_W-1:0] pad_weight;
+  // Slots past the last node read as ineligible. The groups are padded to
+  // every value of the group index, so that no read passes the array.
+  logic [IndexGroups-1:0][Lanes-1:0]               pad_eligible;
+  logic [IndexGroups-1:0][Lanes-1:0][CREDIT_W-1:0] pad_count;
+  logic [IndexGroups-1:0][Lanes-1:0][WEIGHT_W-1:0] pad_weight;
 
   always_comb begin
     pad_eligible = '0;
@@ -210,12 +212,15 @@ module lrb_dispatch_scan
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < int'(Lanes); k++) begin
-      read_eligible[k] = pad_eligible[group_q][k];
-      read_count[k]    = pad_count[group_q][k];
-      read_weight[k]   = pad_weight[group_q][k];
-    end
+  // One group is read without an index
+  if (Groups == 1) begin : g_one_group
+    assign read_eligible = pad_eligible[0];
+    assign read_count    = pad_count[0];
+    assign read_weight   = pad_weight[0];
+  end else begin : g_groups
+    assign read_eligible = pad_eligible[group_q];
+    assign read_count    = pad_count[group_q];
+    assign read_weight   = pad_weight[group_q];
   end
 
   slot_t                           held_slot_q;

@@ -113,8 +113,6 @@ module lrb_top
   dec_cfg_t                                dec_cfg;
   mon_sel_t                                mon_sel;
   node_cfg_t     [  NODES-1:0]             node_cfg;
-  logic                                    node_wr;
-  logic          [ NODE_W-1:0]             node_wr_idx;
   logic                                    revive_valid;
   logic          [ NODE_W-1:0]             revive_node;
   logic                                    quiesce;
@@ -176,8 +174,6 @@ module lrb_top
       .dec_cfg_o             (dec_cfg),
       .mon_sel_o             (mon_sel),
       .node_cfg_o            (node_cfg),
-      .node_wr_o             (node_wr),
-      .node_wr_idx_o         (node_wr_idx),
       .revive_valid_o        (revive_valid),
       .revive_node_o         (revive_node),
       .robreq_win_valid_o    (robreq_win_valid),
@@ -491,8 +487,6 @@ module lrb_top
       .clk_i                  (clk_i),
       .rst_ni                 (dp_rst_n),
       .node_cfg_i             (node_cfg),
-      .node_wr_i              (node_wr),
-      .node_wr_idx_i          (node_wr_idx),
       .revive_valid_i         (revive_valid),
       .revive_node_i          (revive_node),
       .dead_misses_i          (dec_cfg.dead_misses),

@@ -85,8 +85,6 @@ module lrb_fv_credit
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .node_cfg_i             (node_cfg),
-      .node_wr_i              (1'b0),
-      .node_wr_idx_i          ('0),
       .revive_valid_i         (revive_valid),
       .revive_node_i          (revive_node),
       .dead_misses_i          (dead_misses),

@@ -62,8 +62,6 @@ module lrb_csr_log_tb
   reserve_t                                   reserve_o;
   dec_cfg_t                                   dec_cfg_o;
   node_cfg_t     [     NODES-1:0]             node_cfg_o;
-  logic                                       node_wr_o;
-  logic          [    NODE_W-1:0]             node_wr_idx_o;
   logic                                       revive_valid_o;
   logic          [    NODE_W-1:0]             revive_node_o;
   mon_sel_t                                   mon_sel_o;
@@ -109,8 +107,6 @@ module lrb_csr_log_tb
       .reserve_o             (reserve_o),
       .dec_cfg_o             (dec_cfg_o),
       .node_cfg_o            (node_cfg_o),
-      .node_wr_o             (node_wr_o),
-      .node_wr_idx_o         (node_wr_idx_o),
       .revive_valid_o        (revive_valid_o),
       .revive_node_o         (revive_node_o),
       .mon_sel_o             (mon_sel_o),

@@ -147,8 +147,6 @@ module lrb_decide_sweep_tb
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
       .node_cfg_i             (node_cfg),
-      .node_wr_i              (1'b0),
-      .node_wr_idx_i          (8'd0),
       .revive_valid_i         (revive_valid),
       .revive_node_i          (revive_node),
       .dead_misses_i          (cfg.dead_misses),

@@ -34,8 +34,6 @@ module lrb_dispatch_tb
   always @(negedge clk) cycle++;
 
   node_cfg_t  [Nodes-1:0] node_cfg;
-  logic                   node_wr = 1'b0;
-  logic       [      7:0] node_wr_idx = '0;
   logic                   grant_valid;
   logic                   grant_ready = 1'b0;
   logic       [      7:0] grant_node;
@@ -64,8 +62,6 @@ module lrb_dispatch_tb
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
       .node_cfg_i             (node_cfg),
-      .node_wr_i              (node_wr),
-      .node_wr_idx_i          (node_wr_idx),
       .revive_valid_i         (revive_valid),
       .revive_node_i          (revive_node),
       .dead_misses_i          (dead_misses),
@@ -458,7 +454,6 @@ module lrb_dispatch_tb
     node_cfg[req.n].enable <= req.enable;
     node_cfg[req.n].credit <= 8'(req.credit);
     node_cfg[req.n].weight <= 4'(req.weight);
-    node_wr_idx            <= 8'(req.n);
   endfunction
 
   function automatic node_req_t random_change();
@@ -478,14 +473,11 @@ module lrb_dispatch_tb
   endfunction
 
   task automatic drive_inputs();
-    node_wr <= 1'b0;
     while (node_reqs.size() > 0) begin
       apply_node(node_reqs.pop_front());
-      node_wr <= 1'b1;
     end
     if (stimulus && ($urandom_range(999) < config_pct)) begin
       apply_node(random_change());
-      node_wr <= 1'b1;
     end
 
     case (ready_mode)
