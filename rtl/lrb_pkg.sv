@@ -175,6 +175,13 @@ package lrb_pkg;
   localparam logic [CREDIT_W-1:0] RST_CREDIT = 8'd3;
   localparam logic [WEIGHT_W-1:0] RST_WEIGHT = 4'd1;
 
+  // Block identifier and release in ID
+  localparam int unsigned ID_BLOCK_W = 24;
+  localparam int unsigned ID_REV_W = 4;
+  localparam logic [ID_BLOCK_W-1:0] LRB_ID_BLOCK = 24'h4C_5242;
+  localparam logic [ID_REV_W-1:0] LRB_REV_MAJOR = 4'd1;
+  localparam logic [ID_REV_W-1:0] LRB_REV_MINOR = 4'd0;
+
   // ==========================================================================
   // Error bits
   // ==========================================================================

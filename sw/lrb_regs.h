@@ -115,6 +115,17 @@
  * Fields
  * ========================================================================== */
 
+/* ID, the block name "LRB" in ASCII and the release MAJOR.MINOR */
+#define LRB_ID_BLOCK_MASK            0xFFFFFF00u
+#define LRB_ID_BLOCK_SHIFT           8u
+#define LRB_ID_MAJOR_MASK            0x000000F0u
+#define LRB_ID_MAJOR_SHIFT           4u
+#define LRB_ID_MINOR_MASK            0x0000000Fu
+#define LRB_ID_MINOR_SHIFT           0u
+#define LRB_ID_BLOCK_LRB             0x4C5242u
+#define LRB_ID_MAJOR_VALUE           1u
+#define LRB_ID_MINOR_VALUE           0u
+
 /* BUILD */
 #define LRB_BUILD_LINKS_MASK         0x0000001Fu
 #define LRB_BUILD_LINKS_SHIFT        0u
@@ -262,7 +273,7 @@
  * ========================================================================== */
 
 /* Values that depend on the build take its sizes */
-#define LRB_ID_RESET                 0x4C524201u
+#define LRB_ID_RESET                 0x4C524210u
 #define LRB_CTRL_RESET               0x00000000u
 #define LRB_STATUS_RESET             0x00000000u
 #define LRB_LINK_EN_RESET(links)     ((uint32_t)((1ull << (links)) - 1u))

@@ -1295,13 +1295,69 @@ task automatic test_node_clear();
 endtask
 
 // ============================================================================
+// top_id_revision
+// ============================================================================
+
+function automatic void check_id(logic [31:0] value, string where);
+  tb_check(value[31:8] === ID_BLOCK, $sformatf(
+           "ID BLOCK %s reads 0x%06h, expected 0x%06h", where, value[31:8], ID_BLOCK));
+  tb_check(value[7:4] === ID_MAJOR, $sformatf(
+           "ID MAJOR %s reads %0d, expected %0d", where, value[7:4], ID_MAJOR));
+  tb_check(value[3:0] === ID_MINOR, $sformatf(
+           "ID MINOR %s reads %0d, expected %0d", where, value[3:0], ID_MINOR));
+endfunction
+
+task automatic test_id_revision();
+  logic [31:0] value;
+  int unsigned waited;
+  bit err;
+  reset_block();
+  u_apb.read(REG_ID, value, err);
+  tb_check(!err, "read of ID completed with PSLVERR");
+  check_id(value, "after reset");
+  $display("tb: ID 0x%08h, block %s, release %0d.%0d", value, value[31:8], value[7:4], value[3:0]);
+
+  // Writes are ignored
+  u_apb.write(REG_ID, ~value, 4'hF, err);
+  tb_check(!err, "write to ID completed with PSLVERR");
+  u_apb.read(REG_ID, value, err);
+  check_id(value, "after a write");
+
+  // Pin reset alone, then a read set up in the first cycle after it
+  rst_n <= 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n <= 1'b1;
+  @(negedge clk);
+  timed_access(1'b0, REG_ID, '0, value, err, waited);
+  tb_check(!err, "ID read in the first cycle after the pin reset completed with PSLVERR");
+  tb_check(waited >= 2, $sformatf(
+           "ID read right after the pin reset took %0d cycles, the registers leave reset after two",
+           waited
+           ));
+  check_id(value, "in the first cycle after the pin reset");
+  while (model.in_reset) @(posedge clk);
+
+  // Flush, read while the datapath is in reset and in the first cycle after
+  apb_write(REG_CTRL, 32'h1);
+  u_apb.read(REG_ID, value, err);
+  tb_check(!err, "ID read during the flush completed with PSLVERR");
+  check_id(value, "during the flush");
+  wait_datapath_out();
+  timed_access(1'b0, REG_ID, '0, value, err, waited);
+  tb_check(!err && waited == 2, $sformatf(
+           "ID read in the first cycle after the flush: PSLVERR %0b, %0d access cycles", err, waited
+           ));
+  check_id(value, "in the first cycle after the flush");
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
 function automatic bit is_csr_test(string name);
   return name inside {"top_csr_map", "top_csr_map_r", "top_log_codes", "top_log_page_dofl",
                       "top_log_overflow", "top_node_counters", "top_node_clear",
-                      "top_log_reset_flush"};
+                      "top_log_reset_flush", "top_id_revision", "top_id_revision_r"};
 endfunction
 
 task automatic run_csr_test(string name);
@@ -1315,6 +1371,8 @@ task automatic run_csr_test(string name);
     "top_node_counters":   test_node_counters();
     "top_node_clear":      test_node_clear();
     "top_log_reset_flush": test_log_reset_flush();
+    "top_id_revision":     test_id_revision();
+    "top_id_revision_r":   test_id_revision();
     default:               $fatal(1, "tb: no test named %s", name);
   endcase
 endtask

@@ -43,7 +43,11 @@ package lrb_tb_pkg;
   localparam logic [15:0] REG_LINK_CNT = 16'h1000;
   localparam logic [15:0] REG_BLOCK_CNT = 16'h2000;
 
-  localparam logic [31:0] ID_VALUE = 32'h4C52_4201;
+  // ID of release 1.0
+  localparam logic [23:0] ID_BLOCK = "LRB";
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE = 32'h4C52_4210;
 
   localparam int unsigned CTRL_FLUSH = 0;
   localparam int unsigned CTRL_MODE = 1;

@@ -16,6 +16,9 @@ module lrb_csr_tb
   localparam int HANDLES = CFG.handles;
   localparam int Watchdog = 400_000;
 
+  // ID of release 1.0
+  localparam logic [31:0] IdRelease = 32'h4C52_4210;
+
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
@@ -51,8 +54,6 @@ module lrb_csr_tb
   reserve_t                                   reserve_o;
   dec_cfg_t                                   dec_cfg_o;
   node_cfg_t     [     NODES-1:0]             node_cfg_o;
-  logic                                       node_wr_o;
-  logic          [    NODE_W-1:0]             node_wr_idx_o;
   logic                                       revive_valid_o;
   logic          [    NODE_W-1:0]             revive_node_o;
   mon_sel_t                                   mon_sel_o;
@@ -107,8 +108,6 @@ module lrb_csr_tb
       .reserve_o             (reserve_o),
       .dec_cfg_o             (dec_cfg_o),
       .node_cfg_o            (node_cfg_o),
-      .node_wr_o             (node_wr_o),
-      .node_wr_idx_o         (node_wr_idx_o),
       .revive_valid_o        (revive_valid_o),
       .revive_node_o         (revive_node_o),
       .mon_sel_o             (mon_sel_o),
@@ -279,7 +278,7 @@ module lrb_csr_tb
     int dec_hi = (HANDLES > 64) ? HANDLES - 64 : HANDLES - 1;
     int dec_lo = (HANDLES > 256) ? HANDLES - 256 : dec_hi - 1;
     regs.delete();
-    add('h0000, "ID", REG_RO, 32'h4C52_4201, 32'h0);
+    add('h0000, "ID", REG_RO, IdRelease, 32'h0);
     add('h0004, "BUILD", REG_RO, (32'(CFG.robreq) << 24) | (32'(log2(PAGES)) << 16) | (32'(log2(
         SLOTS)) << 8) | 32'(LINKS), 32'h0);
     add('h0008, "CTRL", REG_RW, 32'h0, 32'h2);
@@ -541,21 +540,14 @@ module lrb_csr_tb
   endfunction
 
   // ==========================================================================
-  // Node write and revive pulses
+  // Revive and restart pulses
   // ==========================================================================
 
-  int node_writes[$];
   int revives[$];
   int restarts = 0;
   int restarts_expected = 0;
 
   always @(posedge clk) begin
-    if (rst_n && node_wr_o) begin
-      node_writes.push_back(int'(node_wr_idx_o));
-      // The new configuration is visible with the pulse
-      check(node_cfg_o[node_wr_idx_o].credit == model['h0400+4*node_wr_idx_o][7:0],
-            "node configuration with its write pulse");
-    end
     if (rst_n && revive_valid_o) begin
       revives.push_back(int'(revive_node_o));
     end
@@ -737,7 +729,7 @@ module lrb_csr_tb
     busy_i = 1'b0;
     check(read_waits == 1, $sformatf("reads take %0d wait states", read_waits));
     check(write_waits <= 0, "writes take no wait state");
-    check(!quiesce_o && !dp_rst_req_o && !node_wr_o && !revive_valid_o, "idle outputs");
+    check(!quiesce_o && !dp_rst_req_o && !revive_valid_o, "idle outputs");
   endtask
 
   task automatic test_rw();
@@ -799,16 +791,14 @@ module lrb_csr_tb
     check_read('h0030, "TIMEOUT with reserved bits set");
     check_outputs();
 
-    // Node writes pulse with their index, revives pulse with their node
-    node_writes.delete();
+    // Node writes reach the node outputs, revives pulse with their node
     revives.delete();
     for (int i = 0; i < 20; i++) begin
       int n = pick(0, NODES - 1);
       logic [3:0] strb = (i % 4 == 0) ? 4'h0 : 4'(rnd());
       model_write('h0400 + 4 * n, rnd(), strb);
       repeat (2) @(posedge clk);
-      check(node_writes.size() == 1 && node_writes[0] == n, "node write pulse");
-      node_writes.delete();
+      check_outputs();
     end
     for (int i = 0; i < 20; i++) begin
       int n = pick(0, 255);
@@ -824,7 +814,6 @@ module lrb_csr_tb
       revives.delete();
       check_read('h0048, "NODE_REVIVE");
     end
-    check(node_writes.size() == 0, "node write pulse without a write");
   endtask
 
   task automatic test_errors();
