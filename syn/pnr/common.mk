@@ -99,6 +99,11 @@ export HOLD_SLACK_MARGIN            = 30
 # open stops the flow before its final report, and the count left is judged
 # by syn/pnr/check_reports, so an unfinished route never passes.
 export DETAILED_ROUTE_END_ITERATION = 10
+
+# Antenna repair after routing is skipped because the platform gives no
+# antenna ratio on any layer, no gate area on any pin and no diode cell, so
+# the repair has nothing to find and nothing to insert. The antenna check of
+# the final layout counts the rules and fails while there are none.
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
 # -----------------------------------------------------------------------------
@@ -111,5 +116,5 @@ export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 export PRE_CTS_TCL           = $(LRB_ROOT)/syn/pnr/clock_tree_timing.tcl
 export LRB_SDC_FILE          = $(SDC_FILE)
 
-# Slack per corner and unrouted nets, for syn/pnr/check_reports
+# Slack per corner, unrouted nets and antennas, for syn/pnr/check_reports
 export POST_FINAL_REPORT_TCL = $(LRB_ROOT)/syn/pnr/signoff_report.tcl

@@ -1,6 +1,6 @@
 # =============================================================================
 # signoff_report.tcl
-# Slack per corner and routing state of the final layout
+# Slack, routing and antenna state of the final layout
 # =============================================================================
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
@@ -45,6 +45,55 @@ puts $handle "unrouted_nets [llength $unrouted]"
 foreach name [lrange $unrouted 0 49] {
   puts $handle "unrouted $name"
 }
+
+# -----------------------------------------------------------------------------
+# Antenna
+# -----------------------------------------------------------------------------
+
+# The checker measures only against the ratios of the technology and the gate
+# areas of the library pins, and finds nothing where either is missing, so
+# both are counted for check_reports to judge.
+set rule_layers 0
+foreach layer [[ord::get_db_tech] getLayers] {
+  if {[$layer hasDefaultAntennaRule] || [$layer hasOxide2AntennaRule]} {
+    incr rule_layers
+  }
+}
+set gate_pins 0
+foreach library [[ord::get_db] getLibs] {
+  foreach master [$library getMasters] {
+    foreach mterm [$master getMTerms] {
+      if {[$mterm hasDefaultAntennaModel]} {
+        incr gate_pins
+      }
+    }
+  }
+}
+
+# A pin counts once, however many of its layers or ratios fail
+set antenna_file $::env(REPORTS_DIR)/6_antenna.rpt
+set violating_nets [check_antennas -report_file $antenna_file]
+set violating_pins 0
+set pin ""
+set pin_counted 0
+set antenna_report [open $antenna_file r]
+while {[gets $antenna_report line] >= 0} {
+  if {[regexp {^Net:} $line]} {
+    set pin ""
+  } elseif {[regexp {^\s*Pin:\s+(\S+)} $line -> pin]} {
+    set pin_counted 0
+  } elseif {[string match {*(VIOLATED)*} $line] && $pin ne "" && !$pin_counted} {
+    incr violating_pins
+    set pin_counted 1
+  }
+}
+close $antenna_report
+
+section $handle "antenna"
+puts $handle "rule_layers $rule_layers"
+puts $handle "gate_pins $gate_pins"
+puts $handle "violating_nets $violating_nets"
+puts $handle "violating_pins $violating_pins"
 
 # -----------------------------------------------------------------------------
 # Cells and area
