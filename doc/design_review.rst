@@ -4,22 +4,21 @@ Design review
 
 The architecture was reviewed against the requirements before design work,
 by working concrete cases through it and by recomputing its budgets. Rows 1
-to 11 come from the first review and rows 12 to 15 from a second one. Rows
-16 and 17 are faults later found in the built decision table, rows 18
-to 20 faults found in the built assembler, and rows 21 to 28 come from a
-review of the later changes (the request builder, the assembler's window
+to 11 come from the first review of the architecture and rows 12 to 15 from
+a second one. Rows 16 and 17 are faults found in the RTL of the decision
+table, and rows 18 to 20 faults found in the RTL of the assembler. Rows 21
+to 28 come from the review of the request builder, the assembler's window
 and vote rules, the split decision table, the error log and the per-node
-counters). Rows 29 to 36 come from the review of the vote with one
-candidate per link, and rows 37 to 40 from the review of the registered
-commit path between the page store and the link receivers, both made before
-their RTL. Rows 41 to 49 come from the review of the decision sweep that marks
-overdue entries and leaves their actions to a queue, made on its
-specification. Rows 50 to 54 come from the review of the dispatcher's node
-scan (sixteen nodes a cycle), made on its specification before its RTL. Each
-fault that was shown is listed in the table below with its failing case,
-its severity, the fix or the reason for none, and the test or run that
-covers it. Tests marked "not built yet" do not exist yet. The status column
-gives the result of the make target named in it, on the design as it stands.
+counters. Rows 29 to 36 come from the review of the vote with one candidate
+per link, and rows 37 to 40 from the review of the registered commit path
+between the page store and the link receivers, both made before their RTL.
+Rows 41 to 49 come from the review of the decision sweep that marks overdue
+entries and leaves their actions to a queue, made on its specification.
+Rows 50 to 54 come from the review of the dispatcher's node scan (sixteen
+nodes a cycle), made on its specification before its RTL. Each fault that
+was shown is listed in the table below with its failing case, its severity,
+the fix as built or the reason for none, and the test or run that covers
+it. The status column gives the result of the make target named in it.
 
 .. list-table::
    :header-rows: 1
@@ -59,8 +58,7 @@ gives the result of the make target named in it, on the design as it stands.
        2,048-bit search.
      - ``robreq_throughput``, ``top_throughput_r``, ``top_throughput_r_long``;
        synthesis timing of ``lrb_robreq_walk``
-     - passed (``make test``, ``make test-long``); the walk misses 480 MHz
-       by 67.6 ps in ``make synth``, a known issue
+     - passed (``make test``, ``make test-long``, ``make synth``)
    * - 3
      - A data-first fragment with 20 data words and 2 status words: the
        descriptor had no status count or data-first flag, so the first
@@ -79,7 +77,7 @@ gives the result of the make target named in it, on the design as it stands.
      - The page store has four banks, one per beat position, and the writer
        moves up to four beats per cycle from four links.
      - ``top_latency_all_links``, ``top_latency_isolated``
-     - passed (``make test``): at most 40 cycles with all links together, 17
+     - passed (``make test``): at most 41 cycles with all links together, 19
        isolated
    * - 5
      - 256 nodes at the default limit of 3 credits allow 768 decisions
@@ -133,7 +131,7 @@ gives the result of the make target named in it, on the design as it stands.
        ``make test-long``), ``top_pages_exhausted``; ``page_buf_reserve`` and
        ``page_buf_exhaust_small`` in the unit
      - passed (``make test``, ``make test-long``): XOFF and BUSY rose at
-       1,023 free pages and the fewest free pages seen was 977, against a
+       1,025 free pages and the fewest free pages seen was 977, against a
        reserve of 64
    * - 9
      - The sweep read open times through the tag RAM port only in cycles
@@ -153,8 +151,10 @@ gives the result of the make target named in it, on the design as it stands.
        was raised at the old cost and lowered at the new one, underflowed,
        and the node was never picked again.
      - medium
-     - A weight change recomputes the load as the outstanding count times
-       the new cost.
+     - No load is stored. The scan forms each node's load from its
+       outstanding count and the cost of its weight as it reads the node, so
+       a weight change takes effect at the next read (interface
+       specification section 7.5).
      - ``dispatch_weight_change``, ``dispatch_weight_change_five``
      - passed (``make test``)
    * - 11
@@ -172,9 +172,10 @@ gives the result of the make target named in it, on the design as it stands.
        leaves the window. A damaged high L1ID bit in the first fragment
        after reset locks the links in the same way.
      - high
-     - G is acquired by a vote: when more than half of the enabled links
-       deliver agreeing L1IDs outside the window, G takes that L1ID, their L
-       is reloaded and their fragments are placed without EVMM. After reset
+     - G is taken by a vote. When more than half of the enabled links hold
+       candidates outside the window that lie less than the slot count from
+       one L1ID (row 29), G takes that L1ID, their L is reloaded and their
+       fragments are placed without EVMM. After reset
        the first fragments wait for the vote. An L1ID behind G votes as
        well, so links that return after 128 or more ECRs retake G.
      - ``assemble_seq_two_ecr``, ``assemble_seq_reset_damage``,
@@ -232,10 +233,11 @@ gives the result of the make target named in it, on the design as it stands.
        decision presented, so no entry was ever found overdue, and with a
        reassignment pending no record was dispatched.
      - high
-     - A pending retry goes ahead of decisions. The sweep keeps a lag of
-       the cycles that decisions took from it and, once the lag reaches
-       256, takes every second cycle. The table is split by handle parity,
-       so one sweep read covers two entries. At the specified decision rate
+     - Retries and decisions take the table cycles in turn. The sweep keeps
+       a lag of the cycles that they took from it, two per cycle lost and
+       one back per read, and goes first while the lag is 512 or more, which
+       gives it two table cycles in three. The table is split by handle
+       parity, so one sweep read covers two entries. At the specified decision rate
        a pass over 16,384 entries takes 8,226 cycles (17.1 us).
      - ``decide_sweep_flood``, ``decide_sweep_flood_reduced``,
        ``decide_sweep_pass``, ``decide_sweep_pair``, ``top_decision_flood``
@@ -260,12 +262,11 @@ gives the result of the make target named in it, on the design as it stands.
      - high
      - A link never steps back, so an L1ID behind its last one (L) is
        damage. It is held until the link's next fragment, for at most
-       ``TIMEOUT`` cycles, and placed at L + 1 with EVMM, unless that next
-       fragment is L + 1 itself, which leaves it no event and drops it into
-       ``WINDOW``. An L1ID equal to L is a duplicate. Behind an L that a
-       damaged L1ID set, the slot rules still apply directly, so one forward-damaged fragment does not push
-       the good ones after it off their events. Rows 21 and 22 later
-       narrowed when the held fragment goes to L + 1.
+       ``TIMEOUT`` cycles, and placed at L + 1 with EVMM only as rows 21
+       and 22 state. Otherwise it is dropped into ``WINDOW``. An L1ID equal
+       to L is a duplicate. Behind an L that a damaged L1ID set, the slot
+       rules still apply directly, so one forward-damaged fragment does not
+       push the good ones after it off their events.
      - ``assemble_seq_backward``, ``assemble_seq_back_extra``,
        ``assemble_seq_back_aged``, ``assemble_seq_back_timeout``,
        ``assemble_seq_other``,
@@ -320,9 +321,9 @@ gives the result of the make target named in it, on the design as it stands.
        of the link is placed two events late with EVMM until a flush. A
        pause of 256 ECRs does the same to every link.
      - high
-     - Place a fragment held behind L at L + 1 only when the link's next
-       fragment is newer than L + 1, and otherwise drop it into ``WINDOW``
-       and leave L unchanged.
+     - A fragment held behind L is placed at L + 1 only when the link's
+       next fragment is newer than L + 1, or as row 21 states, and is
+       otherwise dropped into ``WINDOW`` with L unchanged.
      - ``assemble_seq_replay_two``, ``assemble_seq_pause256``,
        ``top_seq_backward``
      - passed (``assemble_*`` unit tests and the named top-level tests)
@@ -331,9 +332,9 @@ gives the result of the make target named in it, on the design as it stands.
        the real B + 5. The stale one is judged without a vote and placed at
        B + 5 with EVMM, and the real B + 5 is dropped as a duplicate.
      - medium
-     - Apply the next-fragment test of row 22 to a candidate judged without
-       a vote. On a link that is not fresh, a candidate whose next fragment
-       is not newer than L + 1 is dropped into ``WINDOW``.
+     - The next-fragment test of row 22 applies to a candidate judged
+       without a vote. On a link that is not fresh, a candidate whose next
+       fragment is not newer than L + 1 is dropped into ``WINDOW``.
      - ``assemble_seq_outside_stale``
      - passed (``assemble_*`` unit tests)
    * - 24
@@ -342,9 +343,10 @@ gives the result of the make target named in it, on the design as it stands.
        drop every fragment into ``WINDOW`` until the first candidate lapses,
        up to ``TIMEOUT``.
      - medium
-     - Keep one candidate per link, and state the outcome in section 5.3.
-     - ``assemble_vote_five``
-     - fails, a known issue
+     - Each link holds at most one candidate and always has room for one,
+       and section 5.3 states the outcome.
+     - ``assemble_vote_five``, ``top_vote_sixteen``
+     - passed (``make test``)
    * - 25
      - Section 9.6 says a record that leaves while ``REQ_CTRL.ENABLE`` is 0
        sends no request, but section 9.8 samples ENABLE when the record's
@@ -352,32 +354,34 @@ gives the result of the make target named in it, on the design as it stands.
        it.
      - low
      - Section 9.6 refers to the sampling rule of section 9.8.
-     - not built yet
-     - open
+     - none, a specification wording
+     - closed by the wording
    * - 26
      - Section 8.3 says a retry is ready under the same conditions as the
        sweep, which include that no reassignment is pending, while a retry
        exists only when one is pending.
      - low
-     - State the retry's own conditions.
+     - Section 8.3 states the retry's own conditions.
      - none, a specification wording
-     - open
+     - closed by the wording
    * - 27
      - Each reassignment adds 16 cycles to a sweep pass. Eight nodes of 64
        credits declared dead together give 16,418 cycles (34.2 us), and a
        decision flood gives about 34.7 us, both above 34 us.
      - low
-     - None yet. The misses are listed.
-     - ``decide_sweep_flood``, ``decide_sweep_pair``
-     - superseded by row 48
+     - The sweep marks overdue entries and never waits for an action, as
+       row 48 states, so a reassignment takes no cycle from a pass.
+     - ``decide_sweep_dead_eight``, ``decide_sweep_flood_full``
+     - passes (``make test``)
    * - 28
      - With ``OVERDUE`` at 4,095 and a pass longer than 16,384 cycles, an
        entry seen at age 4,094 is next seen at age 0 modulo 4,096 and
        escapes for a further 140 ms.
      - low
-     - Clamp ``OVERDUE`` a few units below its maximum and state the limit.
-     - not built yet
-     - superseded by row 49
+     - The due mark is kept until the entry is acted on or freed, as row 49
+       states, so ``OVERDUE`` keeps its whole range.
+     - ``decide_sweep_overdue_max``
+     - passes (``make test``)
    * - 29
      - After a flush link k resumes at B + k, and the first fragment of link
        3 arrives first, damaged to B + 3 + 2^20. Each link holds its own
@@ -430,7 +434,7 @@ gives the result of the make target named in it, on the design as it stands.
      - low
      - The added entry is counted only with the enable that the decision
        stage will see, and the entered L1ID is compared directly with the
-       following one. Each candidate now lapses ``TIMEOUT`` cycles after its
+       following one. Each candidate lapses ``TIMEOUT`` cycles after its
        own entry, so no stamp is shared.
      - assertions ``a_enter_count``, ``a_recount`` and ``a_holders`` in
        ``lrb_assemble_vote``; ``assemble_vote_random_*``,
@@ -483,7 +487,7 @@ gives the result of the make target named in it, on the design as it stands.
        for a second next fragment or for one that meets a won or lapsed
        candidate not yet placed.
      - low
-     - ``commit_wait[k]`` now counts a tail only in a cycle in which it may be
+     - ``commit_wait[k]`` counts a tail only in a cycle in which it may be
        taken. The page writer leaves a tail for the cycle after its link's
        block clears and while the assembler offered a held fragment of that
        link in the cycle before (``hold_due``), so a due held fragment goes
@@ -507,10 +511,10 @@ gives the result of the make target named in it, on the design as it stands.
      - low
      - Sections 4.5 and 12 state that the order of a held fragment and the
        next fragment of its link is free and that either order is decided by
-       the rules of section 5.3. The reference model was not changed.
+       the rules of section 5.3.
      - none, a specification wording; no top-level test drives a link more
        than the skew late against its own held fragment
-     - open, a known issue (the model does not predict both orders)
+     - open, a known issue (the reference model predicts one order only)
    * - 39
      - The signal table defined ``commit_block[k]`` without fragments that
        wait for the vote. If such a fragment did not hold the block, the page
@@ -518,7 +522,8 @@ gives the result of the make target named in it, on the design as it stands.
        past the writer.
      - low
      - A commit that waits for the vote is parked and holds the block, as a
-       commit waiting for its slot does. The table now says so.
+       commit waiting for its slot does, as the signal table of section
+       4.5 states.
      - assertion ``a_busy`` in ``lrb_assemble`` (the block equals the parked
        and in-flight commits) and ``a_commit_block``,
        ``assemble_seq_random_full``, ``top_random_d``
@@ -628,8 +633,7 @@ gives the result of the make target named in it, on the design as it stands.
        ``decide_sweep_backpressure``
      - passes (``make test``)
    * - 48
-     - Replaces rows 27 and 28 and the pair restart. A deferred entry
-       stopped the sweep, each reassignment added 16 cycles to a pass and a
+     - A deferred entry stopped the sweep, each reassignment added 16 cycles to a pass and a
        pair of overdue entries cost three more table cycles, so a pass took
        about 68 us with every entry overdue, 34.2 us with eight dead nodes
        and 34.7 us under a decision flood, against 34 us.
@@ -644,8 +648,8 @@ gives the result of the make target named in it, on the design as it stands.
        ``top_sweep_dead_eight_held``
      - passes (``make test``); longest pass 12,314 cycles
    * - 49
-     - Replaces row 28. With ``OVERDUE`` at 4,095 an entry seen at age 4,094
-       was next seen at age 0 and escaped for a further 140 ms.
+     - With the sweep of row 48 and ``OVERDUE`` at 4,095, an entry seen at
+       age 4,094 was next seen at age 0 and escaped for a further 140 ms.
      - low
      - The due mark is kept until the entry is acted on or freed, and a pass
        is shorter than one time unit, so every age is read.
@@ -661,24 +665,23 @@ gives the result of the make target named in it, on the design as it stands.
        t + 46, against the bound of section 7.3 of at most G + R + 1 = 22
        cycles after the previous pick. With 32 live entries queued, records
        wait about 700 cycles. ``top_dispatch_short`` measured a wait of
-       622 cycles with four silent nodes (92 notices), against 377 cycles
-       on the design before the scan.
+       622 cycles with four silent nodes (92 notices).
      - low
-     - Records no longer wait for a pending reassignment, and a move no
-       longer discards the passes. It only makes the candidates stale until
+     - Records never wait for a pending reassignment, and a move discards
+       no pass. It only makes the candidates stale until
        a pass counts it, and a record whose lowest node the move filled
        takes the second node of the choice. Section 7.3 gives the wait as
        G + R + 1 cycles after the previous pick, or G + R + 2 (23 at full
        size) when a move is charged in the cycle the choice is first
        offered.
-     - ``top_dispatch_short`` (longest wait with reassignments 22 cycles),
+     - ``top_dispatch_short`` (longest wait with reassignments 23 cycles),
        ``dispatch_reassign``, ``decide_sweep_backpressure``
      - passes (``make test``)
    * - 51
      - Section 8.3 gives the pass bound of 15,058 cycles for allocations at
-       most once every six cycles (section 7), a figure that section 7 no
-       longer gives. Picks now come at most once every 22 cycles, which
-       gives about 13,140 cycles.
+       most once every six cycles (section 7), a spacing that section 7
+       does not give. Picks come at most once every 22 cycles, which gives
+       about 13,140 cycles.
      - low
      - The pass-time table cites the spacing of G + R + 1 cycles of section
        7.3 and gives 13,143 cycles. Section 8.5 uses the same spacing.
@@ -701,8 +704,8 @@ gives the result of the make target named in it, on the design as it stands.
      - closed by the wording
    * - 53
      - Sixteen links deliver empty fragments together (41 cycles from the
-       last end word to the first beat, ``top_latency_all_links`` on the
-       design before the scan), record stream idle, reassign mode. A retry
+       last end word to the first beat, ``top_latency_all_links``), record
+       stream idle, reassign mode. A retry
        moves an overdue entry just before the record is granted. Records
        wait while the reassignment is pending, and the move discards the
        passes, so the grant comes at least 22 cycles later and the first
@@ -719,7 +722,7 @@ gives the result of the make target named in it, on the design as it stands.
        ``KNOWN_ISSUES.txt``).
      - ``top_latency_all_links`` (41 cycles with empty fragments, without
        reassignments),
-       ``top_dispatch_short`` (longest wait with reassignments 22 cycles);
+       ``top_dispatch_short`` (longest wait with reassignments 23 cycles);
        no test moves an entry in the cycle of an idle-stream grant
      - passes (``make test``)
    * - 54

@@ -485,12 +485,13 @@ its link is free, and either order is decided by the rules of section 5.3.
 
 Either reset empties the input stages and the commit queue and clears
 ``commit_wait``, ``hold_due`` and ``commit_block``, and no entry or commit in
-them is kept. The input stage adds one cycle between a link FIFO and the page
-store. The commit queue adds none, because a commit taken into an empty queue
-is offered in the next cycle. The first status read-back of a data-first
-fragment starts one cycle after its end word, which adds one cycle to the
-tail of such a fragment. A link whose next tail waits for its block loses one
-cycle after the block clears. The bound of section 6.6 is unchanged.
+them is kept. The input stage takes one cycle between a link FIFO and the
+page store. The commit queue takes none, because a commit taken into an empty
+queue is offered in the next cycle. The first status read-back of a
+data-first fragment starts one cycle after its end word, so the tail of such
+a fragment comes one cycle later. A link whose next tail waits for its block
+loses one cycle after the block clears. The bound of section 6.6 holds with
+these cycles included.
 
 5 Event assembly
 ================
@@ -672,7 +673,8 @@ that waits for the vote is decided again, so a vote that the change gives a
 majority is won at the first of these decisions on a link that holds one of
 its candidates. A vote with no fragment waiting behind its candidates is won
 only when a further candidate is entered, and otherwise lapses. A link
-disabled while it holds a candidate keeps it but no longer counts. A fragment
+disabled while it holds a candidate keeps it, but is not counted while it is
+disabled. A fragment
 that would be a candidate on a disabled link is judged without a vote, and
 while G is unset it is dropped and counted in ``WINDOW``. A reset or a flush
 discards every candidate with its fragment, and the first fragments after it
@@ -960,19 +962,17 @@ and R + 2G - 2 cycles before it is used (5 to 35 cycles at full size, exactly
 3G + 2R - 2 cycles (56 at full size, 11 at 16 nodes). A node whose load fell,
 or which became eligible, in that time is seen by a later pass.
 
-The scan was chosen over a tournament tree updated along the path of each
-changed node. Sixteen nodes a cycle need one compare tree over 16 group
-slots and a multiplier per slot, and the loads are formed from the counts
-and weights as they are read, so no load is stored per node. A tree would
-hold a best and second node for each of its 255 inner points (about 14,800
-flops) and would still need a pass of its own after a weight change.
-Thirty-two nodes a cycle would halve the pass but double the compare tree
-and the multipliers. At full size a choice is needed once per record, at
-least three beats and about 170 on average at one million events per
-second, against one pick in 22 cycles. Synthesized alone at full size, the
-unit takes 32,155 cells with the scan against 128,656 with the full tree,
-and its worst path keeps +133.2 ps at 2,083 ps
-(``make synth-unit UNIT=lrb_dispatch``).
+Sixteen nodes a cycle need one compare tree over 16 group slots and a
+multiplier per slot. The loads are formed from the counts and weights as
+they are read, so no load is stored per node. A tournament tree updated
+along the path of each changed node would hold a best and second node for
+each of its 255 inner points (about 14,800 flops) and would still need a
+pass of its own after a weight change. Thirty-two nodes a cycle would halve
+the pass but double the compare tree and the multipliers. At full size a
+choice is needed once per record, at least three beats and about 170 on
+average at one million events per second, against one pick in 22 cycles.
+Synthesized alone at full size, the unit takes 32,155 cells, and its worst
+path keeps +133.2 ps at 2,083 ps (``make synth-unit UNIT=lrb_dispatch``).
 
 7.3 Grant
 ---------
@@ -1473,7 +1473,8 @@ presented no earlier than the cycle after the last beat of its record was
 accepted on the record stream. Requests are not ordered against the record
 stream beyond that: a request can leave before the record has reached its
 node, and the record stream can run several records ahead of the requests.
-Records that leave while ``REQ_CTRL.ENABLE`` is 0 send no request.
+A record whose first beat the builder takes from its input queue while
+``REQ_CTRL.ENABLE`` is 0 sends no request (section 9.8).
 
 9.7 Flow control and throughput
 -------------------------------
@@ -1805,8 +1806,9 @@ read or write there completes with PSLVERR. The register map is listed below.
    * - 0x0000
      - ``ID``
      - RO
-     - 0x4C52_4201
-     - block identifier
+     - 0x4C52_4210
+     - 31:8 BLOCK (0x4C5242, "LRB" in ASCII), 7:4 MAJOR (1), 3:0 MINOR
+       (0)
    * - 0x0004
      - ``BUILD``
      - RO
@@ -2006,6 +2008,9 @@ read or write there completes with PSLVERR. The register map is listed below.
      - c = 0 ``RECORDS``, 1 ``FORWARDED``, 2 ``DISC_UNKNOWN``,
        3 ``DISC_STALE``, 4 ``DISC_DUPLICATE``, 5 ``DISC_WRONG_NODE``,
        6 ``REASSIGNED``, 7 ``FORCED``, 8 ``MISSES`` (section 15)
+
+The MAJOR and MINOR fields of ``ID`` give the release of the block as
+major.minor (1.0 for this release), and they change with every release.
 
 A register marked datapath completes with PSLVERR while the datapath is in
 reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,

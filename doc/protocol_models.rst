@@ -206,7 +206,7 @@ Slots are the L1ID modulo 2. L1IDs are 4 bits wide and compared in serial
 arithmetic modulo 16, and every L1ID is kept relative to the newest, so the
 compare crosses the wrap in every run. The sweep may close any open slot in
 any cycle. It also sends ageing requests, which free a released slot whose
-tag is 3 or more behind the newest L1ID (2\ :sup:`30` in the design, rule S7).
+tag is 3 or more behind the newest L1ID (2\ :sup:`30` in rule S7).
 The record reader takes the oldest closed slot from the close queue, checks
 it, frees its page chains and then requests its release.
 
@@ -257,8 +257,8 @@ about as long, both far less than the time between 64 ECRs.
 4.1 Decision exchange
 ---------------------
 
-The first draft of the decision model passed. The switches in section 1
-then showed that every compare of the decision rule is needed:
+The decision model finds no error, and the switches of section 1 show that
+every compare of the decision rule is needed:
 
 * The L1ID compare is what protects a reused handle. The generation restarts
   at 0 when a handle is allocated, so a repeated decision from the handle's
@@ -286,20 +286,20 @@ with the register.
 4.2 Slot pipeline
 -----------------
 
-The first drafts of the slot model found two counterexamples, and both
-changed the design:
+The slot model gives two counterexamples, and the design has a rule
+against each:
 
 1. A released slot keeps its tag until an L1ID of that slot opens it again.
    When L1IDs of that slot are skipped for long enough, the tag falls out of
    the serial-compare window, and the next good fragment for the slot
    compares as older than the tag, so it is dropped as late and the slot
-   stays blocked. This is the second review's ageing case. The fix is an
-   ageing request from the sweep for every released slot, which frees the
-   slot when its tag is far enough behind (``slot_pipe_no_ageing`` shows the
-   failure, ``slot_pipe`` the fix).
+   stays blocked. This is the ageing case of design review row 13. In the
+   model an ageing request from the sweep frees every released slot whose
+   tag is far enough behind (``slot_pipe_no_ageing`` shows the failure,
+   ``slot_pipe`` the rule). The design frees such a slot by the rule of S7.
 2. With the ageing limit equal to the late range plus one, a fragment that
-   waited in its link while the newest L1ID moved on found its slot aged to
-   free and opened it again, although its event had been read out. The
+   waits in its link while the newest L1ID moves on finds its slot aged to
+   free and opens it again, although its event has been read out. The
    ageing limit must exceed the furthest behind the newest L1ID that a
    waiting or late fragment can be. In the design the placement window
    keeps that below the slot count, and a released slot is freed only when
@@ -339,7 +339,7 @@ pipeline first wins. The outcomes are listed below.
 =============================
 
 The rules below come from the models. The specification adopts them with
-four differences, none of which changes whether a decision is forwarded or
+five differences, none of which changes whether a decision is forwarded or
 a fragment placed.
 
 * D2. The specification counts discards in the order unknown handle,
@@ -523,9 +523,9 @@ entries, 2 nodes) unless noted.
    * - A7
      - After reset, run 129 ECRs with one trigger each (low L1ID bits 0),
        then one event with low L1ID bits 1.
-     - The last event leaves as a complete record. Without ageing it would
-       be dropped as late.
+     - The last event leaves as a complete record. Without the release
+       rule of S7 it would be dropped as late.
    * - A8
-     - As A7, and right after the ageing pass send a fragment for the
-       L1ID of the last emitted event on slot 0.
+     - As A7, and then send a fragment for the L1ID of the last emitted
+       event on slot 0.
      - The fragment is dropped late and opens no slot.

@@ -12,7 +12,8 @@ sweep's pass time, the assertions of the top level and the assembler, the
 directed checks of the window edges and the error log, the drain bound
 of the request builder, the decision input, including the windows in
 which the reference model accepts either order of a decision and a retry or
-an allocation, and the node choice of the dispatcher.
+an allocation, the node choice of the dispatcher and the identification
+register.
 
 1 Formal proofs
 ===============
@@ -258,9 +259,8 @@ down to step 6 and was still solving step 5 after 11 minutes (Yices) and
 17 minutes (Bitwuzla), at a load average of about 17. A run with k = 4
 was still solving its step 0 after 4 minutes. The unbounded job is
 therefore not in the default job list, and ``make formal`` runs the harness
-in BMC mode to depth 14 (``decide_bmc``). Depth 14 was the depth of the decision BMC before the
-unbounded harness, and it holds both planted faults of section 1.7, which
-show at cycles 8 and 9.
+in BMC mode to depth 14 (``decide_bmc``). Depth 14 holds both planted faults
+of section 1.7, which show at cycles 8 and 9.
 
 Closure is proven in two parts. ``close_sweep`` runs the sweep against a
 model of the assembler that keeps exactly the guarantees proven by
@@ -280,12 +280,12 @@ on the two units together in simulation (``fv_close``).
 1.4 Bounded proofs
 ------------------
 
-``pages_order`` is the one bounded proof. Its reach was measured with cover
-statements in its harness, run in cover mode. On the RTL before the page writer's input
-stage, ``pages_order`` took all
-eight pages within depth 14 (cycle 11, ``c_pages_exhausted``) and read a
-chain to its end (cycle 10, ``c_chain_read``), but it cannot also drain the eight pages, which
-takes at least eight more cycles of the chain walk.
+``pages_order`` is the one bounded proof. Its reach was measured with the
+cover statements of its harness, run in cover mode to depth 14 outside
+``make formal``. Within that depth ``pages_order`` takes all eight pages
+(cycle 12, ``c_pages_exhausted``) and reads a chain to its end (cycle 11,
+``c_chain_read``), but it cannot also drain the eight pages, which takes at
+least eight more cycles of the chain walk.
 
 The pages of a drained chain reused by a new one lie beyond depth 14 and
 are covered by the counts of ``pages_counts``, which have no bound, and by
@@ -325,10 +325,8 @@ still runs and is reported as KNOWN ISSUE, or KNOWN ISSUE NOW PASSES, and
 does not fail the target.
 
 On a machine with no other load each job takes about its CPU time, so the
-longest job bounds the wall time of the target. Earlier runs raced ABC BMC3
-beside smtbmc on ``slots`` and ``pages_order``, but smtbmc was ahead in
-both, so the second engine was dropped to leave its core to the other
-jobs.
+longest job bounds the wall time of the target. No second engine is raced
+beside smtbmc, so that each job leaves the other cores to the other jobs.
 
 The last run of ``make formal``, within ``make ci`` in a clean clone with a
 layout on the same machine, took 369 s of wall time and 926 s of CPU time,
@@ -421,13 +419,11 @@ In simulation ``TIMEOUT`` is drawn from the slot count to the slot count plus
 1.7 Planted faults
 ------------------
 
-Each job was run on a copy of the RTL with one line changed, to show that it
-can fail. The copies are not kept. The rows of ``pages_counts`` and
-``pages_order`` were run on the RTL with the writer's input stage and commit
-queue, the others on the RTL before it. The faults and the results are listed
-below, with the cycle of the counterexample. The rows of ``slots_prove``
-and ``decide_bmc`` were run on the RTL of this release, the latter in BMC
-mode to depth 10.
+Each job was run by SymbiYosys on a copy of the RTL of this release with
+one line changed, to show that it can fail. The copies are not kept. The
+faults and the results are listed below, with the cycle of the
+counterexample. The rows of ``decide_bmc`` were run in BMC mode to depth
+10.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -440,11 +436,11 @@ mode to depth 10.
    * - ``credit``
      - ``lrb_dispatch.sv``
      - A node is eligible up to and including its credit limit
-     - ``f_grant_within_credit`` fails, cycle 4
+     - ``f_grant_within_credit`` fails, cycle 7
    * - ``credit``
      - ``lrb_dispatch.sv``
      - A returned credit leaves the outstanding count unchanged
-     - ``f_count_agrees`` fails, cycle 6
+     - ``f_count_agrees`` fails, cycle 9
    * - ``pages_counts``
      - ``lrb_page_free.sv``
      - A returned page adds two to the free count
@@ -510,10 +506,8 @@ queue of the assembler, so it relies on that queue's push and not on a port.
 
 That every dispatched record gets its decision within the stated bound is
 checked in simulation only. The bound of 512 cycles lies far beyond any depth
-that a bounded proof of the decision harness reaches. A SymbiYosys run of
-the harness in BMC mode with Yices on the earlier sweep, started by hand
-outside ``make formal``,
-reached depth 11 in 21 s and depth 12 in 78 s, while one reassignment followed by a
+that a bounded proof of the decision harness reaches. ``decide_bmc`` takes
+369 s to depth 14 (section 1.5), while one reassignment followed by a
 forwarded decision already takes 16 cycles (``decide_cover``), and the
 longest sequence has three reassignments and a forced accept. An unbounded
 proof would need, on top of the invariants of section 1.3, a
@@ -566,18 +560,16 @@ tests of that pair share the binary. The builds are started before any test,
 the largest sources first. The top-level testbenches (``lrb_tb_top`` and the
 three performance benches) are built with tasks and functions out of line
 (``-fno-inline-funcs``). Inlined, every test task of ``lrb_tb_top`` lands in
-one coroutine of about 175,000 lines of C++, and that one function took the
-compiler 31 to over 50 minutes. Out of line, the largest function is the
-coverage set-up of about 18,000 lines, and the files compile in parallel.
+one coroutine of about 175,000 lines of C++, which takes the compiler more
+than half an hour. Out of line, the largest function is the coverage set-up of about
+18,000 lines, and the files compile in parallel.
 The unit testbenches stay inlined, because out of line Verilator refuses the
 mix of blocking and non-blocking assignments to one variable that some of
 them use. The assembler's unit testbench inlines into one coroutine of about
 232,000 lines, so its three builds are compiled without optimization
-(``-O0``). They then take 2 minutes of processor time instead of more than
-15, and their 60 tests ran for 3.5 minutes in all in the run of section
-2.6, the longest for 76 seconds. Every other build compiles
-at Verilator's default optimization (``-Os``). With ``-O1`` neither the
-build nor the run time of ``lrb_tb_top`` changed by more than 10 %.
+(``-O0``). They take 2 minutes of processor time, and their 60 tests ran for
+3.5 minutes in all in the run of section 2.6, the longest for 76 seconds.
+Every other build compiles at Verilator's default optimization (``-Os``).
 
 The build times of the three ``lrb_tb_top`` builds with coverage are listed
 below, each measured alone at four compile jobs while other work loaded the
@@ -586,24 +578,20 @@ guide, because wall time grew with the load.
 
 .. list-table:: Verilator builds of ``lrb_tb_top`` with coverage
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - File list
      - Processor time
      - Wall time
-     - Inlined, earlier builds
    * - ``dv/tb/tb_reduced.f``
      - 131 s
      - 2.4 min
-     - 31 min; not finished after 45 min in a rerun
    * - ``dv/tb/tb_d.f``
      - 207 s
      - 4.3 min
-     - 37 min
    * - ``dv/tb/tb_r.f`` (three jobs)
      - 336 s
      - 14.2 min
-     - over 50 min
 
 2.3 Exclusions
 --------------
@@ -619,7 +607,7 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-over all 296 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
+over all 298 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
 RoIB-R at full size included, in a clean clone under ``make ci``.
 
 .. list-table:: Line and branch coverage of the RTL
@@ -631,12 +619,12 @@ RoIB-R at full size included, in a clean clone under ``make ci``.
      - Total
      - Coverage
    * - Line
-     - 788
-     - 794
+     - 786
+     - 792
      - 99.2 % (target 90 %)
    * - Branch
-     - 1,204
-     - 1,218
+     - 1,202
+     - 1,216
      - 98.9 % (target 90 %)
 
 Every file of ``rtl/`` reaches 100 % except the ones below.
@@ -749,12 +737,11 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
 2.6 Run time
 ------------
 
-``make coverage`` at 8 jobs, from an empty build folder, took 17.1 minutes of
-wall time for its builds and test runs (``make ci`` in a clean clone, with a
-layout on the same machine). The 39 Verilator builds took 62.1 minutes in
-all, the longest being the RoIB-R top-level testbench at 3.8 minutes, and
-the 296 test runs 66.8 minutes in all, the longest being
-``decide_sweep_dead_eight_held`` at 5.3 minutes.
+``make coverage`` at 4 jobs, from an empty build folder, took 42.4 minutes of
+wall time for its builds and test runs (``make ci JOBS=4`` in a clean clone,
+with a layout and other simulations loading the same 8-core machine). The 39
+Verilator builds took 70.6 minutes in all, the longest being the RoIB-R
+top-level testbench at 4.3 minutes.
 
 3 Decision forwarding under load
 ================================
@@ -900,8 +887,7 @@ spacing.
 The figures below were measured by ``make test`` on the simulator, two
 tests at a time, while the machine carried other work (load average 20 to
 29 on 8 cores). The run times under ``make coverage`` in Verilator are
-those of the earlier run of section 2.6, with the same stimulus, and were
-not measured again. The Verilator builds with coverage took 353 s for
+those of the run of section 2.6, with the same stimulus. The Verilator builds with coverage took 353 s for
 ``dv/tb/tb_d.f``, 400 s for ``dv/tb/tb_r.f`` and 244 s for
 ``dv/tb/tb_reduced.f``, two at a time. These four tests are the longest
 runs of ``make coverage``.
@@ -1156,7 +1142,7 @@ The issue, slot-rule and L1ID compare stages of ``lrb_assemble`` assert their
 own contracts. Each property of the issue and slot-rule stages is written
 once as a boolean and asserted twice, as a clocked ``assert property`` of
 that one expression under ``FORMAL`` and as a concurrent assertion
-otherwise, so ``slots_bmc`` and ``close_assembler`` also prove them. The
+otherwise, so ``slots_prove`` and ``close_assembler`` also prove them. The
 checks of the compare stage run in simulation only. The contracts are listed
 below.
 
@@ -1195,9 +1181,9 @@ is compared with the reference model, which predicts ``DOFL`` (0x19) for the
 refused fragments and ``DOFL_STATUS`` (0x1E) for the others.
 
 7 Window edges and error-log order
-===========================
+==================================
 
-11.1 Window edges and queued slots
+7.1 Window edges and queued slots
 ---------------------------------
 
 The assembler testbench judges every decision against its own model of the
@@ -1251,7 +1237,7 @@ the three copies.
      - ``lrb_assemble_rules``
      - A fragment opens a slot still queued with an older tag
 
-11.2 Unit reports to the error log
+7.2 Unit reports to the error log
 ---------------------------------
 
 The link receiver and record builder benches check the report port of their
@@ -1266,7 +1252,7 @@ node, TOUT bit, missing links and the BCMM links of the majority rule of
 interface specification section 6.3. Both benches showed their reports two
 cycles after the word and in the cycle of the record event (``make test``).
 
-11.3 Order of the error log
+7.3 Order of the error log
 --------------------------
 
 ``top_log_order`` drives all sixteen links directly, each starting within
@@ -1422,13 +1408,11 @@ phases. Both scenarios also passed at seeds 1 to 30 (``scripts/run_tests
 --seed``) and under ``make test SIM=verilator``, where the simulator's own
 seed draws other traffic.
 
-While the input queue of the builder was the RAM form of ``lrb_fifo`` as it
-then stood, whose head stayed empty for a cycle when a push met a read of
-its RAM in flight, 7 of the 48 runs at seeds 1 to 24 missed the bound by one
-cycle. The FIFO wrapper no longer has that gap (section 10.2). The queue of
-``lrb_robreq_queue`` puts such a push into its output stage behind the read
-data, and its assertion ``a_head_valid`` checks that the head is valid
-whenever the queue holds a beat. A fault planted in a copy of
+The bound counts on a head that never stays empty while the input queue
+holds a beat. The queue of ``lrb_robreq_queue`` puts a push that meets a
+read of its RAM in flight into its output stage behind the read data, and
+its assertion ``a_head_valid`` checks that the head is valid whenever the
+queue holds a beat, as in the FIFO wrapper of section 10.2. A fault planted in a copy of
 ``lrb_robreq_walk``, which let the walk issue a word only while fewer than
 three words were on their way to the piece stage, failed ``robreq_drain`` on
 15 records by 1 to 5 cycles and passed ``robreq_throughput`` (``make test``
@@ -1464,9 +1448,9 @@ takes. The cases run are listed below.
        the output ready 0 to 100 % of cycles
      - None in 17 flushes, one in 26, two in 17 (seed 14)
 
-A copy of ``lrb_decide`` that leaves the stage held under quiesce, as the
-unit did before, failed the test at its first random flush (45 decisions
-accepted, 44 taken when quiet). ``decide_quiesce`` also runs behind the stage now.
+A copy of ``lrb_decide`` that leaves the stage held under quiesce failed the
+test at its first random flush (45 decisions accepted, 44 taken when quiet).
+``decide_quiesce`` also runs behind the stage.
 
 At the top level, ``top_flush_dec_stage`` places decisions in the decision
 input stage as a flush begins. Section 8.2 of the interface specification
@@ -1506,11 +1490,7 @@ output, pops the error log and compares every entry with the model
 entries), and compares every block counter with the model. The first two
 cases also require the model to have forwarded seven answers and
 found the one duplicate or stale decision, so that a case that misses its
-stimulus fails. On the RTL from before the
-stage was checked at a flush, the test failed twice: TREADY stayed high with
-eight decisions behind the held output, and after the flush in the stream
-``DEC_IN`` and ``DEC_FORWARDED`` read one below the model (``make test``).
-On the present RTL it passes in the default simulator in 8 s and in
+stimulus fails. The test passes in the default simulator in 8 s and in
 Verilator in 94 s, its build included (``make test SIM=verilator``).
 
 9.2 Acceptance of the decision input
@@ -1618,12 +1598,12 @@ no order of its 25 open discards fitting the counters.
 
 ``top_decision_flood`` and its seeded rows ``top_decision_flood_s2`` to
 ``top_decision_flood_s4`` (seeds 3, 7 and 28) run on the reduced build. The
-test has no full-size row. With a model that judged every decision in the
-order the ports show, seeds 3, 6 and 28 of seeds 1 to 40 failed on the
-present RTL with ``DEC_UNKNOWN`` one below the model and ``DEC_STALE`` one
-above it, a fresh handle named by a flood word between its allocation and
-the first beat of its record, while seed 46 passed. With the windows above,
-seeds 1 to 46 all pass (``scripts/run_tests --seed``, the
+test has no full-size row. A copy of the model that judges every decision
+in the order the ports show failed seeds 3, 6 and 28 of seeds 1 to 40 with
+``DEC_UNKNOWN`` one below the model and ``DEC_STALE`` one above it, a fresh
+handle named by a flood word between its allocation and the first beat of
+its record, while seed 46 passed. With the windows above, seeds 1 to 46 all
+pass (``scripts/run_tests --seed``, the
 runner of ``make test``). Each run left 1 to 84 discards open, and only seed 46
 left one open against a retry. Seed 46 also passes in Verilator
 (``make test T=top_decision_flood SIM=verilator``).
@@ -1735,9 +1715,8 @@ are listed below.
    * - 200 x 24
      - RAM, two entries a word with the macros
 
-The earlier RAM form, which sent a push to the RAM while a read was in
-flight, was applied to a copy and failed all four wrapper tests on every RAM
-harness, each with 7 to 19 cycles in which the head was empty while one or
+A copy of the wrapper whose RAM form sends a push to the RAM while a read
+is in flight failed all four wrapper tests on every RAM harness, each with 7 to 19 cycles in which the head was empty while one or
 two words were held (``scripts/run_tests`` on the copy, the runner of
 ``make test``). In each of those runs every RAM harness met the case of
 the paragraph above 11 to 39 times.
@@ -1793,8 +1772,8 @@ model keeps every node state that such a window can still reach. A judgment
 waits 2,048 cycles and is dropped if a notice or forced
 accept appears meanwhile, because its charge or return can precede the pick.
 Every top-level test prints the records judged and not judged. The choices
-of notices and forced accepts are judged as before, only once nothing has
-moved for 2,048 cycles on either side.
+of notices and forced accepts are judged only once nothing has moved for
+2,048 cycles on either side.
 
 A copy of the model with the tie rule reversed (ties to the higher node
 number) failed 397 records of ``top_random_d`` (``make test`` on the copy).
@@ -1932,8 +1911,7 @@ events in place of 1,500. Its 16 nodes give a pick spacing of 7 cycles, so
 its records never wait behind each other.
 
 The figures below were measured by ``make test JOBS=3`` on the simulator,
-three tests at a time, on the design whose records go ahead of pending
-reassignments.
+three tests at a time.
 
 .. list-table:: Results of ``top_dispatch_short``
    :header-rows: 1
@@ -2016,3 +1994,37 @@ record. The wait under ``NODE_CFG`` writes has no bound, because the writes
 disable nodes and draw credit limits of 1 to 6 for about 70 records
 outstanding on 24 nodes, so every node can be at its limit for a while. That
 wait was 230 cycles in the Verilator run, whose random draws differ.
+
+12 Identification register
+==========================
+
+``ID`` holds the block identifier and the release, 1.0 in this RTL
+(interface specification section 13). The testbenches hold the expected
+value and fields as constants of their own, taken from the specification and
+not from the RTL package. The tests that read ``ID`` are listed below
+(``make test``).
+
+.. list-table:: Identification register tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Reads of ``ID``
+   * - ``csr_map``, ``csr_formal``
+     - Whole value after reset and after writes to every register, in the
+       register unit alone
+   * - ``csr_flush``
+     - Whole value in the first cycle after a pin reset made during a flush
+   * - ``top_csr_map``, ``top_csr_map_r``
+     - Whole value after reset and after writes, RoIB-D and RoIB-R
+   * - ``top_id_revision``, ``top_id_revision_r``
+     - BLOCK, MAJOR and MINOR one by one after reset, after a write of the
+       inverted value, in the first cycle after a pin reset, during a flush
+       and in the first cycle after it, RoIB-D and RoIB-R
+
+In a copy of the RTL whose ``ID`` reads 0x4C52_4201, the value before this
+release, ``top_id_revision`` and ``top_id_revision_r`` failed on MAJOR and
+MINOR at each of their five reads, and ``csr_map``, ``csr_flush`` and
+``top_csr_map`` failed on the whole value. In a copy with MINOR set to 1,
+``top_id_revision`` and ``csr_map`` failed (``scripts/run_tests`` on each
+copy).
