@@ -183,6 +183,32 @@ package lrb_pkg;
   localparam logic [ID_REV_W-1:0] LRB_REV_MINOR = 4'd0;
 
   // ==========================================================================
+  // Several chips
+  // ==========================================================================
+
+  // Chip count N (1 to 16) and chip index k (0 to N-1). An event belongs to
+  // the chip of its L1ID modulo N, and takes the slot of its quotient modulo
+  // the slot count.
+  localparam int unsigned MAX_CHIPS = 16;
+  localparam int unsigned CHIP_COUNT_W = 5;
+  localparam int unsigned CHIP_INDEX_W = 4;
+
+  typedef struct packed {
+    logic [CHIP_COUNT_W-1:0] count;
+    logic [CHIP_INDEX_W-1:0] index;
+  } chip_t;
+
+  localparam chip_t CHIP_SINGLE = '{count: CHIP_COUNT_W'(1), index: '0};
+
+  // Ownership of one L1ID: owner bit, remainder and quotient modulo the slot
+  // count
+  typedef struct packed {
+    logic                    owner;
+    logic [CHIP_INDEX_W-1:0] rem;
+    logic [SLOT_W-1:0]       slot;
+  } own_t;
+
+  // ==========================================================================
   // Error bits
   // ==========================================================================
 

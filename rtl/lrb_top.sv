@@ -11,6 +11,10 @@ module lrb_top
     input logic clk_i,
     input logic rst_ni,
 
+    // Chip count and index straps, reset value of the chip register
+    input logic [CHIP_COUNT_W-1:0] chip_count_i,
+    input logic [CHIP_INDEX_W-1:0] chip_index_i,
+
     // Level-1 links
     input  logic [CFG.links-1:0][WORD_W-1:0] link_data_i,
     input  logic [CFG.links-1:0]             link_ctrl_i,
@@ -103,6 +107,12 @@ module lrb_top
   // ==========================================================================
   // Registers
   // ==========================================================================
+
+  chip_t                                   chip_strap;
+  chip_t                                   chip_eff;
+
+  assign chip_strap = '{count: chip_count_i, index: chip_index_i};
+  assign chip_eff   = chip_strap;
 
   rx_cfg_t                                 rx_cfg;
   logic          [  LINKS-1:0][WORD_W-1:0] src_id;

@@ -75,9 +75,15 @@ module lrb_gate_tb;
   logic pslverr;
 
   // The netlist has no parameters: it was built for the reduced RoIB-D
+  // Chip straps of a single chip unless a test sets them
+  logic [4:0] chip_count = 5'd1;
+  logic [3:0] chip_index = 4'd0;
+
   lrb_top u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .chip_count_i    (chip_count),
+      .chip_index_i    (chip_index),
       .link_data_i     (link_data),
       .link_ctrl_i     (link_ctrl),
       .link_valid_i    (link_valid),

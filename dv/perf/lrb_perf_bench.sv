@@ -115,11 +115,17 @@ module lrb_perf_bench
   logic                              pready;
   logic                              pslverr;
 
+  // Chip straps of a single chip unless a test sets them
+  logic [lrb_pkg::CHIP_COUNT_W-1:0] chip_count = lrb_pkg::CHIP_COUNT_W'(1);
+  logic [lrb_pkg::CHIP_INDEX_W-1:0] chip_index = '0;
+
   lrb_top #(
       .CFG(CFG)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .chip_count_i    (chip_count),
+      .chip_index_i    (chip_index),
       .link_data_i     (link_data),
       .link_ctrl_i     (link_ctrl),
       .link_valid_i    (link_valid),
