@@ -408,6 +408,8 @@ module lrb_page_write
     commit_next.link[LinkIdxW-1:0] = tail_idx;
     commit_next.l1id               = l1id_q[tail_idx];
     commit_next.bcid               = bcid_q[tail_idx];
+    commit_next.own.owner          = 1'b1;
+    commit_next.own.slot           = SLOT_W'(l1id_q[tail_idx] & (CFG.slots - 1));
     commit_next.ttype              = tail.ttype;
     commit_next.pages              = pages_q[tail_idx];
     if (pages_q[tail_idx] != '0) begin

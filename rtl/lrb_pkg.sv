@@ -314,6 +314,7 @@ package lrb_pkg;
     logic                    data_first;
     err_sum_t                err;
     rx_check_t               check;
+    own_t                    own;
   } frag_commit_t;
 
   typedef struct packed {
@@ -353,6 +354,7 @@ package lrb_pkg;
     logic late;
     logic evmm;
     logic window_drop;
+    logic foreign;
   } asm_evt_t;
 
   // ==========================================================================
