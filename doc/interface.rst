@@ -27,6 +27,10 @@ Two builds ship with the same ports. RoIB-D builds and dispatches. RoIB-R
 also issues RoI-guided data requests on the request stream. In RoIB-D the
 request stream never asserts TVALID.
 
+Up to sixteen chips can share the same links, each building the events whose
+L1ID modulo the chip count equals its own index (section 16). A single chip,
+with its straps at the default, builds every event.
+
 Field names such as BCMM, EVMM, TOUT, IDTE, DOFL and LRS are those of the
 Specification of the LVL1/LVL2 trigger interface, section 3.2.1 (error bits
 of the first status word) and section 3.2.2 (status bits of the second
@@ -100,7 +104,9 @@ never matches a decision entry, so it is discarded by the checks of section
 Every output is driven from the rising edge of ``clk_i``. Every input is
 sampled on the rising edge. The AXI4-Stream ports follow the AMBA
 AXI4-Stream protocol: once TVALID is asserted, TVALID and the payload stay
-stable until TREADY is seen, and every packet ends with TLAST. The ports of
+stable until TREADY is seen, and every packet ends with TLAST. The straps ``chip_count_i`` and ``chip_index_i`` must be
+held steady, because they stand for the ``CHIP`` register until its first
+legal write (section 16.3). The ports of
 the full-size builds are listed below. The link buses are arrays of
 ``links`` entries, so the reduced and formal builds have fewer.
 
@@ -119,6 +125,14 @@ the full-size builds are listed below. The link buses are arrays of
      - in
      - 1
      - Asynchronous reset, active low
+   * - ``chip_count_i``
+     - in
+     - 5
+     - Strap, chip count N (1 to 16), 1 on a single chip (section 16.3)
+   * - ``chip_index_i``
+     - in
+     - 4
+     - Strap, chip index (0 to N - 1), 0 on a single chip (section 16.3)
    * - ``link_data_i[k]``
      - in
      - 16 x 32
@@ -222,7 +236,8 @@ A link presents at most one 32-bit word per cycle. ``link_valid_i`` marks a
 word and ``link_ctrl_i`` marks it as a control word. There is no ready. Each
 link has a 512-word FIFO. ``link_xoff_o[k]`` is asserted while the free space
 in link k's FIFO is below the skid margin (register ``SKID_MARGIN``, 64 words
-at reset) or while a global water mark is crossed (section 10). A link source
+at reset) or while a global water mark is crossed (section 10), and on every link
+while the datapath is in reset or the chip is held (section 16.3). A link source
 must stop within the skid margin of words after it sees XOFF. XOFF reflects
 the words presented up to three cycles earlier, so the margin must cover that
 lag as well as the source's own reaction. The margin must not exceed the FIFO
@@ -548,6 +563,13 @@ the newest placed L1ID is late. When no slot is open, the newest placed L1ID
 restarts at the next fragment placed, even one far behind it. An L1ID exactly
 2^31 from a tag counts as older than the tag.
 
+With several chips (section 16) only the fragments of this chip reach these
+rules. The slot is then the quotient of the L1ID by the chip count N, modulo
+the slot count, and the reach beyond the oldest open L1ID and the late
+distance behind the newest placed L1ID are the slot count times N. The
+window of section 5.3 keeps its width. Section 16.6 restates each rule for
+N chips.
+
 5.2 L1ID comparison and wrap
 ----------------------------
 
@@ -562,7 +584,10 @@ These are taken as damage (section 5.3) until the L1IDs pass the old ones.
 5.3 Out-of-sequence rules
 -------------------------
 
-For each link the block keeps the L1ID at which it last placed, or judged in
+These rules run over every fragment of every link, also when several chips
+share the links and another chip owns the L1ID (section 16.5), and their
+window is the slot count for any chip count. For each link the block keeps
+the L1ID at which it last placed, or judged in
 sequence, a fragment of that link (L). The reference G is the newest L1ID of
 a placed fragment that was judged in sequence. The window holds every L1ID
 less than the slot count away from G or from the value G had before its last
@@ -716,7 +741,8 @@ in L1ID order. A slot opened at t0 is closed, and enters the close queue, no
 later than ``t0 + TIMEOUT + slots + 16`` cycles, provided that ``TIMEOUT`` is
 at least the slot count. The missing bitmap of a
 closed slot holds the links of its expected mask that are still enabled and
-not present.
+not present. With several chips the sweep, its order and the bound are the
+same, taken over the slots of this chip (section 16.6).
 
 Closed slots leave as records in the order they closed. A slot is released
 once the record builder has read its descriptors.
@@ -1641,7 +1667,8 @@ slot, page or decision-entry marks is crossed (decision entries in use at or
 above ``DEC_HI``) or no node is eligible, and falls only when every resource
 is back past its low mark and a node is eligible. The default marks put XOFF
 and BUSY well before the page reserve, so normal throttling truncates no
-undamaged fragment.
+undamaged fragment. While the chip is held (section 16.3), XOFF is asserted
+on every link and BUSY is asserted.
 
 10.3 Page reserve
 -----------------
@@ -1650,7 +1677,9 @@ When the free pages fall to the reserve (``RESERVE_PAGES``, links times four
 at reset), a new page is granted only to a fragment whose L1ID lies within the
 oldest ``RESERVE_EVENTS`` open events. A page is granted when the free pages
 exceed ``RESERVE_PAGES``, or when ``(L1ID - oldest open L1ID) mod 2^32`` is
-below ``RESERVE_EVENTS``, or when no event is open. A fragment refused a page
+below ``RESERVE_EVENTS``, or when no event is open. With several chips the
+distance is ``RESERVE_EVENTS`` times N L1IDs and a fragment of another chip
+never takes a reserve page (section 16.7). A fragment refused a page
 keeps the pages it has, discards the rest of its words and is placed with
 DOFL. Like an oversize fragment it loses its status words (status count,
 data-first flag and status bits read as zero). A
@@ -1677,6 +1706,12 @@ as below.
 3. The datapath is reset for four cycles and leaves reset.
 4. ``STATUS.FLUSH_DONE`` is set, ``CTRL.FLUSH`` reads zero again and
    ``EPOCH`` is incremented.
+
+When the chip register gives a chip count above 1, the datapath leaves the
+pin reset and every flush held (section 16.3). XOFF then stays asserted on
+every link, link words are discarded and BUSY stays asserted until software
+writes ``CTRL.RUN``. The chip count and index in effect are taken in the last
+cycle of the datapath reset.
 
 A ``CTRL.FLUSH`` write during a flush is ignored, and starting a flush clears
 ``FLUSH_DONE``. Setting ``FLUSH_DONE`` wins over a write-one-to-clear in the
@@ -1776,6 +1811,16 @@ below.
    * - A flush and decisions held in the decision input stage
      - Each held decision is checked, counted and logged before the datapath
        reset. A forwarded one is not presented (section 8.2)
+   * - ``CTRL.FLUSH`` and ``CTRL.RUN`` set in one write
+     - The flush starts and the RUN is ignored (section 16.3)
+   * - A ``CHIP`` write and the end of a datapath reset
+     - A write completed before the last cycle of the reset is in effect when
+       the datapath leaves it. A write completed in that cycle or later takes
+       effect at the next reset or flush (section 16.3)
+   * - A fragment placed at L + 1 whose L1ID another chip owns and the
+       slot rules of this chip
+     - The fragment is dropped as foreign before the slot rules and touches
+       no slot (section 16.5)
 
 13 Registers
 ============
@@ -2361,8 +2406,9 @@ that link that stored its L1ID word, and is zero after a reset or a flush.
 The fragment L1ID is the fragment's own L1ID as received, also for a fragment
 placed elsewhere with EVMM. The entries with link k of codes 0x10 to 0x1E are
 written for every fragment that leaves the slot pipeline, whether it is
-placed or dropped. ``DOFL``, ``DOFL_STATUS`` and ``EVMM`` entries are
-written only for placed fragments. A fragment refused a page has lost its
+placed or dropped. With several chips, a fragment placed at an L1ID that
+another chip owns writes none of them (section 16.5). ``DOFL``,
+``DOFL_STATUS`` and ``EVMM`` entries are written only for placed fragments. A fragment refused a page has lost its
 status words (section 10.3), so it never gives both ``DOFL`` and
 ``DOFL_STATUS``. Each code is written once per fragment or record, so a
 fragment with a wrong marker and a wrong version gives one ``MARKER`` and one
@@ -2496,3 +2542,320 @@ while it runs, and it then leaves no held update behind for the read.
 A read returns the counter with every event reported up to the cycle of its
 setup phase, and may include events reported while it waits. Writes to the
 per-node counters complete in their first access cycle and are ignored.
+
+16 Several chips
+================
+
+16.1 System
+-----------
+
+Up to sixteen chips can run side by side on the same links, and each builds,
+dispatches and decides its own share of the events. Every chip receives every
+word of every link. Each chip drives its own ``link_xoff_o``, and the link
+layer stops link k while the XOFF of any chip for link k is asserted, so the
+XOFFs of the chips are OR-ed per link outside the block. The ``busy_o`` levels
+of the chips are OR-ed outside the block in the same way. Each chip has its
+own nodes, decision input and output, monitor stream, request stream and APB
+port, and nothing passes between chips.
+
+The chip count N (1 to 16) and the chip index j (0 to N - 1) set the share of
+a chip. With N = 1, the default of the straps, every rule of sections 1 to 15
+reads as written there, and the chip is never held.
+
+16.2 Ownership
+--------------
+
+An event belongs to chip j when its 32-bit L1ID modulo N equals j, and only
+that chip builds a record for it. On that chip the event's slot is the
+quotient ``floor(L1ID / N)`` modulo the slot count, so consecutive events of
+one chip take consecutive slots. Some examples at 256 slots are listed below.
+
+.. list-table:: Owner and slot of an L1ID at 256 slots
+   :header-rows: 1
+
+   * - N
+     - L1ID
+     - Owner (L1ID mod N)
+     - Quotient
+     - Slot
+   * - 2
+     - 20,000
+     - 0
+     - 10,000
+     - 16
+   * - 3
+     - 0x0100_0000 (first event after the first ECR)
+     - 1
+     - 0x55_5555
+     - 85
+   * - 3
+     - 0x0100_0001
+     - 2
+     - 0x55_5555
+     - 85
+   * - 3
+     - 0x0100_0003
+     - 1
+     - 0x55_5556
+     - 86
+   * - 5
+     - 0x0100_0000
+     - 1
+     - 0x33_3333
+     - 51
+   * - 16
+     - 0x0100_0000
+     - 0
+     - 0x10_0000
+     - 0
+   * - 3
+     - 0xFFFF_FFFF
+     - 0
+     - 0x5555_5555
+     - 85
+   * - 3
+     - 0x0000_0000 (after the wrap)
+     - 0
+     - 0
+     - 0
+
+The remainder and quotient are taken on the full 32 bits, so the owner of an
+event after an ECR follows the extended L1ID and not the event count of the
+run. Each link receiver computes them while the rest of the header arrives
+and passes the owner and the slot on with the fragment. Every fragment is
+stored in pages and committed whoever owns it, so every chip sees every
+fragment of every link.
+
+16.3 Straps, value in effect and the barrier
+--------------------------------------------
+
+The straps ``chip_count_i`` and ``chip_index_i`` give the reset value of the
+written fields of the ``CHIP`` register (0x004C), whose fields are described
+in section 13. The written fields read the straps until the first legal
+write. A write whose COUNT is outside 1 to 16, or whose INDEX is not below
+COUNT, completes with PSLVERR and changes nothing.
+
+The datapath uses a value in effect, which is copied from the written value
+in every cycle in which the datapath is in reset, that is during the pin
+reset and the reset of every flush. It is therefore the written value of the
+last cycle of that reset, and it stays fixed while the datapath runs. A
+``CHIP`` write completed in the last cycle of the reset or later takes
+effect at the next reset or flush. Both values can be read back. Straps
+that are illegal (COUNT of 0 or above 16, or INDEX not below COUNT) give a
+value in effect of N = 1 and j = 0.
+
+As the datapath leaves a reset or a flush, ``STATUS.HELD`` (bit 3) is set
+when the written COUNT is above 1 or illegal, or the value in effect has a
+COUNT above 1, and cleared otherwise. While HELD is set:
+
+* XOFF is asserted on every link,
+* every link word is discarded ahead of the receivers without being counted,
+  so each receiver takes its first word after the RUN and starts by hunting
+  for a start word (section 4.3),
+* BUSY is asserted.
+
+A write of 1 to ``CTRL.RUN`` (bit 2, reads 0) clears HELD. RUN is ignored in
+a write that also sets ``CTRL.FLUSH``, from a FLUSH write until the datapath
+reset of that flush ends, and while the written value still holds illegal
+straps. A RUN while HELD is clear has no effect. The receivers take words
+from the cycle after the access cycle of the RUN write, and a chip's XOFF
+falls no earlier than its receivers take words, so every word that a link
+sends after the OR of the XOFFs falls reaches every chip.
+
+The hold makes the barrier that a change of the split needs. Flushes of
+several chips end at different times, because each chip waits for the
+packets on its own outputs. A chip that ran on with a new split while
+another still ran the old one would build some L1IDs twice and others not
+at all, so a flush alone is no barrier across chips. A held chip stops every
+link through the OR of the XOFFs until the last chip of the system has been
+given RUN, and every chip then starts from the same word of each link. A pin
+reset of one chip restores its share from the straps rather than N = 1, so
+the chip never builds events of the other chips, and it holds the links
+until it is given RUN.
+
+16.4 Bring-up and change of the split
+-------------------------------------
+
+The system is started, and its split is changed, by the steps below. Every
+chip of the system takes part in each step.
+
+1. Write ``CHIP`` on every chip with the new N and the chip's own index.
+2. Write ``CTRL.FLUSH`` on every chip.
+3. Wait until every chip reads ``STATUS.FLUSH_DONE``.
+4. Write ``CTRL.RUN`` to every chip.
+
+After a pin reset of every chip with the straps set to the shares, every chip
+leaves reset held with its share in effect, and step 4 alone starts the
+system. The links stop within their skid margins after the first chip's
+flush raises XOFF and move again after the last RUN. Between two barriers the
+invariants of sections 5 and 8 hold for the whole system: every L1ID that
+opens a slot on its owner leaves as exactly one record, from that chip, and
+no other chip builds it. An event still open when its chip's flush starts is
+discarded as section 11 states. Its fragments that are sent after the last
+RUN open it again under the new split, and it can then leave a record with
+TOUT.
+
+After a pin reset of one chip alone, software writes ``CTRL.RUN`` to that
+chip only. The events that the chip had open leave no record. Until the RUN
+its XOFF holds every link, and the other chips close their open events by
+timeout as usual. The reset chip starts hunting from
+the first word after its RUN, so a fragment that the stop cut in two is
+discarded on that chip as garbage and marks the link's next fragment IDTE
+there (section 4.3). Its assembler takes the reference G by the vote
+(section 5.3).
+
+16.5 Placement and foreign fragments
+------------------------------------
+
+The sequence rules of section 5.3 run over every fragment of every link,
+whoever owns it, because a damaged L1ID is found by its link's sequence
+whichever chip owns it. They place each fragment at its own L1ID or at
+L + 1, or drop it. A drop made by these rules (``WINDOW``, a duplicate of L,
+a stale candidate) comes before the owner is looked at, so every chip makes
+it alike and counts and logs it. The owner and slot of a placement are taken
+as below.
+
+* A placement at the fragment's own L1ID takes the owner and slot that the
+  receiver computed.
+* A placement at L + 1 takes them from the remainder and slot kept with L
+  for that link, stepped once. The remainder steps by one, and when it
+  reaches N it returns to 0 and the slot steps by one modulo the slot count.
+  The owner is set when the new remainder equals j. At the 2^32 wrap
+  (L = 0xFFFF_FFFF, L + 1 = 0) the remainder and the quotient restart at 0.
+
+A placement at an L1ID that another chip owns is a foreign fragment. It is
+dropped at once: its pages are freed and it is counted in the link's
+``FOREIGN`` counter (link counter c = 12). It never waits, never opens or
+touches a slot and takes no part in the slot rules. It moves the link's L,
+with its remainder and slot, and the reference G as any placement does, so
+every chip follows the sequence of every link. It is counted in no other
+link counter and writes no error log entry, including the receive-check
+codes 0x10 to 0x1E. A placement of this chip follows the slot rules of
+section 5.1 at its slot index.
+
+16.6 Rules for N chips
+----------------------
+
+Every rule of slots, sequence, completion and timeout holds for N chips with
+the distance listed below. Tags and every comparison (older, newer, late,
+duplicate, the sweep's order) use 32-bit serial arithmetic on L1IDs as in
+section 5.2, so a tag is always an L1ID and is always compared with an L1ID.
+Only the slot index is a quotient. The sequence rules keep the slot count in
+L1IDs, because their windows measure link skew and damage, not the slot
+table. A wider window would let a damaged first L1ID win the vote and push
+the link's undamaged fragments behind L.
+
+.. list-table:: Distances for N chips
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Rule
+     - Distance for N chips
+     - Reason
+   * - Slot of an event (section 5.1)
+     - Quotient by N modulo the slot count
+     - Consecutive events of one chip take consecutive slots
+   * - Slot tags, older, newer, late and duplicate (sections 5.1, 5.2)
+     - 32-bit serial arithmetic on L1IDs
+     - One number space. A timed-out event's tag then still equals its own
+       L1ID, so its late fragment is dropped and never reopens the slot
+   * - Wait at or beyond the oldest open L1ID (section 5.1)
+     - Slot count times N L1IDs
+     - The table holds a slot count of this chip's events, which span the
+       slot count times N L1IDs
+   * - Late behind the oldest open L1ID (section 5.1)
+     - Older than the oldest open L1ID and at least the slot count times N
+       behind the newest L1ID placed by this chip
+     - Measured on the scale of the table's reach. Foreign fragments do not
+       move the newest placed L1ID
+   * - Restart of the newest placed L1ID when no slot is open (section 5.1)
+     - Next fragment placed by this chip
+     - Foreign fragments touch no slot
+   * - Oldest open L1ID
+     - Steps N L1IDs for each slot that the oldest-open pointer passes
+     - The next slot holds the event N L1IDs later. It is the L1ID of the
+       oldest open event of this chip, also across the wrap (section 16.8)
+   * - Released slot judged against the window or the voted L1ID V
+       (section 5.1)
+     - Window of section 5.3. Free when the tag is the slot count or more
+       from V
+     - Placements lie inside the window, so a tag nearer V than the slot
+       count can only be an event emitted near V
+   * - Sequence window around G, fresh link, hold ahead of L + 1, damage
+       outside the window (section 5.3)
+     - Slot count in L1IDs
+     - Measures link skew and damage
+   * - Vote distance (section 5.3)
+     - Slot count in L1IDs
+     - Links that resume at neighbouring events vote for one another
+   * - Release of a held fragment at three quarters of the timeout
+       (section 5.3)
+     - An open slot of this chip that holds the L1ID (or L + 1)
+     - Only the owner has the slot. On any other chip the held fragment is
+       resolved by the link's next fragment, or dropped after ``TIMEOUT``
+       cycles when it is held behind L
+   * - Lapse of a candidate, drop of a fragment held behind L (section 5.3)
+     - ``TIMEOUT`` cycles
+     - Unchanged
+   * - Completion (section 5.4)
+     - Present bitmap against the expected and enabled masks
+     - Unchanged. Foreign fragments never set a present bit
+   * - Timeout, sweep order and closure bound (section 5.4)
+     - ``TIMEOUT`` cycles. The sweep visits one slot per cycle from the
+       oldest open slot, in L1ID order. A slot opened at t0 is closed by
+       ``t0 + TIMEOUT + slots + 16``
+     - A round still covers the slot count in cycles
+   * - Page reserve (section 10.3)
+     - ``RESERVE_EVENTS`` times N L1IDs from the oldest open L1ID, for
+       fragments of this chip only
+     - Counted in this chip's events (section 16.7)
+
+16.7 Page reserve
+-----------------
+
+When the free pages fall to ``RESERVE_PAGES``, a new page is granted to a
+fragment of this chip when ``(L1ID - oldest open L1ID) mod 2^32`` is below
+``RESERVE_EVENTS`` times N, or when no event of this chip is open. The oldest
+``RESERVE_EVENTS`` events of the chip can therefore always finish. A
+fragment of another chip is granted a page only while the free pages exceed
+``RESERVE_PAGES``, never a reserve page, and a refused one is committed with
+DOFL and then dropped as foreign like any other. The L1ID and owner of the
+test are those of the fragment as received, before the sequence rules.
+
+16.8 Wrap of the L1ID
+---------------------
+
+At the 2^32 wrap, when N is not a power of two, the quotient restarts at 0,
+so an event just after the wrap can map to the slot of an event just before
+it. At N = 3 and 256 slots, for example, L1ID 0xFFFF_FF00 (chip 0, quotient
+0x5555_5500) and L1ID 0 (chip 0, quotient 0) both take slot 0, only 256
+L1IDs apart instead of 768. While the older event holds the slot, open or
+queued, a fragment of the newer one finds a tag older than its L1ID and waits
+until the older event leaves, as for any slot still in use. No fragment is
+placed in a slot whose tag is a different L1ID. When N is a power of two the
+slots run on across the wrap without a jump.
+
+The step from the last event of a chip before the wrap to its first after it
+is shorter than N. The reach, late and reserve rules use the L1ID of the
+oldest open event of the chip, in serial arithmetic, on both sides of the
+wrap.
+
+16.9 What does not change
+-------------------------
+
+The record, dispatch, decision and request paths see only this chip's events
+and are as sections 6 to 9 describe. Records, notices, decisions, monitor
+copies and requests carry only L1IDs that this chip owns, and the block and
+per-node counters count only them. The link counters ``FRAGS``, ``IDTE``,
+``DOFL``, ``LATE``, ``EVMM``, ``BCMM`` and ``MISSING``, and ``DUP`` for a
+link already present in its slot, count only the fragments and records of
+this chip. ``GARBAGE``, ``SHORT`` and ``FIFO_OVF`` count at the receivers,
+and ``WINDOW`` and ``DUP`` for an L1ID equal to L count in the sequence
+rules, so every chip counts them alike (section 16.5).
+
+The latency of section 6.6 (at most 48 cycles), the throughput target at one
+million events per second on the links, with XOFF taken as the OR over the
+chips, and the robustness target hold for every N. Page bandwidth and the
+assembler's commit rate are as for one chip, because every fragment is still
+stored and committed. A foreign fragment holds its pages only from its first
+beat to its decision, and the extra frees fit the free path's spare rate.
