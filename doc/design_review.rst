@@ -15,7 +15,9 @@ between the page store and the link receivers, both made before their RTL.
 Rows 41 to 49 come from the review of the decision sweep that marks overdue
 entries and leaves their actions to a queue, made on its specification.
 Rows 50 to 54 come from the review of the dispatcher's node scan (sixteen
-nodes a cycle), made on its specification before its RTL. Each fault that
+nodes a cycle), made on its specification before its RTL. Rows 55 to 59 come
+from the review of several chips splitting the events by L1ID modulo N, made
+on the architecture before its RTL. Each fault that
 was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
@@ -743,3 +745,76 @@ it. The status column gives the result of the make target named in it.
        unit is judged in every cycle, 5,542 and 14,876 cycles with a fresh
        empty choice)
      - passes (``make test``)
+   * - 55
+     - N = 2, 256 slots. L1ID 20,000 (quotient 10,000) times out without
+       link 7, and its slot is released with its tag. Link 7's fragment
+       20,000 arrives 160 µs later, in sequence. The window was kept in
+       L1IDs but the tag held the quotient, so the tag never fell inside the
+       window, the slot opened again and L1ID 20,000 left a second record
+       and got a second decision.
+     - high
+     - One number space. Tags, windows and every comparison are 32-bit
+       serial arithmetic on L1IDs, and only the slot index is the quotient
+       modulo the slot count. The reach beyond the oldest open L1ID, the
+       late distance and the page reserve are measured in L1IDs, N times
+       their single-chip value. Section 16.6 lists each rule with its
+       distance.
+     - ``sys_tout_late_n2``, ``sys_basic_n2``, ``sys_basic_n3``,
+       ``sys_basic_n16``, ``top_chip_foreign_n2``, ``top_chip_reserve``;
+       ``slots_prove`` and ``slots_cover`` with N a fixed free input of 1 or
+       2. The review's case at N = 16 has no directed test of its own
+     - tests being written
+   * - 56
+     - N goes from 2 to 3, each chip flushed over its own APB. Chip 2's
+       flush ends first and its links run on while chips 0 and 1 still use
+       the old split. L1ID 1,001 is built by chips 1 and 2, and L1ID 1,000
+       by none.
+     - high
+     - With N above 1 written or in effect, a chip leaves a reset or a flush
+       held: XOFF stays asserted on every link, link words are discarded and
+       BUSY is asserted until a ``CTRL.RUN`` write. Software flushes every
+       chip, waits for every flush-done and then writes RUN to each, and the
+       OR of the XOFFs holds every link until the last chip runs (sections
+       16.3 and 16.4).
+     - ``sys_change_n`` (the chips' flushes ending at different times under
+       traffic, one record per L1ID), ``top_chip_barrier``, ``top_chip_reg``
+     - tests being written
+   * - 57
+     - N = 3 under traffic, chip 1 alone is reset by its pin. Its register
+       returned to N = 1 and index 0, so it built every L1ID and, once its
+       nodes were enabled, sent records that chips 0 and 2 also sent.
+     - high
+     - The reset value of the chip count and index comes from the straps
+       ``chip_count_i`` and ``chip_index_i``, and with N above 1 the chip
+       leaves reset held until RUN (section 16.3).
+     - ``sys_reset_one_n3``, ``top_chip_barrier``, ``top_chip_reg``
+     - tests being written
+   * - 58
+     - N = 3, L1ID 0x0100_0000, the first event after the first ECR. Its
+       L1ID modulo 3 is 1, but the plan split by event count and gave it to
+       chip 0, so a system built to the requirement's rule looked for it on
+       the wrong chip.
+     - high
+     - An event belongs to chip L1ID mod N on the full 32 bits, found by a
+       recurrence of eight 4-bit digits in each receiver. At the 2\ :sup:`32`
+       wrap the quotient restarts, and a slot still held by an event from
+       before the wrap makes the newer fragment wait (sections 16.2 and
+       16.8). The latency target is measured again with N = 3.
+     - ``sys_ecr_wrap_n3``, ``sys_ecr_wrap_n16`` (every record judged by the
+       reference model), ``top_chip_foreign_n3``, ``top_chip_latency_n3``,
+       ``sys_latency_n3``
+     - tests being written
+   * - 59
+     - N = 16 after a flush, links resuming near L1ID 50,000, link 9's first
+       fragment damaged to 52,048. In a window of 4,096 L1IDs it counted in
+       the vote and became link 9's L, unmarked and unflagged, and about
+       2,000 undamaged fragments of link 9 then fell behind L and were
+       dropped.
+     - high
+     - The sequence rules keep their windows (vote distance, fresh links,
+       hold, damage) at the slot count in L1IDs for every N, because they
+       measure link skew and damage. Only the slot table's reach, the wait
+       beyond the oldest open L1ID, becomes the slot count times N
+       (section 16.6).
+     - ``sys_damage_first_n16``, ``sys_robust_n3``, ``sys_throughput_n3``
+     - tests being written
