@@ -2586,27 +2586,27 @@ one chip take consecutive slots. Some examples at 256 slots are listed below.
    * - 3
      - 0x0100_0000 (first event after the first ECR)
      - 1
-     - 0x55_5555
+     - 0x0055_5555
      - 85
    * - 3
      - 0x0100_0001
      - 2
-     - 0x55_5555
+     - 0x0055_5555
      - 85
    * - 3
      - 0x0100_0003
      - 1
-     - 0x55_5556
+     - 0x0055_5556
      - 86
    * - 5
      - 0x0100_0000
      - 1
-     - 0x33_3333
+     - 0x0033_3333
      - 51
    * - 16
      - 0x0100_0000
      - 0
-     - 0x10_0000
+     - 0x0010_0000
      - 0
    * - 3
      - 0xFFFF_FFFF
@@ -2698,10 +2698,9 @@ TOUT.
 After a pin reset of one chip alone, software writes ``CTRL.RUN`` to that
 chip only. The events that the chip had open leave no record. Until the RUN
 its XOFF holds every link, and the other chips close their open events by
-timeout as usual. The reset chip starts hunting from
-the first word after its RUN, so a fragment that the stop cut in two is
-discarded on that chip as garbage and marks the link's next fragment IDTE
-there (section 4.3). Its assembler takes the reference G by the vote
+timeout as usual. The reset chip starts hunting from the first word after
+its RUN, so a fragment that the stop cut in two is discarded on that chip as
+garbage and marks the link's next fragment IDTE there (section 4.3). Its assembler takes the reference G by the vote
 (section 5.3).
 
 16.5 Placement and foreign fragments
@@ -2711,8 +2710,8 @@ The sequence rules of section 5.3 run over every fragment of every link,
 whoever owns it, because a damaged L1ID is found by its link's sequence
 whichever chip owns it. They place each fragment at its own L1ID or at
 L + 1, or drop it. A drop made by these rules (``WINDOW``, a duplicate of L,
-a stale candidate) comes before the owner is looked at, so every chip makes
-it alike and counts and logs it. The owner and slot of a placement are taken
+a stale candidate) comes before the owner is looked at, so it is made,
+counted and logged on every chip. The owner and slot of a placement are taken
 as below.
 
 * A placement at the fragment's own L1ID takes the owner and slot that the
