@@ -11,63 +11,63 @@ module lrb_sys_chip
     parameter cfg_t        CFG   = CFG_REDUCED,
     parameter int unsigned INDEX = 0
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic [         CHIP_COUNT_W-1:0] chip_count_i,
-    input  logic [         CHIP_INDEX_W-1:0] chip_index_i,
-    input  logic [CFG.links-1:0][WORD_W-1:0] link_data_i,
-    input  logic [CFG.links-1:0]             link_ctrl_i,
-    input  logic [CFG.links-1:0]             link_valid_i,
-    output logic [CFG.links-1:0]             link_xoff_o,
-    output logic                             busy_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [CHIP_COUNT_W-1:0]             chip_count_i,
+    input  logic [CHIP_INDEX_W-1:0]             chip_index_i,
+    input  logic [   CFG.links-1:0][WORD_W-1:0] link_data_i,
+    input  logic [   CFG.links-1:0]             link_ctrl_i,
+    input  logic [   CFG.links-1:0]             link_valid_i,
+    output logic [   CFG.links-1:0]             link_xoff_o,
+    output logic                                busy_o
 );
 
   localparam int unsigned LINKS = CFG.links;
   localparam int unsigned NODES = CFG.nodes;
 
-  lrb_sys_board board;
-  lrb_sys_hook hook;
+  lrb_sys_board                  board;
+  lrb_sys_hook                   hook;
 
   // ==========================================================================
   // Ports
   // ==========================================================================
 
-  logic                  dec_in_tvalid;
-  logic                  dec_in_tready;
-  logic [DEC_DATA_W-1:0] dec_in_tdata;
-  logic                  dec_out_tvalid;
-  logic                  dec_out_tready;
-  logic [DEC_DATA_W-1:0] dec_out_tdata;
+  logic                          dec_in_tvalid;
+  logic                          dec_in_tready;
+  logic         [DEC_DATA_W-1:0] dec_in_tdata;
+  logic                          dec_out_tvalid;
+  logic                          dec_out_tready;
+  logic         [DEC_DATA_W-1:0] dec_out_tdata;
 
-  logic                  rec_tvalid;
-  logic                  rec_tready;
-  logic [    BEAT_W-1:0] rec_tdata;
-  logic [    KEEP_W-1:0] rec_tkeep;
-  logic                  rec_tlast;
-  logic [    NODE_W-1:0] rec_tdest;
+  logic                          rec_tvalid;
+  logic                          rec_tready;
+  logic         [    BEAT_W-1:0] rec_tdata;
+  logic         [    KEEP_W-1:0] rec_tkeep;
+  logic                          rec_tlast;
+  logic         [    NODE_W-1:0] rec_tdest;
 
-  logic                  mon_tvalid;
-  logic                  mon_tready;
-  logic [    BEAT_W-1:0] mon_tdata;
-  logic [    KEEP_W-1:0] mon_tkeep;
-  logic                  mon_tlast;
+  logic                          mon_tvalid;
+  logic                          mon_tready;
+  logic         [    BEAT_W-1:0] mon_tdata;
+  logic         [    KEEP_W-1:0] mon_tkeep;
+  logic                          mon_tlast;
 
-  logic                  req_tvalid;
-  logic                  req_tready;
-  logic [    BEAT_W-1:0] req_tdata;
-  logic                  req_tlast;
-  logic [  SERVER_W-1:0] req_tdest;
+  logic                          req_tvalid;
+  logic                          req_tready;
+  logic         [    BEAT_W-1:0] req_tdata;
+  logic                          req_tlast;
+  logic         [  SERVER_W-1:0] req_tdest;
 
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [           3:0] pstrb;
-  logic [           2:0] pprot;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic         [APB_ADDR_W-1:0] paddr;
+  logic         [APB_DATA_W-1:0] pwdata;
+  logic         [           3:0] pstrb;
+  logic         [           2:0] pprot;
+  logic         [APB_DATA_W-1:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
 
   // ==========================================================================
   // Design
@@ -250,19 +250,21 @@ module lrb_sys_chip
     if (board != null) begin
       if (rst_ni !== 1'b1) begin
         if (!in_reset && hook != null) hook.pin_reset(board.now);
-        in_reset  = 1'b1;
-        in_packet = 1'b0;
+        in_reset   = 1'b1;
+        in_packet  = 1'b0;
         first_seen = 1'b0;
         packet.delete();
         reset_cycles++;
         if (reset_cycles > 2) begin
-          board.check(link_xoff_o == '1 && busy_o === 1'b1 && rec_tvalid !== 1'b1 &&
-                      dec_in_tready !== 1'b1, $sformatf(
-                      "chip %0d: XOFF 0x%0h BUSY %0b in reset", INDEX, link_xoff_o, busy_o));
+          board.check(
+              link_xoff_o == '1 && busy_o === 1'b1 && rec_tvalid !== 1'b1 && dec_in_tready !== 1'b1,
+              $sformatf("chip %0d: XOFF 0x%0h BUSY %0b in reset", INDEX, link_xoff_o, busy_o));
         end
       end else begin
-        if (in_reset && hook != null) hook.released(board.now);
-        in_reset = 1'b0;
+        if (in_reset && link_xoff_o == '0) begin
+          if (hook != null) hook.released(board.now);
+          in_reset = 1'b0;
+        end
         reset_cycles = 0;
         if (measuring) begin
           link_cycles += LINKS;
@@ -270,7 +272,8 @@ module lrb_sys_chip
         end
         if (hook != null) begin
           for (int k = 0; k < LINKS; k++) begin
-            if (link_valid_i[k] === 1'b1) hook.link_word(k, link_data_i[k], link_ctrl_i[k], board.now);
+            if (link_valid_i[k] === 1'b1)
+              hook.link_word(k, link_data_i[k], link_ctrl_i[k], board.now);
           end
           if (psel && penable && pready) begin
             hook.apb_access(pwrite, paddr, pwdata, pstrb, prdata, pslverr === 1'b1, board.now);
@@ -290,6 +293,7 @@ module lrb_sys_chip
           beat.tlast = rec_tlast;
           beat.tdest = rec_tdest;
           beat.cycle = board.now;
+          if (packet.size() == 0 && hook != null) hook.record_start(beat, board.now);
           packet.push_back(beat);
           in_packet = !rec_tlast;
           if (rec_tlast) begin

@@ -71,10 +71,10 @@ package lrb_sys_pkg;
   } sys_job_e;
 
   class lrb_sys_job;
-    sys_job_e          kind;
-    link_word_t        words [$];
-    longint unsigned   arg;
-    logic [WORD_W-1:0] mask;
+    sys_job_e                     kind;
+    link_word_t                   words[$];
+    longint unsigned              arg;
+    logic            [WORD_W-1:0] mask;
   endclass
 
   // ==========================================================================
@@ -82,13 +82,13 @@ package lrb_sys_pkg;
   // ==========================================================================
 
   class lrb_sys_apb_req;
-    bit                write;
-    logic [15:0]       addr;
-    logic [31:0]       wdata;
-    logic [ 3:0]       strb;
-    logic [31:0]       rdata;
-    bit                err;
-    bit                done;
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [ 3:0] strb;
+    logic [31:0] rdata;
+    bit          err;
+    bit          done;
   endclass
 
   // ==========================================================================
@@ -108,6 +108,8 @@ package lrb_sys_pkg;
     virtual function void apb_access(bit write, logic [15:0] addr, logic [31:0] wdata,
                                      logic [3:0] strb, logic [31:0] rdata, bit err,
                                      longint unsigned cycle);
+    endfunction
+    virtual function void record_start(axis_beat_t beat, longint unsigned cycle);
     endfunction
     virtual function void record(axis_packet_t packet, longint unsigned cycle);
     endfunction
@@ -283,7 +285,7 @@ package lrb_sys_pkg;
     endfunction
 
     function void close_frag(int unsigned k);
-      wire_frag_t frag;
+      wire_frag_t  frag;
       int unsigned count;
       frag = open_frag[k];
       frag.finish = now;
@@ -333,7 +335,8 @@ package lrb_sys_pkg;
     // Records
     // ------------------------------------------------------------------------
 
-    function void record_seen(int unsigned chip, axis_packet_t packet, longint unsigned first_valid);
+    function void record_seen(int unsigned chip, axis_packet_t packet,
+                              longint unsigned first_valid);
       rec_hdr0_t header;
       sys_record_t entry;
       int unsigned count;
@@ -359,25 +362,40 @@ package lrb_sys_pkg;
 
       // One record per L1ID in the whole system
       check(!records.exists(header.l1id) || records[header.l1id].size() == 0, $sformatf(
-            "L1ID 0x%08h: second record, from chip %0d after chip %0d", header.l1id, chip,
-            records.exists(header.l1id) && records[header.l1id].size() > 0 ?
-                records[header.l1id][0].chip : 0));
+            "L1ID 0x%08h: second record, from chip %0d after chip %0d",
+            header.l1id,
+            chip,
+            records.exists(
+                header.l1id
+            ) && records[header.l1id].size() > 0 ? records[header.l1id][0].chip : 0
+            ));
       records[header.l1id].push_back(entry);
 
       // From its owner
       barrier = barrier_of(header.l1id);
-      count = count_at(first_start[header.l1id]);
-      owner = owner_of(header.l1id, count);
+      count   = count_at(first_start[header.l1id]);
+      owner   = owner_of(header.l1id, count);
       if (barrier >= 0 && barriers[barrier].chips[chip]) begin
-        check(chip == owner_of(header.l1id, barriers[barrier].count_before) ||
-              chip == owner_of(header.l1id, barriers[barrier].count_after), $sformatf(
+        check(chip == owner_of(header.l1id, barriers[barrier].count_before) || chip == owner_of(
+              header.l1id, barriers[barrier].count_after), $sformatf(
               "L1ID 0x%08h: record from chip %0d, owner %0d or %0d across the change",
-              header.l1id, chip, owner_of(header.l1id, barriers[barrier].count_before),
-              owner_of(header.l1id, barriers[barrier].count_after)));
+              header.l1id,
+              chip,
+              owner_of(
+                  header.l1id, barriers[barrier].count_before
+              ),
+              owner_of(
+                  header.l1id, barriers[barrier].count_after
+              )
+              ));
       end else begin
         check(chip == owner, $sformatf(
-              "L1ID 0x%08h: record from chip %0d, its owner at N = %0d is chip %0d", header.l1id,
-              chip, count, owner));
+              "L1ID 0x%08h: record from chip %0d, its owner at N = %0d is chip %0d",
+              header.l1id,
+              chip,
+              count,
+              owner
+              ));
       end
       check_content(chip, packet, header, barrier >= 0);
     endfunction
@@ -397,12 +415,23 @@ package lrb_sys_pkg;
 
       if (judge_all) begin
         check(header.present == (sent & link_mask) && header.missing == 0 && !header.tout,
-              $sformatf("L1ID 0x%08h chip %0d: present 0x%04h missing 0x%04h TOUT %0b, sent 0x%04h",
-                        l1id, chip, header.present, header.missing, header.tout, sent));
+              $sformatf(
+              "L1ID 0x%08h chip %0d: present 0x%04h missing 0x%04h TOUT %0b, sent 0x%04h",
+              l1id,
+              chip,
+              header.present,
+              header.missing,
+              header.tout,
+              sent
+              ));
       end
-      check((header.present & header.missing) == 0 && (header.present & ~link_mask) == 0,
-            $sformatf("L1ID 0x%08h chip %0d: present 0x%04h missing 0x%04h", l1id, chip,
-                      header.present, header.missing));
+      check((header.present & header.missing) == 0 && (header.present & ~link_mask) == 0, $sformatf(
+            "L1ID 0x%08h chip %0d: present 0x%04h missing 0x%04h",
+            l1id,
+            chip,
+            header.present,
+            header.missing
+            ));
 
       length = REC_HDR_BEATS;
       for (int k = 0; k < links; k++) begin
@@ -412,29 +441,55 @@ package lrb_sys_pkg;
         summary = packet.size() > 2 ? packet[2].tdata[8*k+:8] : '0;
         if (!header.present[k]) begin
           check(stored == 0 && summary == 0, $sformatf(
-                "L1ID 0x%08h chip %0d: absent link %0d has count %0d summary 0x%02h", l1id, chip,
-                k, stored, summary));
+                "L1ID 0x%08h chip %0d: absent link %0d has count %0d summary 0x%02h",
+                l1id,
+                chip,
+                k,
+                stored,
+                summary
+                ));
           continue;
         end
         length += (int'(stored) + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
         if (!sent[k] || is_damaged(l1id, k)) continue;
         if (judge_all) begin
           check(summary == 0, $sformatf(
-                "L1ID 0x%08h chip %0d link %0d: error summary 0x%02h on a clean fragment", l1id,
-                chip, k, summary));
-          check(header.bcid == BCID_W'(frags[l1id][k].words[HDR_POS_BCID]) &&
-                header.ttype == TTYPE_W'(frags[l1id][k].words[HDR_POS_BCID+1]), $sformatf(
-                "L1ID 0x%08h chip %0d: BCID 0x%03h trigger type 0x%02h against link %0d",
-                l1id, chip, header.bcid, header.ttype, k));
+                "L1ID 0x%08h chip %0d link %0d: error summary 0x%02h on a clean fragment",
+                l1id,
+                chip,
+                k,
+                summary
+                ));
+          check(
+              header.bcid == BCID_W'(frags[l1id][k].words[HDR_POS_BCID]) &&
+                header.ttype == TTYPE_W'(frags[l1id][k].words[HDR_POS_BCID+1]),
+              $sformatf(
+              "L1ID 0x%08h chip %0d: BCID 0x%03h trigger type 0x%02h against link %0d",
+              l1id,
+              chip,
+              header.bcid,
+              header.ttype,
+              k
+              ));
         end
         if (summary[SYS_ES_DOFL] || summary[SYS_ES_IDTE] || summary[SYS_ES_EVMM]) continue;
         check(int'(stored) == frags[l1id][k].words.size(), $sformatf(
-              "L1ID 0x%08h chip %0d link %0d: %0d words in the record, %0d sent", l1id, chip, k,
-              stored, frags[l1id][k].words.size()));
+              "L1ID 0x%08h chip %0d link %0d: %0d words in the record, %0d sent",
+              l1id,
+              chip,
+              k,
+              stored,
+              frags[l1id][k].words.size()
+              ));
       end
       check(packet.size() == length && int'(header.beats) == length, $sformatf(
-            "L1ID 0x%08h chip %0d: %0d beats, length field %0d, counts give %0d", l1id, chip,
-            packet.size(), header.beats, length));
+            "L1ID 0x%08h chip %0d: %0d beats, length field %0d, counts give %0d",
+            l1id,
+            chip,
+            packet.size(),
+            header.beats,
+            length
+            ));
       if (packet.size() != length) return;
 
       // Payload bit for bit
@@ -443,7 +498,7 @@ package lrb_sys_pkg;
         int unsigned stored;
         bit compare;
         if (!header.present[k]) continue;
-        stored  = packet[1].tdata[8*k+:8];
+        stored = packet[1].tdata[8*k+:8];
         compare = sent[k] && !is_damaged(l1id, k) && packet[2].tdata[8*k+:8] == 0 &&
             stored == frags[l1id][k].words.size();
         for (int w = 0; w < stored; w += WORDS_PER_BEAT) begin
@@ -452,14 +507,32 @@ package lrb_sys_pkg;
           for (int i = 0; i < WORDS_PER_BEAT; i++) begin
             if (w + i < stored) keep[4*i+:4] = 4'hF;
           end
-          check(packet[beat].tkeep == keep, $sformatf(
-                "L1ID 0x%08h chip %0d link %0d beat %0d: TKEEP 0x%04h, expected 0x%04h", l1id,
-                chip, k, beat, packet[beat].tkeep, keep));
+          checks++;
+          if (packet[beat].tkeep != keep) begin
+            fail($sformatf(
+                 "L1ID 0x%08h chip %0d link %0d beat %0d: TKEEP 0x%04h, expected 0x%04h",
+                 l1id,
+                 chip,
+                 k,
+                 beat,
+                 packet[beat].tkeep,
+                 keep
+                 ));
+          end
           if (compare) begin
             for (int i = 0; i < WORDS_PER_BEAT && w + i < stored; i++) begin
-              check(packet[beat].tdata[WORD_W*i+:WORD_W] == frags[l1id][k].words[w+i], $sformatf(
-                    "L1ID 0x%08h chip %0d link %0d word %0d: 0x%08h, sent 0x%08h", l1id, chip, k,
-                    w + i, packet[beat].tdata[WORD_W*i+:WORD_W], frags[l1id][k].words[w+i]));
+              checks++;
+              if (packet[beat].tdata[WORD_W*i+:WORD_W] != frags[l1id][k].words[w+i]) begin
+                fail($sformatf(
+                     "L1ID 0x%08h chip %0d link %0d word %0d: 0x%08h, sent 0x%08h",
+                     l1id,
+                     chip,
+                     k,
+                     w + i,
+                     packet[beat].tdata[WORD_W*i+:WORD_W],
+                     frags[l1id][k].words[w+i]
+                     ));
+              end
             end
           end
           beat++;
@@ -487,7 +560,8 @@ package lrb_sys_pkg;
       for (int c = 0; c < chips; c++) begin
         foreach (decided[c, l1id]) begin
           check(records.exists(l1id) && records[l1id].size() > 0 && records[l1id][$].chip == c,
-                $sformatf("chip %0d: decision for L1ID 0x%08h that it sent no record for", c, l1id));
+                $sformatf("chip %0d: decision for L1ID 0x%08h that it sent no record for", c, l1id
+                ));
         end
       end
     endfunction
@@ -520,8 +594,16 @@ package lrb_sys_pkg;
         end
         if (count == 0) missing++;
         check(count == 1, $sformatf(
-              "L1ID 0x%08h: %0d records, owner chip %0d at N = %0d", l1id, count, owner_of(
-              l1id, count_at(first_start[l1id])), count_at(first_start[l1id])));
+              "L1ID 0x%08h: %0d records, owner chip %0d at N = %0d",
+              l1id,
+              count,
+              owner_of(
+                  l1id, count_at(first_start[l1id])
+              ),
+              count_at(
+                  first_start[l1id]
+              )
+              ));
       end
     endfunction
 

@@ -34,10 +34,10 @@ endtask
 // Harness alone: one chip at N = 1 needs neither CHIP, RUN nor FOREIGN
 task automatic test_harness();
   board.check(CHIPS == 1, "the harness test runs one chip");
-  chip_rst_n = '0;
+  chip_rst_n <= '0;
   repeat (20) @(posedge clk);
-  link_rst_n = 1'b1;
-  chip_rst_n = '1;
+  link_rst_n <= 1'b1;
+  chip_rst_n <= '1;
   wait_links_open("the reset");
   configure(0);
   stream_events(32'h0000_2000, 300, default_traffic());
@@ -69,8 +69,9 @@ task automatic test_ecr_wrap();
   drain();
   system_checks(1'b0);
   for (int c = 0; c < CHIPS; c++) check_records_counter(c);
-  board.check(board.records_of(32'h0100_0000) == 1 && board.records[32'h0100_0000][0].chip ==
-              owner_of(32'h0100_0000, CHIPS), "L1ID 0x01000000 left from chip L1ID mod N");
+  board.check(board.records_of(32'h0100_0000
+              ) == 1 && board.records[32'h0100_0000][0].chip == owner_of(32'h0100_0000, CHIPS),
+              "L1ID 0x01000000 left from chip L1ID mod N");
 endtask
 
 // ============================================================================
@@ -99,7 +100,7 @@ task automatic test_change_n();
       // The third chip joins: reset with straps N = 3, held until RUN
       attached[2] = 1'b1;
       repeat (10) @(posedge clk);
-      chip_rst_n[2] = 1'b1;
+      chip_rst_n[2] <= 1'b1;
       repeat (20) @(posedge clk);
       check_held(2, 3);
       configure(2);
@@ -134,9 +135,9 @@ task automatic test_reset_one();
     begin
       while (board.chip_records[0] < 60) @(posedge clk);
       reset_cycle = cycle;
-      chip_rst_n[1] = 1'b0;
+      chip_rst_n[1] <= 1'b0;
       repeat (20) @(posedge clk);
-      chip_rst_n[1] = 1'b1;
+      chip_rst_n[1] <= 1'b1;
       repeat (20) @(posedge clk);
 
       // Its straps give back its share, and it holds every link
@@ -181,7 +182,7 @@ task automatic test_throughput();
   board.check(!busy, "BUSY low once every chip runs");
 
   busy_rises = 0;
-  busy_seen = busy;
+  busy_seen  = busy;
   fork
     begin : watch_busy
       forever begin
@@ -205,7 +206,7 @@ task automatic test_throughput();
   end
   while (links_busy()) @(posedge clk);
   traffic_end = cycle;
-  measuring = 1'b0;
+  measuring   = 1'b0;
   disable watch_busy;
   drain();
 
@@ -216,8 +217,8 @@ task automatic test_throughput();
     real pct;
     pct = 100.0 * real'(chip_xoff_cycles[c]) / real'(chip_link_cycles[c]);
     figure($sformatf("xoff_pct_chip%0d", c), $sformatf("%0.4f", pct));
-    board.check(pct < 1.0, $sformatf("chip %0d: XOFF on %0.4f%% of link cycles, target under 1%%",
-                                     c, pct));
+    board.check(pct < 1.0, $sformatf(
+                "chip %0d: XOFF on %0.4f%% of link cycles, target under 1%%", c, pct));
   end
   board.check(busy_rises == 0, $sformatf("BUSY rose %0d times under traffic", busy_rises));
   system_checks(1'b1);
@@ -274,11 +275,11 @@ task automatic test_robust();
   board.strict = 1'b0;
   foreach (cool[k]) cool[k] = 0;
   foreach (total[d]) begin
-    total[d] = 0;
+    total[d]   = 0;
     flagged[d] = 0;
   end
   fragments = 0;
-  planned = 0;
+  planned   = 0;
   bring_up();
   start = cycle + 100;
 
@@ -300,7 +301,7 @@ task automatic test_robust();
       bit hit;
       k = (j + i) % LINKS;
       fragments++;
-      frag = make_frag(k, l1id, bcid, ttype, $urandom_range(t.max_data), $urandom_range(3));
+      frag  = make_frag(k, l1id, bcid, ttype, $urandom_range(t.max_data), $urandom_range(3));
       words = frag.build();
       push_job(k, SJ_AT, {}, start + i * period + $urandom_range(t.skew));
       if (cool[k] > 0) cool[k]--;
@@ -359,7 +360,7 @@ task automatic test_robust();
     d = damage_q[i];
     total[d.kind]++;
     counted++;
-    ok = 1'b0;
+    ok  = 1'b0;
     why = "no record";
     if (board.records_of(d.l1id) == 1) begin
       entry = board.records[d.l1id][0];
@@ -376,8 +377,12 @@ task automatic test_robust();
             default: flag = SYS_ES_IDTE;
           endcase
           ok = entry.header.present[d.link] && entry.summary[8*d.link+flag];
-          why = $sformatf("chip %0d present %0b summary 0x%02h", entry.chip,
-                          entry.header.present[d.link], entry.summary[8*d.link+:8]);
+          why = $sformatf(
+              "chip %0d present %0b summary 0x%02h",
+              entry.chip,
+              entry.header.present[d.link],
+              entry.summary[8*d.link+:8]
+          );
         end
       endcase
     end
@@ -455,7 +460,7 @@ task automatic test_latency();
   t.skew = 0;
   bring_up();
   worst = 0;
-  sum = 0;
+  sum   = 0;
   count = 0;
   for (int i = 0; i < 8 * CHIPS; i++) begin
     logic [L1ID_W-1:0] l1id;
@@ -471,9 +476,9 @@ task automatic test_latency();
       sum += latency;
       count++;
       if (latency > worst) worst = latency;
-      board.check(latency <= 48, $sformatf(
-                  "L1ID 0x%08h: first beat %0d cycles after the last end word, target 48", l1id,
-                  latency));
+      board.check(
+          latency <= 48, $sformatf(
+          "L1ID 0x%08h: first beat %0d cycles after the last end word, target 48", l1id, latency));
     end
   end
   figure("latency_max", $sformatf("%0d", worst));
@@ -507,8 +512,10 @@ task automatic test_corner_timed_out();
   push_job(2, SJ_SEND, frag.build());
   stream_events(32'h0005_000A, 40, t);
   drain();
-  board.check(board.records_of(late) == 1 && board.records[late][0].header.tout &&
-              board.records[late][0].header.missing[2], "timed-out event left once with link 2 missing");
+  board.check(
+      board.records_of(late
+      ) == 1 && board.records[late][0].header.tout && board.records[late][0].header.missing[2],
+      "timed-out event left once with link 2 missing");
   system_checks(1'b0);
 endtask
 
@@ -553,11 +560,16 @@ task automatic test_corner_pages();
     if (board.records[l1id].size() == 0) continue;
     entry = board.records[l1id][0];
     for (int k = 0; k < LINKS; k++) if (entry.summary[8*k+SYS_ES_DOFL]) cut++;
-    board.check(!entry.header.tout && entry.header.present[LINKS-1] &&
-                !entry.summary[8*(LINKS-1)+SYS_ES_DOFL], $sformatf(
-                "L1ID 0x%08h: TOUT %0b, last link present %0b summary 0x%02h", l1id,
-                entry.header.tout, entry.header.present[LINKS-1],
-                entry.summary[8*(LINKS-1)+:8]));
+    board.check(
+        !entry.header.tout && entry.header.present[LINKS-1] &&
+                !entry.summary[8*(LINKS-1)+SYS_ES_DOFL],
+        $sformatf(
+        "L1ID 0x%08h: TOUT %0b, last link present %0b summary 0x%02h",
+        l1id,
+        entry.header.tout,
+        entry.header.present[LINKS-1],
+        entry.summary[8*(LINKS-1)+:8]
+        ));
   end
   figure("cut_fragments", $sformatf("%0d", cut));
   board.check(cut > 0, "no fragment was cut with the store at its reserve");
@@ -621,8 +633,9 @@ task automatic test_corner_wrap();
   stream_events(32'hFFFF_FFD0, 96, t);
   drain();
   system_checks(1'b1);
-  board.check(board.records_of(32'h0000_0000) == 1 && board.records[0][0].chip == 0 &&
-              board.records_of(32'hFFFF_FFFF) == 1 && board.records[32'hFFFF_FFFF][0].chip == 1,
+  board.check(board.records_of(32'h0000_0000
+              ) == 1 && board.records[0][0].chip == 0 && board.records_of(32'hFFFF_FFFF
+              ) == 1 && board.records[32'hFFFF_FFFF][0].chip == 1,
               "L1IDs 0xFFFFFFFF and 0 left from chips 1 and 0");
 endtask
 
@@ -632,25 +645,26 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "sys_harness_n1":       test_harness();
-    "sys_basic_n2":         test_basic(300);
-    "sys_basic_n3":         test_basic(300);
-    "sys_basic_n16":        test_basic(320);
-    "sys_ecr_wrap_n3":      test_ecr_wrap();
-    "sys_ecr_wrap_n16":     test_ecr_wrap();
-    "sys_change_n":         test_change_n();
-    "sys_reset_one_n3":     test_reset_one();
-    "sys_throughput_n3":    test_throughput();
+    "sys_harness_n1":         test_harness();
+    "sys_model_n1":           test_harness();
+    "sys_basic_n2":           test_basic(300);
+    "sys_basic_n3":           test_basic(300);
+    "sys_basic_n16":          test_basic(320);
+    "sys_ecr_wrap_n3":        test_ecr_wrap();
+    "sys_ecr_wrap_n16":       test_ecr_wrap();
+    "sys_change_n":           test_change_n();
+    "sys_reset_one_n3":       test_reset_one();
+    "sys_throughput_n3":      test_throughput();
     "sys_throughput_n3_long": test_throughput();
-    "sys_robust_n3":        test_robust();
-    "sys_robust_n3_long":   test_robust();
-    "sys_damage_first_n16": test_damage_first();
-    "sys_latency_n3":       test_latency();
-    "sys_timed_out_n2":     test_corner_timed_out();
-    "sys_pages_n2":         test_corner_pages();
-    "sys_empty_max_n2":     test_corner_empty_max();
-    "sys_link_masked_n2":   test_corner_mask();
-    "sys_l1id_wrap_n2":     test_corner_wrap();
-    default: board.fail($sformatf("no test %s", name));
+    "sys_robust_n3":          test_robust();
+    "sys_robust_n3_long":     test_robust();
+    "sys_damage_first_n16":   test_damage_first();
+    "sys_latency_n3":         test_latency();
+    "sys_timed_out_n2":       test_corner_timed_out();
+    "sys_pages_n2":           test_corner_pages();
+    "sys_empty_max_n2":       test_corner_empty_max();
+    "sys_link_masked_n2":     test_corner_mask();
+    "sys_l1id_wrap_n2":       test_corner_wrap();
+    default:                  board.fail($sformatf("no test %s", name));
   endcase
 endtask

@@ -49,12 +49,12 @@ module lrb_sys_top;
   logic [LINKS-1:0]             link_ctrl;
   logic [LINKS-1:0]             link_valid;
   logic [LINKS-1:0]             link_xoff;
-  logic [CHIPS-1:0][LINKS-1:0]  chip_xoff;
+  logic [CHIPS-1:0][ LINKS-1:0] chip_xoff;
   logic [CHIPS-1:0]             chip_busy;
   logic                         busy;
 
   // A chip not yet in the system is left out of the OR
-  logic [CHIPS-1:0] attached = '1;
+  logic [CHIPS-1:0]             attached = '1;
 
   always_comb begin
     link_xoff = '0;
@@ -197,7 +197,7 @@ module lrb_sys_top;
     apb_q[c].push_back(req);
     while (!req.done) @(posedge clk);
     rdata = req.rdata;
-    err = req.err;
+    err   = req.err;
   endtask
 
   task automatic write_reg(input int unsigned c, input logic [15:0] addr, input logic [31:0] data);
@@ -228,7 +228,12 @@ module lrb_sys_top;
     if (count > 1) begin
       board.check(status[SYS_STATUS_HELD] && chip_xoff[c] == '1 && chip_busy[c], $sformatf(
                   "chip %0d: not held after reset at N = %0d (STATUS 0x%08h, XOFF 0x%0h, BUSY %0b)",
-                  c, count, status, chip_xoff[c], chip_busy[c]));
+                  c,
+                  count,
+                  status,
+                  chip_xoff[c],
+                  chip_busy[c]
+                  ));
     end else begin
       board.check(!status[SYS_STATUS_HELD], $sformatf(
                   "chip %0d: held at N = 1 (STATUS 0x%08h)", c, status));
@@ -238,10 +243,15 @@ module lrb_sys_top;
   task automatic check_chip_reg(int unsigned c, int unsigned count, int unsigned index);
     logic [31:0] value;
     read_reg(c, SYS_REG_CHIP, value);
-    board.check(chip_reg_count(value, 0) == count && chip_reg_index(value, 0) == index &&
-                chip_reg_count(value, 1) == count && chip_reg_index(value, 1) == index,
-                $sformatf("chip %0d: CHIP reads 0x%08h, expected N %0d k %0d written and in effect",
-                          c, value, count, index));
+    board.check(chip_reg_count(value, 0) == count && chip_reg_index(value, 0
+                ) == index && chip_reg_count(value, 1) == count && chip_reg_index(value, 1
+                ) == index, $sformatf(
+                "chip %0d: CHIP reads 0x%08h, expected N %0d k %0d written and in effect",
+                c,
+                value,
+                count,
+                index
+                ));
   endtask
 
   task automatic configure(int unsigned c);
@@ -268,15 +278,16 @@ module lrb_sys_top;
 
   // Straps set, every chip reset, configured, then started
   task automatic bring_up();
-    chip_rst_n = '0;
-    link_rst_n = 1'b0;
+    chip_rst_n <= '0;
+    link_rst_n <= 1'b0;
     repeat (20) @(posedge clk);
-    link_rst_n = 1'b1;
-    for (int c = 0; c < CHIPS; c++) if (attached[c]) chip_rst_n[c] = 1'b1;
+    link_rst_n <= 1'b1;
+    for (int c = 0; c < CHIPS; c++) if (attached[c]) chip_rst_n[c] <= 1'b1;
     repeat (20) @(posedge clk);
     for (int c = 0; c < CHIPS; c++) if (attached[c]) check_held(c, strap_count[c]);
     for (int c = 0; c < CHIPS; c++) if (attached[c]) configure(c);
-    for (int c = 0; c < CHIPS; c++) if (attached[c]) check_chip_reg(c, strap_count[c], strap_index[c]);
+    for (int c = 0; c < CHIPS; c++)
+      if (attached[c]) check_chip_reg(c, strap_count[c], strap_index[c]);
     for (int c = 0; c < CHIPS; c++) if (attached[c] && strap_count[c] > 1) run_chip(c);
     wait_links_open("RUN on every chip");
     board.set_count(count_now, cycle);
@@ -288,7 +299,8 @@ module lrb_sys_top;
     bit done[CHIPS];
     int unsigned old_count;
     old_count = count_now;
-    for (int c = 0; c < CHIPS; c++) if (chip_mask[c]) write_reg(c, SYS_REG_CHIP, chip_reg(count, c));
+    for (int c = 0; c < CHIPS; c++)
+      if (chip_mask[c]) write_reg(c, SYS_REG_CHIP, chip_reg(count, c));
     first_flush = cycle;
     for (int c = 0; c < CHIPS; c++) begin
       if (chip_mask[c]) write_reg(c, SYS_REG_CTRL, 32'd1 << SYS_CTRL_FLUSH);
@@ -312,7 +324,8 @@ module lrb_sys_top;
     end
     foreach (done[c]) board.check(done[c], $sformatf("chip %0d: flush never done", c));
     for (int c = 0; c < CHIPS; c++) begin
-      if (chip_mask[c]) board.check(chip_xoff[c] == '1, $sformatf(
+      if (chip_mask[c])
+        board.check(chip_xoff[c] == '1, $sformatf(
                     "chip %0d: links released before RUN at N = %0d", c, count));
     end
     for (int c = 0; c < CHIPS; c++) if (chip_mask[c]) check_chip_reg(c, count, c);
@@ -368,10 +381,9 @@ module lrb_sys_top;
   endfunction
 
   // One event on every link of mask, no earlier than cycle `at`
-  function automatic void send_event(logic [L1ID_W-1:0] l1id, traffic_t t,
-                                     longint unsigned at = 0,
+  function automatic void send_event(logic [L1ID_W-1:0] l1id, traffic_t t, longint unsigned at = 0,
                                      logic [LINKS-1:0] mask = '1);
-    logic [BCID_W-1:0] bcid;
+    logic [ BCID_W-1:0] bcid;
     logic [TTYPE_W-1:0] ttype;
     bcid  = BCID_W'($urandom);
     ttype = TTYPE_W'($urandom);
@@ -424,8 +436,12 @@ module lrb_sys_top;
       logic [31:0] value;
       read_reg(c, SYS_REG_LINK_CNT + 16'(64 * k + 4 * SYS_LC_FOREIGN), value);
       board.check(value == 32'(board.foreign[c][k]), $sformatf(
-                  "chip %0d link %0d: FOREIGN reads %0d, %0d fragments of other chips sent", c, k,
-                  value, board.foreign[c][k]));
+                  "chip %0d link %0d: FOREIGN reads %0d, %0d fragments of other chips sent",
+                  c,
+                  k,
+                  value,
+                  board.foreign[c][k]
+                  ));
     end
   endtask
 
@@ -450,8 +466,11 @@ module lrb_sys_top;
                board.chip_decisions[c]);
       if (decisions) begin
         board.check(board.chip_decisions[c] == board.chip_records[c], $sformatf(
-                    "chip %0d: %0d decisions for %0d records", c, board.chip_decisions[c],
-                    board.chip_records[c]));
+                    "chip %0d: %0d decisions for %0d records",
+                    c,
+                    board.chip_decisions[c],
+                    board.chip_records[c]
+                    ));
       end
       if (foreign_exact) check_foreign(c);
     end
@@ -462,7 +481,8 @@ module lrb_sys_top;
       if (g_hooks[c] != null) begin
         int unsigned hook_errors;
         hook_errors = g_hooks[c].final_checks();
-        board.check(hook_errors == 0, $sformatf("chip %0d: model reports %0d errors", c, hook_errors));
+        board.check(hook_errors == 0, $sformatf("chip %0d: model reports %0d errors", c, hook_errors
+                    ));
       end
     end
     $display("sys: %0d chips, %0d cycles, %0d checks", CHIPS, cycle, board.checks);
