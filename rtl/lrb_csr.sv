@@ -11,6 +11,10 @@ module lrb_csr
     input logic clk_i,
     input logic rst_ni,
 
+    // Chip straps, and the datapath reset that loads the value in effect
+    input logic  dp_rst_ni,
+    input chip_t chip_strap_i,
+
     // APB4
     input  logic                  psel_i,
     input  logic                  penable_i,
@@ -35,6 +39,8 @@ module lrb_csr
     output logic                                  revive_valid_o,
     output logic      [   NODE_W-1:0]             revive_node_o,
     output mon_sel_t                              mon_sel_o,
+    output chip_t                                 chip_eff_o,
+    output logic                                  held_o,
 
     // Register window of the request builder
     output logic     robreq_win_valid_o,
@@ -104,6 +110,7 @@ module lrb_csr
   localparam int unsigned R_RESERVE = 16;
   localparam int unsigned R_DEC_CTRL = 17;
   localparam int unsigned R_NODE_REVIVE = 18;
+  localparam int unsigned R_CHIP = 19;
   localparam int unsigned R_SLOTS_USED = 20;
   localparam int unsigned R_FREE_PAGES = 21;
   localparam int unsigned R_DEC_USED = 22;
@@ -125,7 +132,7 @@ module lrb_csr
 
   // The error log window has no word at index 3
   localparam logic [2:0] LOG_HOLE = 3'd3;
-  localparam int unsigned LinkCounters = 12;
+  localparam int unsigned LinkCounters = 13;
   localparam int unsigned BlockCounters = 13;
 
   // ==========================================================================
@@ -218,6 +225,8 @@ module lrb_csr
   logic       ctrl_datapath;
   logic       mapped;
   logic       datapath_reg;
+  logic       chip_write_err;
+  logic       chip_field_err;
   logic       access_err;
   logic [7:0] word_idx;
   logic [3:0] count_idx;
@@ -232,7 +241,7 @@ module lrb_csr
   assign node_counter = addr_q[5:2];
 
   assign ctrl_mapped = (addr_q[7] == 1'b0) &&
-      ((32'(ctrl_idx) <= R_NODE_REVIVE) || (32'(ctrl_idx) == R_SLOTS_USED) ||
+      ((32'(ctrl_idx) <= R_CHIP) || (32'(ctrl_idx) == R_SLOTS_USED) ||
        (32'(ctrl_idx) == R_FREE_PAGES) || (32'(ctrl_idx) == R_DEC_USED) ||
        (32'(ctrl_idx) == R_MON_SEL) || (32'(ctrl_idx) == R_MON_PRESCALE));
   assign ctrl_datapath = (32'(ctrl_idx) == R_SLOTS_USED) ||
@@ -256,7 +265,8 @@ module lrb_csr
   assign mapped = in_control || in_src_id || in_node_cfg || in_node_stat ||
       in_link_count || in_block_count || in_log || in_node_count;
   assign datapath_reg = in_node_stat || (in_control && ctrl_datapath);
-  assign access_err = !mapped || (datapath_reg && !dp_active_i);
+  assign chip_write_err = write_q && in_control && (32'(ctrl_idx) == R_CHIP) && chip_field_err;
+  assign access_err = !mapped || (datapath_reg && !dp_active_i) || chip_write_err;
 
   // ==========================================================================
   // Registers
@@ -282,7 +292,11 @@ module lrb_csr
   logic                                flush_busy;
   logic                                flush_done;
   logic                                flush_start;
+  logic                                run_request;
   logic                                wr_fire;
+  chip_t                               chip_written;
+  chip_t                               chip_eff;
+  logic                                held;
 
   assign wr_fire = psel_i && penable_i && ready_q && write_q && !access_err;
 
@@ -309,7 +323,8 @@ module lrb_csr
     ctrl_word[R_CTRL][1]              = ctrl_mode_q;
     ctrl_word[R_STATUS][0]            = flush_done_q;
     ctrl_word[R_STATUS][1]            = !dp_active_i;
-    ctrl_word[R_STATUS][2]            = busy_i || !dp_active_i;
+    ctrl_word[R_STATUS][2]            = busy_i || !dp_active_i || held;
+    ctrl_word[R_STATUS][3]            = held;
     ctrl_word[R_LINK_EN][LINKS-1:0]   = link_en_q;
     ctrl_word[R_EPOCH][EPOCH_W-1:0]   = epoch_q;
     ctrl_word[R_START_WORD]           = rx_cfg_q.start_word;
@@ -330,6 +345,10 @@ module lrb_csr
     ctrl_word[R_DEC_CTRL][11:0]       = overdue_q;
     ctrl_word[R_DEC_CTRL][15:12]      = max_reassign_q;
     ctrl_word[R_DEC_CTRL][23:16]      = dead_misses_q;
+    ctrl_word[R_CHIP][4:0]            = chip_written.count;
+    ctrl_word[R_CHIP][11:8]           = chip_written.index;
+    ctrl_word[R_CHIP][20:16]          = chip_eff.count;
+    ctrl_word[R_CHIP][27:24]          = chip_eff.index;
     ctrl_word[R_SLOTS_USED][8:0]      = slots_used_i;
     ctrl_word[R_FREE_PAGES][13:0]     = free_pages_i;
     ctrl_word[R_DEC_USED][14:0]       = dec_used_i;
@@ -361,6 +380,7 @@ module lrb_csr
       ctrl_new[R_TIMEOUT][STAMP_W-1:0] : MAX_TIMEOUT;
 
   assign flush_start = ctrl_wr[R_CTRL] && strb_q[0] && wdata_q[0];
+  assign run_request = ctrl_wr[R_CTRL] && strb_q[0] && wdata_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,6 +554,33 @@ module lrb_csr
       end
     end
   end
+
+  // ==========================================================================
+  // Chip register, HELD and RUN
+  // ==========================================================================
+
+  chip_t chip_value;
+
+  assign chip_value.count = wdata_q[4:0];
+  assign chip_value.index = wdata_q[11:8];
+
+  lrb_csr_chip u_chip (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .chip_strap_i  (chip_strap_i),
+      .dp_rst_ni     (dp_rst_ni),
+      .dp_active_i   (dp_active_i),
+      .write_i       (ctrl_wr[R_CHIP]),
+      .value_i       (chip_value),
+      .strb_i        (strb_q[1:0]),
+      .write_err_o   (chip_field_err),
+      .run_i         (run_request),
+      .flush_start_i (flush_start),
+      .flush_busy_i  (flush_busy),
+      .chip_written_o(chip_written),
+      .chip_eff_o    (chip_eff),
+      .held_o        (held)
+  );
 
   // ==========================================================================
   // Flush
@@ -740,6 +787,8 @@ module lrb_csr
   assign revive_valid_o         = revive_valid_q;
   assign revive_node_o          = revive_node_q;
   assign mon_sel_o              = mon_sel_q;
+  assign chip_eff_o             = chip_eff;
+  assign held_o                 = held;
 
   assign dec_cfg_o.mode         = dec_mode_e'(ctrl_mode_q);
   assign dec_cfg_o.overdue      = overdue_q;

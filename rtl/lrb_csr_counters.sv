@@ -25,7 +25,7 @@ module lrb_csr_counters
 );
 
   localparam int unsigned LINKS = CFG.links;
-  localparam int unsigned LinkCounters = 12;
+  localparam int unsigned LinkCounters = 13;
   localparam int unsigned BlockCounters = 13;
   localparam int unsigned CountW = 32;
   localparam int unsigned HalfW = CountW / 2;
@@ -44,6 +44,7 @@ module lrb_csr_counters
   localparam int unsigned LC_MISSING = 9;
   localparam int unsigned LC_WINDOW = 10;
   localparam int unsigned LC_FIFO_OVF = 11;
+  localparam int unsigned LC_FOREIGN = 12;
 
   // Block counter index
   localparam int unsigned BC_RECORDS = 0;
@@ -91,6 +92,7 @@ module lrb_csr_counters
         link_inc_q[k][LC_MISSING]  <= rec_link_evt_i[k].missing;
         link_inc_q[k][LC_WINDOW]   <= asm_evt_i[k].window_drop;
         link_inc_q[k][LC_FIFO_OVF] <= rx_evt_i[k].fifo_ovf;
+        link_inc_q[k][LC_FOREIGN]  <= asm_evt_i[k].foreign;
       end
       block_inc_q[BC_RECORDS]        <= rec_evt_i.record;
       block_inc_q[BC_TOUT_RECORDS]   <= rec_evt_i.tout;

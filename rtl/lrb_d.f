@@ -39,6 +39,7 @@ rtl/lrb_errlog.sv
 rtl/lrb_node_count.sv
 rtl/lrb_node_counters.sv
 rtl/lrb_flush.sv
+rtl/lrb_csr_chip.sv
 rtl/lrb_csr_apb.sv
 rtl/lrb_csr.sv
 rtl/lrb_robreq_queue.sv

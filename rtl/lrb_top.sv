@@ -108,11 +108,11 @@ module lrb_top
   // Registers
   // ==========================================================================
 
-  chip_t                                   chip_strap;
-  chip_t                                   chip_eff;
+  chip_t chip_strap;
+  chip_t chip_eff;
+  logic  held;
 
   assign chip_strap = '{count: chip_count_i, index: chip_index_i};
-  assign chip_eff   = chip_strap;
 
   rx_cfg_t                                 rx_cfg;
   logic          [  LINKS-1:0][WORD_W-1:0] src_id;
@@ -165,6 +165,8 @@ module lrb_top
   ) u_csr (
       .clk_i                 (clk_i),
       .rst_ni                (core_rst_n),
+      .dp_rst_ni             (dp_rst_n),
+      .chip_strap_i          (chip_strap),
       .psel_i                (psel_i),
       .penable_i             (penable_i),
       .pwrite_i              (pwrite_i),
@@ -183,6 +185,8 @@ module lrb_top
       .reserve_o             (reserve),
       .dec_cfg_o             (dec_cfg),
       .mon_sel_o             (mon_sel),
+      .chip_eff_o            (chip_eff),
+      .held_o                (held),
       .node_cfg_o            (node_cfg),
       .revive_valid_o        (revive_valid),
       .revive_node_o         (revive_node),
@@ -233,7 +237,7 @@ module lrb_top
         .rst_ni       (dp_rst_n),
         .link_data_i  (link_data_i[k]),
         .link_ctrl_i  (link_ctrl_i[k]),
-        .link_valid_i (link_valid_i[k] & dp_active_q),
+        .link_valid_i (link_valid_i[k] & dp_active_q & ~held),
         .cfg_i        (rx_cfg),
         .src_id_i     (src_id[k]),
         .link_en_i    (link_en[k]),
@@ -600,8 +604,9 @@ module lrb_top
       .busy_o        (busy)
   );
 
-  assign link_xoff_o = link_xoff | {LINKS{~dp_active_q}};
-  assign busy_o      = busy | ~dp_active_q;
+  // Every link is stopped and BUSY raised while HELD waits for RUN
+  assign link_xoff_o = link_xoff | {LINKS{~dp_active_q | held}};
+  assign busy_o      = busy | ~dp_active_q | held;
 
   // ==========================================================================
   // Data requests

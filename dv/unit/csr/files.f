@@ -1,6 +1,7 @@
 rtl/lrb_pkg.sv
 rtl/lrb_rst_sync.sv
 rtl/lrb_flush.sv
+rtl/lrb_csr_chip.sv
 rtl/lrb_csr_counters.sv
 rtl/lrb_ram_1r1w.sv
 rtl/lrb_fifo.sv

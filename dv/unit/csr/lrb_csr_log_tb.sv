@@ -71,6 +71,9 @@ module lrb_csr_log_tb
   logic                                       quiesce_o;
   logic                                       dp_rst_req_o;
   logic                                       dp_active;
+  logic                                       dp_rst_n;
+  chip_t                                      chip_eff_o;
+  logic                                       held_o;
   node_stat_t    [     NODES-1:0]             node_stat_i = '0;
   rx_evt_t       [     LINKS-1:0]             rx_evt_i = '0;
   asm_evt_t      [     LINKS-1:0]             asm_evt_i = '0;
@@ -89,6 +92,8 @@ module lrb_csr_log_tb
   ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .dp_rst_ni             (dp_rst_n),
+      .chip_strap_i          (CHIP_SINGLE),
       .psel_i                (psel_i),
       .penable_i             (penable_i),
       .pwrite_i              (pwrite_i),
@@ -110,6 +115,8 @@ module lrb_csr_log_tb
       .revive_valid_o        (revive_valid_o),
       .revive_node_o         (revive_node_o),
       .mon_sel_o             (mon_sel_o),
+      .chip_eff_o            (chip_eff_o),
+      .held_o                (held_o),
       .robreq_win_valid_o    (robreq_win_valid_o),
       .robreq_win_o          (robreq_win_o),
       .robreq_win_rsp_valid_i(robreq_win_rsp_valid_i),
@@ -143,7 +150,6 @@ module lrb_csr_log_tb
   // Stub datapath and window
   // ==========================================================================
 
-  logic dp_rst_n;
   logic dp_hold = 1'b0;
 
   lrb_rst_sync u_dp_rst (

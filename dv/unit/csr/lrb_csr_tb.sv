@@ -15,6 +15,7 @@ module lrb_csr_tb
   localparam int PAGES = CFG.pages;
   localparam int HANDLES = CFG.handles;
   localparam int Watchdog = 400_000;
+  localparam int LinkCounters = 13;
 
   // ID of release 1.0
   localparam logic [31:0] IdRelease = 32'h4C52_4210;
@@ -66,6 +67,10 @@ module lrb_csr_tb
   logic                                       dec_quiet_i;
   logic                                       dp_rst_req_o;
   logic                                       dp_active;
+  logic                                       dp_rst_n;
+  chip_t                                      chip_strap = CHIP_SINGLE;
+  chip_t                                      chip_eff_o;
+  logic                                       held_o;
   logic          [      PAGE_W:0]             free_pages_i;
   logic          [      SLOT_W:0]             slots_used_i;
   logic          [    HANDLE_W:0]             dec_used_i;
@@ -90,6 +95,8 @@ module lrb_csr_tb
   ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .dp_rst_ni             (dp_rst_n),
+      .chip_strap_i          (chip_strap),
       .psel_i                (psel_i),
       .penable_i             (penable_i),
       .pwrite_i              (pwrite_i),
@@ -111,6 +118,8 @@ module lrb_csr_tb
       .revive_valid_o        (revive_valid_o),
       .revive_node_o         (revive_node_o),
       .mon_sel_o             (mon_sel_o),
+      .chip_eff_o            (chip_eff_o),
+      .held_o                (held_o),
       .robreq_win_valid_o    (robreq_win_valid_o),
       .robreq_win_o          (robreq_win_o),
       .robreq_win_rsp_valid_i(robreq_win_rsp_valid_i),
@@ -146,7 +155,6 @@ module lrb_csr_tb
 
   // The datapath reset is built as at the top: a synchronizer driven by the
   // flush request and an active flag one cycle behind it.
-  logic dp_rst_n;
   logic dp_hold = 1'b0;
 
   lrb_rst_sync u_dp_rst (
@@ -243,7 +251,8 @@ module lrb_csr_tb
     REG_RO,
     REG_RW,
     REG_WO,
-    REG_DATAPATH
+    REG_DATAPATH,
+    REG_CHIP
   } access_e;
 
   typedef struct {
@@ -299,6 +308,7 @@ module lrb_csr_tb
     add('h0040, "RESERVE", REG_RW, (32'd8 << 16) | 32'(4 * LINKS), 32'h01FF_3FFF);
     add('h0044, "DEC_CTRL", REG_RW, (32'd4 << 16) | (32'd2 << 12) | 32'd1464, 32'h00FF_FFFF);
     add('h0048, "NODE_REVIVE", REG_WO, 32'h0, 32'h0);
+    add('h004C, "CHIP", REG_CHIP, 32'h0, 32'h0);
     add('h0050, "SLOTS_USED", REG_DATAPATH, 32'h0, 32'h0);
     add('h0054, "FREE_PAGES", REG_DATAPATH, 32'h0, 32'h0);
     add('h0058, "DEC_USED", REG_DATAPATH, 32'h0, 32'h0);
@@ -314,7 +324,7 @@ module lrb_csr_tb
       add('h0800 + 4 * n, $sformatf("NODE_STAT[%0d]", n), REG_DATAPATH, 32'h0, 32'h0);
     end
     for (int k = 0; k < LINKS; k++) begin
-      for (int c = 0; c < 12; c++) begin
+      for (int c = 0; c < LinkCounters; c++) begin
         add('h1000 + 64 * k + 4 * c, $sformatf("LINK%0d_COUNT%0d", k, c), REG_RO, 32'h0, 32'h0);
       end
     end
@@ -354,10 +364,11 @@ module lrb_csr_tb
     epoch_model = 0;
     link_count.delete();
     for (int k = 0; k < LINKS; k++) begin
-      for (int c = 0; c < 12; c++) begin
-        link_count[k*12+c] = '0;
+      for (int c = 0; c < LinkCounters; c++) begin
+        link_count[k*LinkCounters+c] = '0;
       end
     end
+    chip_pin_reset();
     for (int c = 0; c < 13; c++) begin
       block_count[c] = '0;
     end
@@ -366,8 +377,9 @@ module lrb_csr_tb
   // Value a read should return from the model and the stub inputs
   function automatic logic [31:0] expected(int addr);
     if (addr == 'h000C) begin
-      return {29'b0, busy_i || !dp_active, !dp_active, flush_done_model};
+      return {28'b0, held_model, busy_i || !dp_active || held_model, !dp_active, flush_done_model};
     end
+    if (addr == 'h004C) return chip_word();
     if (addr == 'h0008) begin
       return {30'b0, model['h0008][1], flush_running};
     end
@@ -380,12 +392,67 @@ module lrb_csr_tb
       return {15'b0, s.alive, s.misses, s.outstanding};
     end
     if (addr >= 'h1000 && addr < 'h2000) begin
-      return link_count[((addr-'h1000)/64)*12+((addr%64)/4)];
+      return link_count[((addr-'h1000)/64)*LinkCounters+((addr%64)/4)];
     end
     if (addr >= 'h2800) return '0;
     if (addr >= 'h2000) return block_count[(addr-'h2000)/4];
     if (addr == 'h0048) return '0;
     return model[addr];
+  endfunction
+
+  // ==========================================================================
+  // Chip register model
+  // ==========================================================================
+
+  bit    chip_written_valid = 1'b0;
+  chip_t chip_written_model = CHIP_SINGLE;
+  chip_t chip_eff_model = CHIP_SINGLE;
+  bit    held_model = 1'b0;
+
+  function automatic bit chip_legal(int count, int index);
+    return count >= 1 && count <= 16 && index < count;
+  endfunction
+
+  function automatic chip_t chip_written_now();
+    return chip_written_valid ? chip_written_model : chip_strap;
+  endfunction
+
+  function automatic bit chip_strap_bad();
+    return !chip_written_valid && !chip_legal(int'(chip_strap.count), int'(chip_strap.index));
+  endfunction
+
+  function automatic logic [31:0] chip_word();
+    chip_t written = chip_written_now();
+    return {
+      4'b0,
+      chip_eff_model.index,
+      3'b0,
+      chip_eff_model.count,
+      4'b0,
+      written.index,
+      3'b0,
+      written.count
+    };
+  endfunction
+
+  // Value in effect and HELD as the datapath leaves a reset. A pin reset
+  // forgets the split that ran before it.
+  function automatic void chip_leave_reset(bit pin);
+    chip_t old_eff = chip_eff_model;
+    chip_t written = chip_written_now();
+    chip_eff_model = chip_strap_bad() ? CHIP_SINGLE : written;
+    held_model = chip_strap_bad() || written.count != 1 || chip_eff_model.count != 1 ||
+        (!pin && old_eff.count != 1);
+  endfunction
+
+  function automatic void chip_pin_reset();
+    chip_written_valid = 1'b0;
+    chip_written_model = CHIP_SINGLE;
+    chip_leave_reset(1'b1);
+  endfunction
+
+  function automatic void chip_datapath_reset();
+    chip_leave_reset(1'b0);
   endfunction
 
   // ==========================================================================
@@ -521,6 +588,14 @@ module lrb_csr_tb
     check(32'(dec_cfg_o.dead_misses) == ((model['h0044] >> 16) & 32'hFF), "dead misses output");
     check(dec_cfg_o.mode == dec_mode_e'(model['h0008][1]), "mode output");
     check(32'(dec_cfg_o.epoch) == model['h0014], "epoch output");
+    check(chip_eff_o == chip_eff_model, $sformatf(
+          "value in effect N %0d k %0d, expected N %0d k %0d",
+          chip_eff_o.count,
+          chip_eff_o.index,
+          chip_eff_model.count,
+          chip_eff_model.index
+          ));
+    check(held_o == held_model, $sformatf("HELD output %0b", held_o));
     check(mon_sel_o.ttype_mask == model['h0060][7:0], "trigger type mask output");
     check(mon_sel_o.ttype_value == model['h0060][15:8], "trigger type value output");
     check(mon_sel_o.errors == model['h0060][16], "monitor errors output");
@@ -570,8 +645,9 @@ module lrb_csr_tb
     // Count the events presented in the cycle that ends now
     if (rst_n) begin
       for (int k = 0; k < LINKS; k++) begin
-        logic [11:0] e;
+        logic [LinkCounters-1:0] e;
         e = {
+          asm_evt_i[k].foreign,
           rx_evt_i[k].fifo_ovf,
           asm_evt_i[k].window_drop,
           rec_link_evt_i[k].missing,
@@ -585,8 +661,8 @@ module lrb_csr_tb
           rx_evt_i[k].garbage,
           asm_evt_i[k].frag
         };
-        for (int c = 0; c < 12; c++) begin
-          if (e[c]) link_count[k*12+c] = link_count[k*12+c] + 1;
+        for (int c = 0; c < LinkCounters; c++) begin
+          if (e[c]) link_count[k*LinkCounters+c] = link_count[k*LinkCounters+c] + 1;
         end
       end
       begin
@@ -765,7 +841,7 @@ module lrb_csr_tb
 
     // Read-only registers ignore writes
     foreach (regs[i]) begin
-      if (regs[i].access == REG_RW || regs[i].access == REG_WO) continue;
+      if (regs[i].access inside {REG_RW, REG_WO, REG_CHIP}) continue;
       if (regs[i].addr >= 'h0800 && regs[i].addr < 'h2000 && !chance(5)) continue;
       apb_write(regs[i].addr, rnd(), 4'hF, err);
       check(!err, $sformatf("%s write error", regs[i].name));
@@ -821,7 +897,6 @@ module lrb_csr_tb
     logic [31:0] data;
     bit err;
     bad = '{
-        'h004C,
         'h005C,
         'h0068,
         'h007C,
@@ -855,7 +930,7 @@ module lrb_csr_tb
     if (NODES < 256) bad.push_back('h0400 + 4 * NODES);
     if (NODES < 256) bad.push_back('h0800 + 4 * NODES);
     if (NODES < 256) bad.push_back('h4000 + 64 * NODES);
-    for (int c = 12; c < 16; c++) bad.push_back('h1000 + 4 * c);
+    for (int c = LinkCounters; c < 16; c++) bad.push_back('h1000 + 4 * c);
     foreach (bad[i]) begin
       apb_read(bad[i], data, err);
       check(err, $sformatf("no error on read of unmapped %h", bad[i]));
@@ -887,6 +962,7 @@ module lrb_csr_tb
     check_read('h0400 + 4 * (NODES - 1), "NODE_CFG");
     #1 dp_hold = 1'b0;
     while (!dp_active) @(posedge clk);
+    chip_datapath_reset();
     // First cycle with the datapath active
     check_read('h0050, "SLOTS_USED");
     check_read('h0800 + 4 * (NODES - 1), "NODE_STAT");
@@ -925,13 +1001,13 @@ module lrb_csr_tb
       int k = LINKS - 1;
       u_dut.u_counters.link_count_q[k][4] = 32'hFFFF_FFFE;
       u_dut.u_counters.block_count_q[12] = 32'hFFFF_FFFE;
-      link_count[k*12+4] = 32'hFFFF_FFFE;
+      link_count[k*LinkCounters+4] = 32'hFFFF_FFFE;
       block_count[12] = 32'hFFFF_FFFE;
       wrap_pulses = 3;
       repeat (8) @(posedge clk);
       check_read('h1000 + 64 * k + 16, "wrapped link counter");
       check_read('h2000 + 48, "wrapped block counter");
-      check(link_count[k*12+4] == 32'h1 && block_count[12] == 32'h1, "wrap model");
+      check(link_count[k*LinkCounters+4] == 32'h1 && block_count[12] == 32'h1, "wrap model");
     end
   endtask
 
@@ -969,7 +1045,8 @@ module lrb_csr_tb
     while (!dp_active) @(posedge clk);
     flush_running = 1'b0;
     flush_done_model = 1'b1;
-    epoch_model = (epoch_before + 1) % 4;
+    chip_datapath_reset();
+    epoch_model   = (epoch_before + 1) % 4;
     model['h0014] = epoch_model;
     flushes_done++;
     if (first_write) begin
@@ -998,7 +1075,8 @@ module lrb_csr_tb
     while (!dp_active) @(posedge clk);
     flush_running = 1'b0;
     flush_done_model = 1'b1;
-    epoch_model = (epoch_before + 1) % 4;
+    chip_datapath_reset();
+    epoch_model   = (epoch_before + 1) % 4;
     model['h0014] = epoch_model;
     flushes_done++;
     check_read('h0008, "CTRL after a fast flush");
@@ -1150,6 +1228,211 @@ module lrb_csr_tb
     check_outputs();
   endtask
 
+  // ==========================================================================
+  // Chip register tests
+  // ==========================================================================
+
+  // Pin reset with new straps
+  task automatic chip_reset(chip_t strap);
+    drive_events = 1'b0;
+    #1 rst_n = 1'b0;
+    chip_strap = strap;
+    reset_model();
+    flush_running = 1'b0;
+    flush_done_model = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    randomize_status();
+    while (!dp_active) @(posedge clk);
+  endtask
+
+  // One CHIP write with the PSLVERR and the written value of the model
+  task automatic chip_write(int count, int index, logic [31:0] other, logic [3:0] strb);
+    bit          err;
+    bit          legal;
+    logic [31:0] data;
+    data  = (other & ~32'h0000_0F1F) | 32'(count & 'h1F) | (32'(index & 'hF) << 8);
+    legal = strb[0] && strb[1] && chip_legal(count & 'h1F, index & 'hF);
+    apb_write('h004C, data, strb, err);
+    check(err == !legal, $sformatf("CHIP write of %h with strobes %b: PSLVERR %0b", data, strb, err
+          ));
+    if (legal) begin
+      chip_written_valid = 1'b1;
+      chip_written_model = '{count: CHIP_COUNT_W'(count), index: CHIP_INDEX_W'(index)};
+    end
+    check_read('h004C, "CHIP");
+  endtask
+
+  // RUN, alone or with other CTRL bits, and whether it should be taken
+  task automatic chip_run(logic [3:0] strb, bit expect_taken, string what);
+    bit err;
+    apb_write('h0008, 32'h4 | (model['h0008] & 32'h2), strb, err);
+    check(!err, "RUN write error");
+    if (expect_taken) held_model = 1'b0;
+    check_read('h000C, $sformatf("STATUS after RUN, %s", what));
+    check_read('h0008, "CTRL after RUN");
+  endtask
+
+  // Flush with the quiet inputs late enough to work inside it. A CHIP write
+  // during the quiesce takes effect, and RUN during the flush is ignored.
+  task automatic chip_flush(bit run_with_flush, bit write_inside, int count, int index);
+    bit err;
+    int epoch_before = epoch_model;
+    quiet_delay_rec = pick(40, 60);
+    quiet_delay_dec = pick(40, 60);
+    flush_running   = 1'b1;
+    apb_write('h0008, 32'h1 | (run_with_flush ? 32'h4 : 32'h0), 4'hF, err);
+    check(!err, "flush write error");
+    model['h0008] = 32'h0;
+    flush_done_model = 1'b0;
+    check_read('h000C, "STATUS during the flush, RUN in the flush write");
+    apb_write('h0008, 32'h4, 4'hF, err);
+    check_read('h000C, "STATUS during the flush, RUN while it runs");
+    if (write_inside) begin
+      chip_write(count, index, rnd(), 4'hF);
+    end
+    check(dp_active, "flush reached the datapath reset before the checks inside it");
+    while (dp_active) @(posedge clk);
+    while (!dp_active) @(posedge clk);
+    flush_running = 1'b0;
+    flush_done_model = 1'b1;
+    chip_datapath_reset();
+    epoch_model   = (epoch_before + 1) % 4;
+    model['h0014] = epoch_model;
+    flushes_done++;
+    check_read('h000C, "STATUS in the first cycle after the flush");
+    check_read('h004C, "CHIP after the flush");
+    check_outputs();
+  endtask
+
+  // Legality of every field value and strobe pattern. The value in effect
+  // stays until a flush.
+  task automatic test_chip_rw();
+    check_read('h004C, "CHIP after reset");
+    check_read('h000C, "STATUS after reset");
+    check_outputs();
+    for (int count = 0; count < 32; count++) begin
+      for (int index = 0; index < 16; index++) begin
+        chip_write(count, index, (index % 4 == 0) ? rnd() : 32'h0, 4'hF);
+      end
+    end
+    for (int strb = 0; strb < 16; strb++) begin
+      chip_write(pick(1, 16), 0, 32'h0, 4'(strb));
+    end
+    for (int i = 0; i < 200; i++) begin
+      int count = chance(70) ? pick(1, 16) : pick(0, 31);
+      int index = chance(70) ? pick(0, count > 0 ? count - 1 : 0) : pick(0, 15);
+      chip_write(count, index, rnd(), chance(80) ? 4'hF : 4'(rnd()));
+      if (i % 40 == 0) check_outputs();
+    end
+    check_outputs();
+
+    // Datapath takes the written value at the flush, held unless N = 1
+    chip_write(3, 2, 32'h0, 4'b0011);
+    flush_fast();
+    check_read('h004C, "CHIP after a flush");
+    check_read('h000C, "STATUS held after the flush");
+    check_outputs();
+    chip_run(4'hF, 1'b1, "RUN after the flush");
+    check_outputs();
+    read_all();
+  endtask
+
+  // HELD and RUN through flushes and a pin reset with N above 1 strapped
+  task automatic test_chip_held();
+    chip_t strap;
+    strap = '{count: CHIP_COUNT_W'(3), index: CHIP_INDEX_W'(1)};
+    chip_reset(strap);
+    check_read('h004C, "CHIP after reset with straps N 3 k 1");
+    check_read('h000C, "STATUS held after reset");
+    check_outputs();
+    check(held_model, "model held after reset with N 3");
+
+    // RUN without its byte, RUN with FLUSH, RUN during the flush
+    chip_run(4'b1110, 1'b0, "RUN without PSTRB[0]");
+    chip_flush(1'b1, 1'b0, 0, 0);
+    check(held_o, "HELD after a flush with RUN in the flush write");
+    chip_run(4'hF, 1'b1, "RUN after the flush");
+    check_outputs();
+
+    // Written value alone changes nothing until the next flush
+    chip_write(1, 0, 32'h0, 4'hF);
+    check_outputs();
+    chip_flush(1'b0, 1'b0, 0, 0);
+    check(held_o, "HELD after leaving N 3 for N 1");
+    chip_run(4'hF, 1'b1, "RUN after leaving N 3");
+    chip_flush(1'b0, 1'b0, 0, 0);
+    check(!held_o, "held after a flush with N 1 before and after");
+    chip_run(4'hF, 1'b1, "RUN with N 1, not held");
+
+    // A write inside the flush is the one taken
+    chip_flush(1'b0, 1'b1, 16, 15);
+    check(chip_eff_o.count == 16 && chip_eff_o.index == 15, "write inside the flush taken");
+    chip_run(4'hF, 1'b1, "RUN at N 16");
+
+    // Written value while running, then a pin reset back to the straps
+    for (int i = 0; i < 6; i++) begin
+      chip_write(pick(1, 16), 0, rnd(), 4'hF);
+      check_outputs();
+    end
+    strap = '{count: CHIP_COUNT_W'(2), index: CHIP_INDEX_W'(1)};
+    chip_reset(strap);
+    check_read('h004C, "CHIP after a pin reset with straps N 2 k 1");
+    check_read('h000C, "STATUS held after the pin reset");
+    check_outputs();
+
+    // A legal write and RUN without a flush: HELD clears, the old split runs
+    chip_write(5, 4, 32'h0, 4'hF);
+    chip_run(4'hF, 1'b1, "RUN after a write without a flush");
+    check_outputs();
+    read_all();
+  endtask
+
+  // Illegal straps run as N 1 k 0 and hold until a legal write and RUN
+  task automatic test_chip_straps();
+    chip_t bad[$];
+    bad = '{
+        '{count: 5'd0, index: 4'd0},
+        '{count: 5'd17, index: 4'd0},
+        '{count: 5'd31, index: 4'd15},
+        '{count: 5'd1, index: 4'd1},
+        '{count: 5'd5, index: 4'd9},
+        '{count: 5'd16, index: 4'd0}
+    };
+    foreach (bad[i]) begin
+      bit illegal = !chip_legal(int'(bad[i].count), int'(bad[i].index));
+      chip_reset(bad[i]);
+      check_read('h004C, $sformatf("CHIP with straps %0d %0d", bad[i].count, bad[i].index));
+      check_read('h000C, "STATUS with the straps");
+      check_outputs();
+      check(held_model == (illegal || bad[i].count != 1), "model of the straps");
+      if (!illegal) continue;
+
+      chip_run(4'hF, 1'b0, "RUN with illegal straps");
+      chip_flush(1'b0, 1'b0, 0, 0);
+      check(held_o, "illegal straps held after a flush");
+      chip_run(4'hF, 1'b0, "RUN with illegal straps after a flush");
+      chip_write(0, 0, 32'h0, 4'hF);
+      chip_run(4'hF, 1'b0, "RUN after an illegal write");
+
+      // The written value reads the straps while they change
+      chip_strap = '{count: 5'(pick(17, 31)), index: 4'(rnd())};
+      @(posedge clk);
+      check_read('h004C, "CHIP following the straps");
+      chip_strap = bad[i];
+
+      if (i % 2 == 0) begin
+        chip_write(1, 0, 32'h0, 4'hF);
+        chip_run(4'hF, 1'b1, "RUN after a legal write");
+      end else begin
+        chip_write(4, 2, 32'h0, 4'hF);
+        chip_flush(1'b0, 1'b0, 0, 0);
+        chip_run(4'hF, 1'b1, "RUN after a legal write and a flush");
+      end
+      check_outputs();
+    end
+  endtask
+
   task automatic pin_reset();
     drive_events = 1'b0;
     #1 rst_n = 1'b0;
@@ -1216,15 +1499,18 @@ module lrb_csr_tb
       end
       $display("lrb_csr_tb: scenario %s", scenarios[i]);
       case (scenarios[i])
-        "csr_reset":     test_reset();
-        "csr_rw":        test_rw();
-        "csr_errors":    test_errors();
-        "csr_counters":  test_counters();
-        "csr_flush":     test_flush();
-        "csr_pin_reset": test_pin_reset();
-        "csr_monitor":   test_monitor();
-        "csr_window":    test_window();
-        default:         $fatal(1, "lrb_csr_tb: unknown scenario %s", scenarios[i]);
+        "csr_reset":       test_reset();
+        "csr_rw":          test_rw();
+        "csr_errors":      test_errors();
+        "csr_counters":    test_counters();
+        "csr_flush":       test_flush();
+        "csr_pin_reset":   test_pin_reset();
+        "csr_monitor":     test_monitor();
+        "csr_window":      test_window();
+        "csr_chip_rw":     test_chip_rw();
+        "csr_chip_held":   test_chip_held();
+        "csr_chip_straps": test_chip_straps();
+        default:           $fatal(1, "lrb_csr_tb: unknown scenario %s", scenarios[i]);
       endcase
       repeat (2) @(posedge clk);
       check(restarts == restarts_expected, $sformatf(
