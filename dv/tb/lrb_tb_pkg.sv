@@ -32,6 +32,7 @@ package lrb_tb_pkg;
   localparam logic [15:0] REG_RESERVE = 16'h0040;
   localparam logic [15:0] REG_DEC_CTRL = 16'h0044;
   localparam logic [15:0] REG_NODE_REVIVE = 16'h0048;
+  localparam logic [15:0] REG_CHIP = 16'h004C;
   localparam logic [15:0] REG_SLOTS_USED = 16'h0050;
   localparam logic [15:0] REG_FREE_PAGES = 16'h0054;
   localparam logic [15:0] REG_DEC_USED = 16'h0058;
@@ -76,7 +77,8 @@ package lrb_tb_pkg;
   localparam int unsigned LC_MISSING = 9;
   localparam int unsigned LC_WINDOW = 10;
   localparam int unsigned LC_FIFO_OVF = 11;
-  localparam int unsigned LINK_COUNTERS = 12;
+  localparam int unsigned LC_FOREIGN = 12;
+  localparam int unsigned LINK_COUNTERS = 13;
 
   // Block counters
   localparam int unsigned BC_RECORDS = 0;
@@ -116,6 +118,7 @@ package lrb_tb_pkg;
       LC_MISSING:  return "MISSING";
       LC_WINDOW:   return "WINDOW";
       LC_FIFO_OVF: return "FIFO_OVF";
+      LC_FOREIGN:  return "FOREIGN";
       default:     return "?";
     endcase
   endfunction
@@ -446,6 +449,15 @@ package lrb_tb_pkg;
     bit flush_pending = 1'b0;
     bit in_reset = 1'b1;
 
+    // Chip register: straps, written value and value in effect
+    int unsigned chip_strap_count = 1;
+    int unsigned chip_strap_index = 0;
+    bit chip_written_valid = 1'b0;
+    int unsigned chip_written_count = 1;
+    int unsigned chip_written_index = 0;
+    int unsigned chip_eff_count = 1;
+    int unsigned chip_eff_index = 0;
+
     // Assembler copy of LINK_EN, one cycle behind the register
     logic [MAX_LINKS-1:0] asm_en;
     logic [MAX_LINKS-1:0] asm_en_next;
@@ -734,9 +746,41 @@ package lrb_tb_pkg;
       overdue_log.delete();
       mon_cands.delete();
       mon_seen.delete();
+      chip_written_valid = 1'b0;
+      chip_take_effect();
       log.pin_reset();
       if (record_hook != null) record_hook.datapath_reset(1'b0, 0);
       clear_datapath();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Chip register, specification section 13.3
+
+    function bit chip_legal(int unsigned count, int unsigned index);
+      return count >= 1 && count <= MAX_CHIPS && index < count;
+    endfunction
+
+    function void chip_written(output int unsigned count, output int unsigned index);
+      count = chip_written_valid ? chip_written_count : chip_strap_count;
+      index = chip_written_valid ? chip_written_index : chip_strap_index;
+    endfunction
+
+    // The datapath leaves a reset with the written value, or N 1 k 0 when
+    // that is illegal
+    function void chip_take_effect();
+      int unsigned count;
+      int unsigned index;
+      chip_written(count, index);
+      chip_eff_count = chip_legal(count, index) ? count : 1;
+      chip_eff_index = chip_legal(count, index) ? index : 0;
+    endfunction
+
+    function logic [31:0] chip_value();
+      int unsigned count;
+      int unsigned index;
+      chip_written(count, index);
+      return (32'(chip_eff_index & 'hF) << 24) | (32'(chip_eff_count & 'h1F) << 16) |
+          (32'(index & 'hF) << 8) | 32'(count & 'h1F);
     endfunction
 
     function logic [31:0] dec_marks_reset();
@@ -753,6 +797,7 @@ package lrb_tb_pkg;
       flush_pending = 1'b0;
       regs[REG_EPOCH] = (regs[REG_EPOCH] + 1) & 32'h3;
       regs[REG_CTRL][CTRL_FLUSH] = 1'b0;
+      chip_take_effect();
       if (events.size() > 0) note($sformatf("flush drops %0d events", events.size()));
       flush_edge(now);
 
@@ -803,7 +848,7 @@ package lrb_tb_pkg;
 
     function bit is_mapped(logic [15:0] addr);
       if (addr[1:0] != 0) return 1'b0;
-      if (addr <= REG_NODE_REVIVE) return 1'b1;
+      if (addr <= REG_CHIP) return 1'b1;
       if (addr >= REG_SLOTS_USED && addr <= REG_DEC_USED) return 1'b1;
       if (addr == REG_MON_SEL || addr == REG_MON_PRESCALE) return 1'b1;
       if (is_src_reg(addr) || is_node_reg(addr, REG_NODE_CFG)) return 1'b1;
@@ -846,6 +891,10 @@ package lrb_tb_pkg;
         care  = 32'hFFFF_FFFE;
         return 1'b1;
       end
+      if (addr == REG_CHIP) begin
+        value = chip_value();
+        return 1'b1;
+      end
       if (rw_mask(addr) != 0) begin
         value = reg_value(addr);
         return 1'b1;
@@ -868,6 +917,18 @@ package lrb_tb_pkg;
       end
       if (!is_mapped(addr)) begin
         check(slverr, $sformatf("access to unmapped 0x%04h completed without PSLVERR", addr));
+        return;
+      end
+      if (write && addr == REG_CHIP) begin
+        bit legal;
+        legal = strb[0] && strb[1] && chip_legal(wdata[4:0], wdata[11:8]);
+        check(slverr == !legal, $sformatf(
+              "CHIP write of 0x%08h with strobes %b: PSLVERR %0b", wdata, strb, slverr));
+        if (legal) begin
+          chip_written_valid = 1'b1;
+          chip_written_count = wdata[4:0];
+          chip_written_index = wdata[11:8];
+        end
         return;
       end
       if (!write) begin
