@@ -1818,13 +1818,14 @@ read or write there completes with PSLVERR. The register map is listed below.
      - ``CTRL``
      - RW
      - 0
-     - 0 FLUSH (self-clearing), 1 MODE (0 reassign, 1 force-accept)
+     - 0 FLUSH (self-clearing), 1 MODE (0 reassign, 1 force-accept), 2 RUN
+       (write-one, reads 0, section 13.3)
    * - 0x000C
      - ``STATUS``
      - RO, bit 0 W1C
      - 0
      - 0 FLUSH_DONE, 1 datapath in reset, 2 BUSY (reads 0x4 after reset,
-       as BUSY is high while no node is enabled)
+       as BUSY is high while no node is enabled), 3 HELD (section 13.3)
    * - 0x0010
      - ``LINK_EN``
      - RW
@@ -1905,6 +1906,12 @@ read or write there completes with PSLVERR. The register map is listed below.
      -
      - 7:0 node to revive. A write without PSTRB[0], or naming a node
        beyond the node count, is ignored
+   * - 0x004C
+     - ``CHIP``
+     - RW, bits 27:16 RO
+     - the straps
+     - 4:0 COUNT, 11:8 INDEX (written value), 20:16 COUNT_EFF, 27:24
+       INDEX_EFF (value in effect), section 13.3
    * - 0x0050
      - ``SLOTS_USED``
      - RO, datapath
@@ -1952,7 +1959,7 @@ read or write there completes with PSLVERR. The register map is listed below.
      - 0
      - c = 0 ``FRAGS``, 1 ``GARBAGE``, 2 ``SHORT``, 3 ``IDTE``, 4 ``DOFL``,
        5 ``DUP``, 6 ``LATE``, 7 ``EVMM``, 8 ``BCMM``, 9 ``MISSING``,
-       10 ``WINDOW``, 11 ``FIFO_OVF``
+       10 ``WINDOW``, 11 ``FIFO_OVF``, 12 ``FOREIGN``
    * - 0x2000 + 4c
      - block counters
      - RO
@@ -2021,6 +2028,8 @@ duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 bit, whether the block found the fault or the fragment's first status word
 reported it. ``EVMM`` counts in the same way. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
+``FOREIGN`` counts placements on the link that were dropped because another
+chip owns their L1ID, one per placement, and stays zero while N is 1.
 
 Addresses 0x3000 to 0x3FFF belong to the request builder, whose registers are
 listed in their own subsection (section 13.1). An access there is passed to the request
@@ -2154,6 +2163,61 @@ with n the node count (256 at full size).
 A transfer set up while the registers are in reset waits in addition until
 they leave it (section 13). The table accesses take the table port ahead of
 the lookups of the request builder, which then wait (section 12).
+
+13.3 Chip register, HELD and RUN
+--------------------------------
+
+Up to 16 chips can share the links, each building the events whose 32-bit
+L1ID modulo the chip count N equals its chip index k. The ``CHIP`` register
+holds N and k twice: as written by software, and as used by the datapath
+(the value in effect). Two strap inputs, ``chip_count_i`` and
+``chip_index_i``, give the written value until the first legal write, so a
+pin reset returns a chip to its strapped share. On a single chip the straps
+are tied to N = 1 and k = 0, and the block then behaves as if the register
+did not exist.
+
+A write to ``CHIP`` is legal when it strobes bytes 0 and 1 (PSTRB[0] and
+PSTRB[1]), COUNT is 1 to 16 and INDEX is below COUNT. A legal write replaces
+COUNT and INDEX. Any other write completes with PSLVERR and changes nothing.
+The strobes of bytes 2 and 3, the reserved bits and the value in effect play
+no part in the check. The value in effect is loaded from the written value in
+every cycle of a datapath reset (the pin reset or a flush), so it is the value
+written when that reset ends, and it does not change while the datapath runs.
+When the written value is an illegal strap setting (COUNT 0 or above 16, or
+INDEX not below COUNT), the value in effect is N = 1, k = 0.
+
+A change of N or k is made through a barrier, because the flushes of several
+chips end at different times. HELD (``STATUS`` bit 3) is loaded as the
+datapath leaves a reset and is set when any of the following holds:
+
+* the written COUNT is above 1, or the written value is illegal straps;
+* the value in effect has COUNT above 1;
+* after a flush, the value in effect before the flush had COUNT above 1.
+
+While HELD is set, every link has XOFF asserted, every link word is
+discarded before the link receiver (which then hunts for a start marker from
+the first word after RUN), and BUSY is asserted, also in ``STATUS`` bit 2.
+The rest of the block runs as usual. A write of 1 to ``CTRL.RUN`` (with
+PSTRB[0]) clears HELD. RUN is ignored in the following cases:
+
+* the same write also sets ``CTRL.FLUSH``;
+* ``CTRL.FLUSH`` reads 1, that is from a flush write until the flush is done;
+* the written value is still illegal straps.
+
+A legal write followed by RUN without a flush clears HELD, and the datapath
+keeps the value in effect from before the write. Software must therefore
+flush between a ``CHIP`` write and RUN. The sequence for a system of N chips
+is listed below.
+
+1. Write ``CHIP`` on every chip.
+2. Write ``CTRL.FLUSH`` on every chip.
+3. Wait until every chip reads ``STATUS.FLUSH_DONE`` as 1.
+4. Write ``CTRL.RUN`` on every chip.
+
+The XOFF outputs of the chips are OR-ed per link outside the block, so no
+link moves until the last chip runs, and every chip starts from the same
+word. With N = 1 before and after a flush, HELD stays clear and the flush
+releases the links by itself.
 
 14 Error log
 ============

@@ -41,6 +41,7 @@
 #define LRB_RESERVE            0x0040u
 #define LRB_DEC_CTRL           0x0044u
 #define LRB_NODE_REVIVE        0x0048u
+#define LRB_CHIP               0x004Cu
 #define LRB_SLOTS_USED         0x0050u
 #define LRB_FREE_PAGES         0x0054u
 #define LRB_DEC_USED           0x0058u
@@ -80,7 +81,8 @@
 #define LRB_LC_MISSING         9u
 #define LRB_LC_WINDOW          10u
 #define LRB_LC_FIFO_OVF        11u
-#define LRB_LINK_COUNTERS      12u
+#define LRB_LC_FOREIGN         12u
+#define LRB_LINK_COUNTERS      13u
 
 /* Block counters, index c of LRB_BLOCK_COUNT */
 #define LRB_BC_RECORDS         0u
@@ -140,11 +142,13 @@
 #define LRB_CTRL_MODE                0x00000002u
 #define LRB_CTRL_MODE_REASSIGN       0x00000000u
 #define LRB_CTRL_MODE_FORCE          0x00000002u
+#define LRB_CTRL_RUN                 0x00000004u
 
 /* STATUS, FLUSH_DONE is write-one-to-clear */
 #define LRB_STATUS_FLUSH_DONE        0x00000001u
 #define LRB_STATUS_DP_RESET          0x00000002u
 #define LRB_STATUS_BUSY              0x00000004u
+#define LRB_STATUS_HELD              0x00000008u
 
 /* EPOCH */
 #define LRB_EPOCH_MASK               0x00000003u
@@ -190,6 +194,18 @@
 
 /* NODE_REVIVE */
 #define LRB_NODE_REVIVE_MASK         0x000000FFu
+
+/* CHIP, written value and value in effect. A write must strobe bytes 0 and 1
+ * and hold 1 <= COUNT <= 16 and INDEX < COUNT, or it fails with PSLVERR. */
+#define LRB_CHIP_COUNT_MASK          0x0000001Fu
+#define LRB_CHIP_COUNT_SHIFT         0u
+#define LRB_CHIP_INDEX_MASK          0x00000F00u
+#define LRB_CHIP_INDEX_SHIFT         8u
+#define LRB_CHIP_COUNT_EFF_MASK      0x001F0000u
+#define LRB_CHIP_COUNT_EFF_SHIFT     16u
+#define LRB_CHIP_INDEX_EFF_MASK      0x0F000000u
+#define LRB_CHIP_INDEX_EFF_SHIFT     24u
+#define LRB_CHIP_MAX                 16u
 
 /* Datapath status */
 #define LRB_SLOTS_USED_MASK          0x000001FFu
