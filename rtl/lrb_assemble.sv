@@ -15,8 +15,9 @@ module lrb_assemble
     parameter type desc_t = lrb_pkg::desc_t,
     parameter type rpt_t = lrb_pkg::asm_rpt_t
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input chip_t chip_i = CHIP_SINGLE,
 
     // Fragment commits from the page writer
     input  logic                    commit_valid_i,
@@ -90,6 +91,7 @@ module lrb_assemble
     link_t     link;
     slot_t     slot;
     l1id_t     l1id;
+    own_t      place;
     desc_t     desc;
     l1id_t     own;
     rx_check_t check;
@@ -98,6 +100,7 @@ module lrb_assemble
   // A fragment and how it is still to be judged
   typedef struct packed {
     l1id_t     l1id;
+    own_t      place;
     desc_t     desc;
     l1id_t     own;
     rx_check_t check;
@@ -134,13 +137,18 @@ module lrb_assemble
     l1id_t l1id;
   } tag_hist_t;
 
-  logic active_q;
+  logic  active_q;
+  chip_t chip_q;
 
+  // The chip value is static outside reset. It is taken into a local
+  // register to keep the register file's wiring off the compare paths.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      chip_q   <= CHIP_SINGLE;
     end else begin
       active_q <= 1'b1;
+      chip_q   <= chip_i;
     end
   end
 
@@ -363,14 +371,13 @@ module lrb_assemble
     s2_rel.prev_eq = (s2_q.l1id == d_q.l1id);
     s2_rel.prev_newer = !diff_prev[L1ID_W-1] && !s2_rel.prev_eq;
     s2_rel.prev_older = diff_prev[L1ID_W-1];
-    s2_rel.prev_beyond = !diff_prev[L1ID_W-1] && (diff_prev[L1ID_W-2:SlotBits] != '0);
-    s2_rel.prev_far = !diff_prev_back[L1ID_W-1] && (diff_prev_back[L1ID_W-2:SlotBits] != '0);
+    s2_rel.prev_beyond = reach_beyond(diff_prev, chip_q.count, SlotBits);
+    s2_rel.prev_far = reach_beyond(diff_prev_back, chip_q.count, SlotBits);
     s2_rel.ptr_older = diff_ptr[L1ID_W-1];
-    s2_rel.ptr_beyond = !diff_ptr[L1ID_W-1] && (diff_ptr[L1ID_W-2:SlotBits] != '0);
+    s2_rel.ptr_beyond = reach_beyond(diff_ptr, chip_q.count, SlotBits);
     s2_rel.newest_newer = !newest_valid_q ||
         (diff_newest[L1ID_W-1] && (diff_newest[L1ID_W-2:0] != '0));
-    s2_rel.newest_far   = newest_valid_q && !diff_newest[L1ID_W-1] &&
-        (diff_newest[L1ID_W-2:SlotBits] != '0);
+    s2_rel.newest_far = newest_valid_q && reach_beyond(diff_newest, chip_q.count, SlotBits);
   end
 
   // Slot state, present and expected masks
@@ -582,6 +589,7 @@ module lrb_assemble
       .dec_entry_i(entry_t
 '{
           l1id: d_q.l1id,
+          place: d_q.place,
           desc: d_q.desc,
           own: d_q.own,
           check: d_q.check,
@@ -594,6 +602,8 @@ module lrb_assemble
       ),
       .dec_wait_i(dec_wait),
       .dec_placed_i(placed),
+      .dec_foreign_i(wb_d.evt.foreign),
+      .chip_i(chip_q),
       .act_o(act),
       .evmm_o(evmm),
       .park_o(park),
@@ -627,6 +637,7 @@ module lrb_assemble
   ) u_oldest (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .chip_i       (chip_q),
       .stored_open_i(stored_open),
       .write_valid_i(table_write_valid),
       .write_slot_i (table_write_slot),
@@ -636,6 +647,7 @@ module lrb_assemble
       .hold_slot_i  ({d_q.slot, s2_q.slot}),
       .set_i        (set_ptr),
       .set_l1id_i   (d_q.l1id),
+      .set_slot_i   (d_q.slot),
       .slot_o       (ptr_slot),
       .l1id_o       (ptr_l1id),
       .step_o       (ptr_step),
@@ -674,7 +686,7 @@ module lrb_assemble
       .resolve_wait_i   (park),
       .resolve_ready_i  (park_ready),
       .resolve_vote_i   (park_vote),
-      .resolve_slot_i   (slot_t'(park_entry.l1id)),
+      .resolve_slot_i   (slot_t'(park_entry.place.slot)),
       .resolve_entry_i  (park_entry),
       .wake_all_i       (wake_all),
       .wake_slot_valid_i(is_release),
@@ -743,14 +755,19 @@ module lrb_assemble
   assign page_refused = wb_q.evt.dofl && !wb_q.check.oversize && !wb_q.check.fifo_ovf &&
       (wb_q.desc.status_count == '0);
 
-  // Outcome of a commit for the error log and the link counters
+  // Outcome of a commit for the error log and the link counters. A foreign
+  // drop is counted but is no error, so it alone makes no report.
+  asm_evt_t rpt_evt;
+
   always_comb begin
+    rpt_evt            = wb_q.evt;
+    rpt_evt.foreign    = 1'b0;
     rpt_o              = '0;
-    rpt_o.valid        = wb_q.valid && (wb_q.evt != '0);
+    rpt_o.valid        = wb_q.valid && (rpt_evt != '0);
     rpt_o.link         = LINK_W'(wb_q.link);
     rpt_o.l1id         = wb_q.own;
     rpt_o.check        = wb_q.check;
-    rpt_o.evt          = wb_q.evt;
+    rpt_o.evt          = rpt_evt;
     rpt_o.page_refused = page_refused;
   end
 

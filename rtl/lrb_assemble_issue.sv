@@ -90,7 +90,8 @@ module lrb_assemble_issue
       s0_o.kind    = OP_COMMIT;
       s0_o.link    = back_link;
       s0_o.l1id    = back.l1id;
-      s0_o.slot    = slot_t'(back.l1id);
+      s0_o.slot    = slot_t'(back.place.slot);
+      s0_o.place   = back.place;
       s0_o.desc    = back.desc;
       s0_o.own     = back.own;
       s0_o.check   = back.check;
@@ -105,7 +106,8 @@ module lrb_assemble_issue
       s0_o.seq               = 1'b1;
       s0_o.link              = link_t'(commit_i.link);
       s0_o.l1id              = commit_i.l1id;
-      s0_o.slot              = slot_t'(commit_i.l1id);
+      s0_o.slot              = slot_t'(commit_i.own.slot);
+      s0_o.place             = commit_i.own;
       s0_o.desc.head         = commit_i.head;
       s0_o.desc.pages        = commit_i.pages;
       s0_o.desc.words        = commit_i.words;
@@ -122,7 +124,7 @@ module lrb_assemble_issue
   // Bits above the configured slot and link numbers
   /* verilator lint_off UNUSED */
   logic unused;
-  assign unused = ^{commit_i.link, tclose_i.slot, release_slot_i};
+  assign unused = ^{commit_i.link, commit_i.own.slot, tclose_i.slot, release_slot_i};
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -147,6 +149,7 @@ module lrb_assemble_issue
   logic [4:0] taken;
   link_t fragment_link;
   logic [L1ID_W-1:0] fragment_l1id;
+  slot_t fragment_slot;
   logic ok_reset_quiet;
   logic ok_inactive;
   logic ok_one_source;
@@ -165,6 +168,7 @@ module lrb_assemble_issue
   assign take_fragment = take_retry_o || take_held_o || take_commit_o;
   assign fragment_link = take_commit_o ? link_t'(commit_i.link) : back_link;
   assign fragment_l1id = take_commit_o ? commit_i.l1id : back.l1id;
+  assign fragment_slot = take_commit_o ? slot_t'(commit_i.own.slot) : slot_t'(back.place.slot);
 
   assign ok_reset_quiet = !(s0_valid_o || take_close || take_release || take_fragment);
   assign ok_inactive = active_i || !(tclose_ready_o || release_ready_o || commit_ready_o ||
@@ -181,7 +185,7 @@ module lrb_assemble_issue
       (!take_commit_o || commit_valid_i);
   assign ok_fragment_op = !take_fragment || (s0_valid_o && (s0_o.kind == OP_COMMIT) &&
       (s0_o.link == fragment_link) && (s0_o.l1id == fragment_l1id) &&
-      (s0_o.slot == slot_t'(fragment_l1id)));
+      (s0_o.slot == fragment_slot));
   assign ok_commit_source = !(s0_valid_o && (s0_o.kind == OP_COMMIT)) || take_fragment;
   assign ok_close_op = !(s0_valid_o && (s0_o.kind inside {OP_CLOSE, OP_AGED})) || (take_close &&
       (s0_o.slot == slot_t'(tclose_i.slot)));

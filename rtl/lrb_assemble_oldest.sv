@@ -9,8 +9,9 @@ module lrb_assemble_oldest
     parameter cfg_t CFG = CFG_FULL,
     localparam int unsigned SlotBits = $clog2(CFG.slots)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input chip_t chip_i,
 
     // Open slots as stored, and the table's write on its way to them
     input logic [CFG.slots-1:0] stored_open_i,
@@ -25,8 +26,9 @@ module lrb_assemble_oldest
     input logic [1:0][SlotBits-1:0] hold_slot_i,
 
     // A slot opened behind the pointer, or the first one opened
-    input logic              set_i,
-    input logic [L1ID_W-1:0] set_l1id_i,
+    input logic                set_i,
+    input logic [  L1ID_W-1:0] set_l1id_i,
+    input logic [SlotBits-1:0] set_slot_i,
 
     output logic [SlotBits-1:0] slot_o,
     output logic [  L1ID_W-1:0] l1id_o,
@@ -38,13 +40,17 @@ module lrb_assemble_oldest
   localparam int unsigned GroupSize = (Slots < 16) ? Slots : 16;
   localparam int unsigned GroupBits = $clog2(GroupSize);
   localparam int unsigned Groups = Slots / GroupSize;
-  localparam int unsigned HighBits = L1ID_W - SlotBits;
+  localparam int unsigned MultipleBits = GroupBits + 1 + CHIP_COUNT_W;
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [GroupBits-1:0] offset_t;
+  typedef logic [L1ID_W-1:0] l1id_t;
+  typedef logic [MultipleBits-1:0] multiple_t;
+  typedef logic [GroupBits:0] position_t;
 
   slot_t                   slot_q;
-  logic    [ HighBits-1:0] high_q;
+  l1id_t                   l1id_q;
+  l1id_t                   base_q;
   slot_t                   group_base;
   slot_t                   next_base;
   offset_t                 offset;
@@ -112,26 +118,67 @@ module lrb_assemble_oldest
   end
 
   assign next_slot = found ? (group_base | slot_t'(first)) : next_base;
-  assign wrap      = !found && (next_base == '0);
   assign step      = active_i && (next_slot != slot_q);
+
+  // ==========================================================================
+  // L1ID of the pointer
+  // ==========================================================================
+
+  // Consecutive slots hold L1IDs N apart. The L1IDs of every slot position
+  // in the group and of the next group's base are added ahead of the scan
+  // from registered multiples of N, so the scan result only selects one.
+  multiple_t               multiple_q    [GroupSize+1];
+  l1id_t                   position      [GroupSize+1];
+  logic      [GroupSize:0] position_wrap;
+  l1id_t                   next_l1id;
+  l1id_t                   set_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      foreach (multiple_q[b]) multiple_q[b] <= multiple_t'(b);
+    end else begin
+      foreach (multiple_q[b]) multiple_q[b] <= multiple_t'(b) * multiple_t'(chip_i.count);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b <= int'(GroupSize); b++) begin
+      {position_wrap[b], position[b]} = {1'b0, base_q} + (L1ID_W + 1)'(multiple_q[b]);
+    end
+  end
+
+  assign next_l1id = found ? position[position_t'(first)] : position[GroupSize];
+  assign wrap      = found ? position_wrap[position_t'(first)] : position_wrap[GroupSize];
+  assign set_base  = set_l1id_i - L1ID_W'(multiple_q[position_t'(offset_t'(set_slot_i))]);
+
+  // A step past the last L1ID restarts the pointer at slot 0 with L1ID k,
+  // because the quotient restarts there. The slots it passes on the way
+  // hold events from before the wrap, older than the pointer, so none is
+  // open.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       slot_q <= '0;
-      high_q <= '0;
+      l1id_q <= '0;
+      base_q <= '0;
     end else if (set_i) begin
-      slot_q <= slot_t'(set_l1id_i);
-      high_q <= set_l1id_i[L1ID_W-1:SlotBits];
+      slot_q <= set_slot_i;
+      l1id_q <= set_l1id_i;
+      base_q <= set_base;
     end else if (step) begin
-      slot_q <= next_slot;
       if (wrap) begin
-        high_q <= high_q + 1'b1;
+        slot_q <= '0;
+        l1id_q <= L1ID_W'(chip_i.index);
+        base_q <= L1ID_W'(chip_i.index);
+      end else begin
+        slot_q <= next_slot;
+        l1id_q <= next_l1id;
+        if (!found) base_q <= next_l1id;
       end
     end
   end
 
   assign slot_o    = slot_q;
-  assign l1id_o    = {high_q, slot_q};
+  assign l1id_o    = l1id_q;
   assign step_o    = step && !set_i;
   assign settled_o = !active_i || group_open[offset];
 
@@ -143,7 +190,7 @@ module lrb_assemble_oldest
   a_step_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (step && !set_i) |=> (l1id_o - $past(
       l1id_o
-  )) <= GroupSize)
+  )) <= (GroupSize + 1) * chip_i.count)
   else $error("lrb_assemble_oldest: pointer moved by more than one group");
 
   logic open_now;

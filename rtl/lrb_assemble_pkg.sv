@@ -96,6 +96,48 @@ package lrb_assemble_pkg;
   } slot_rel_t;
 
   // ==========================================================================
+  // Several chips
+  // ==========================================================================
+
+  // Owner and slot of the L1ID after one whose ownership is known. The
+  // remainder steps and carries into the slot at N. Both restart at zero
+  // after the last L1ID, because 2^32 is not a multiple of every N.
+  function automatic lrb_pkg::own_t own_next(lrb_pkg::own_t own, logic last, lrb_pkg::chip_t chip,
+                                             int unsigned slot_bits);
+    lrb_pkg::own_t                           next;
+    logic          [lrb_pkg::CHIP_INDEX_W:0] rem;
+    logic          [    lrb_pkg::SLOT_W-1:0] slot_mask;
+
+    slot_mask = lrb_pkg::SLOT_W'((1 << slot_bits) - 1);
+    rem       = {1'b0, own.rem} + 1'b1;
+    next      = own;
+    next.rem  = rem[lrb_pkg::CHIP_INDEX_W-1:0];
+    if (rem == chip.count) begin
+      next.rem  = '0;
+      next.slot = (own.slot + 1'b1) & slot_mask;
+    end
+    if (last) begin
+      next.rem  = '0;
+      next.slot = '0;
+    end
+    next.owner = (next.rem == chip.index);
+    return next;
+  endfunction
+
+  // A forward L1ID distance of at least slots x N, found without the product:
+  // the slot count is a power of two, so the distance in whole slot counts is
+  // compared with N.
+  function automatic logic reach_beyond(logic [lrb_pkg::L1ID_W-1:0] diff,
+                                        logic [lrb_pkg::CHIP_COUNT_W-1:0] count,
+                                        int unsigned slot_bits);
+    logic [lrb_pkg::L1ID_W-1:0] blocks;
+
+    blocks = diff >> slot_bits;
+    return !diff[lrb_pkg::L1ID_W-1] && ((blocks[lrb_pkg::L1ID_W-1:lrb_pkg::CHIP_COUNT_W] != '0) ||
+                                        (blocks[lrb_pkg::CHIP_COUNT_W-1:0] >= count));
+  endfunction
+
+  // ==========================================================================
   // L1ID difference
   // ==========================================================================
 

@@ -88,6 +88,8 @@ module lrb_assemble_rules
   slot_state_e state;
   outcome_e    outcome;
   logic        is_place;
+  logic        is_own;
+  logic        foreign;
   mask_t       link_bit;
   mask_t       new_present;
   mask_t       new_expected;
@@ -115,6 +117,10 @@ module lrb_assemble_rules
 
   assign is_commit_o = valid_i && (op_i.kind == OP_COMMIT);
   assign is_place = is_commit_o && (act_i == ACT_SLOT);
+
+  // A placement of another chip leaves the slot rules at once
+  assign foreign = is_place && !op_i.place.owner;
+  assign is_own = is_place && op_i.place.owner;
   assign is_close_o = valid_i && (op_i.kind == OP_CLOSE) && (state_i == SLOT_OPEN);
   assign is_release_o = valid_i && (op_i.kind == OP_RELEASE) && (state_i == SLOT_QUEUED);
 
@@ -140,8 +146,8 @@ module lrb_assemble_rules
     end
   end
 
-  assign opened_o = is_place && (outcome == OUT_OPEN);
-  assign placed_o = opened_o || (is_place && (outcome == OUT_JOIN));
+  assign opened_o = is_own && (outcome == OUT_OPEN);
+  assign placed_o = opened_o || (is_own && (outcome == OUT_JOIN));
   assign link_bit = mask_t'(1) << op_i.link;
   assign new_present = opened_o ? link_bit : (present_i | (placed_o ? link_bit : '0));
   assign new_expected = opened_o ? link_en_i : expected_i;
@@ -183,18 +189,19 @@ module lrb_assemble_rules
     wb_d.close.present = MAX_LINKS'(new_present);
     wb_d.close.missing = MAX_LINKS'(missing);
     wb_d.close.tout = is_close_o && op_i.tout;
-    wb_d.free_push = ((is_place && (outcome inside {OUT_DUP, OUT_LATE})) ||
+    wb_d.free_push = ((is_own && (outcome inside {OUT_DUP, OUT_LATE})) || foreign ||
                       (is_commit_o && (act_i inside {ACT_DROP, ACT_DUP}))) && (op_i.desc.pages != '0);
     wb_d.evt.frag = placed_o;
     wb_d.evt.idte = placed_o && op_i.desc.err.idte;
     wb_d.evt.dofl = placed_o && op_i.desc.err.dofl;
     wb_d.evt.evmm = placed_o && (op_i.desc.err.evmm || evmm_i);
-    wb_d.evt.dup = (is_place && (outcome == OUT_DUP)) || (is_commit_o && (act_i == ACT_DUP));
-    wb_d.evt.late = is_place && (outcome == OUT_LATE);
+    wb_d.evt.dup = (is_own && (outcome == OUT_DUP)) || (is_commit_o && (act_i == ACT_DUP));
+    wb_d.evt.late = is_own && (outcome == OUT_LATE);
     wb_d.evt.window_drop = is_commit_o && (act_i == ACT_DROP);
+    wb_d.evt.foreign = foreign;
   end
 
-  assign wait_o = (outcome == OUT_WAIT);
+  assign wait_o = is_own && (outcome == OUT_WAIT);
   assign wb_o   = wb_d;
 
   // Fields that the sequence rules judge
@@ -221,7 +228,7 @@ module lrb_assemble_rules
 
 `ifdef LRB_CHECKS
   logic dropped;
-  logic [3:0] outcomes;
+  logic [4:0] outcomes;
   logic ok_reset_quiet;
   logic ok_one_outcome;
   logic ok_other_acts;
@@ -233,15 +240,16 @@ module lrb_assemble_rules
   logic ok_pages_freed;
   logic ok_close;
   logic ok_close_state;
+  logic ok_foreign;
 
-  assign dropped = wb_d.evt.dup || wb_d.evt.late || wb_d.evt.window_drop;
-  assign outcomes = {placed_o, wb_d.evt.dup, wb_d.evt.late, wait_o};
+  assign dropped = wb_d.evt.dup || wb_d.evt.late || wb_d.evt.window_drop || wb_d.evt.foreign;
+  assign outcomes = {placed_o, wb_d.evt.dup, wb_d.evt.late, wait_o, wb_d.evt.foreign};
 
   assign ok_reset_quiet = !(wr_valid_o || wb_d.valid || placed_o || is_close_o || is_release_o ||
       wb_d.close_push || wb_d.free_push);
   assign ok_one_outcome = !is_place || ((outcomes != '0) && ((outcomes & (outcomes - 1'b1)) == '0));
   assign ok_other_acts = !(is_commit_o && (act_i != ACT_SLOT)) || (!placed_o && !wb_d.evt.late &&
-      !wr_valid_o && (wb_d.evt.dup == (act_i == ACT_DUP)) &&
+      !wr_valid_o && !wait_o && !wb_d.evt.foreign && (wb_d.evt.dup == (act_i == ACT_DUP)) &&
       (wb_d.evt.window_drop == (act_i == ACT_DROP)));
   assign ok_open_free = !opened_o || (((state_i == SLOT_FREE) || ((state_i == SLOT_RELEASED) &&
       (tag_newer || stale))) && (new_expected == link_en_i) && (new_present == link_bit));
@@ -249,12 +257,14 @@ module lrb_assemble_rules
       !present_i[op_i.link]);
   assign ok_dup_present = !(is_place && wb_d.evt.dup) || ((state_i == SLOT_OPEN) && tag_eq &&
       present_i[op_i.link]);
-  assign ok_late_closed = !(is_place && tag_eq && (state inside {SLOT_QUEUED, SLOT_RELEASED})) ||
+  assign ok_late_closed = !(is_own && tag_eq && (state inside {SLOT_QUEUED, SLOT_RELEASED})) ||
       wb_d.evt.late;
   assign ok_placed_flags = (wb_d.evt.frag == placed_o) && (placed_o || !(wb_d.evt.idte ||
       wb_d.evt.dofl || wb_d.evt.evmm)) && !(placed_o && dropped);
   assign ok_pages_freed = wb_d.free_push == (dropped && (op_i.desc.pages != '0));
   assign ok_close = wb_d.close_push == (is_close_o || (placed_o && (missing == '0)));
+  assign ok_foreign = !foreign || (!wr_valid_o && !wait_o && !wb_d.close_push && !wb_d.stamp &&
+      !wb_d.tag_write && !set_ptr_o && !set_newest_o);
   assign ok_close_state = (!is_close_o || (state_i == SLOT_OPEN)) && (!is_release_o ||
       (state_i == SLOT_QUEUED));
 
@@ -297,6 +307,9 @@ module lrb_assemble_rules
 
   f_rules_close_state :
   assert property (@(posedge clk_i) init_q || !rst_ni || ok_close_state);
+
+  f_rules_foreign :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_foreign);
 `else
   a_rules_reset_quiet :
   assert property (@(posedge clk_i) !rst_ni |=> ok_reset_quiet)
@@ -341,6 +354,10 @@ module lrb_assemble_rules
   a_rules_close_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_close_state)
   else $error("lrb_assemble_rules: slot closed or released from the wrong state");
+
+  a_rules_foreign :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_foreign)
+  else $error("lrb_assemble_rules: placement of another chip touched a slot");
 `endif
   `undef LRB_CHECKS
 `endif

@@ -11,11 +11,12 @@ module lrb_assemble_seq
     parameter type entry_t = logic,
     localparam int unsigned LinkBits = (CFG.links > 1) ? $clog2(CFG.links) : 1
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic [CFG.links-1:0] link_en_i,
-    input logic [CFG.links-1:0] link_en_next_i,
-    input logic [  STAMP_W-1:0] timeout_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input chip_t                 chip_i,
+    input logic  [CFG.links-1:0] link_en_i,
+    input logic  [CFG.links-1:0] link_en_next_i,
+    input logic  [  STAMP_W-1:0] timeout_i,
 
     // Tag read stage, one cycle ahead of the compare
     input logic                pre_valid_i,
@@ -34,6 +35,7 @@ module lrb_assemble_seq
     input  entry_t                dec_entry_i,
     input  logic                  dec_wait_i,
     input  logic                  dec_placed_i,
+    input  logic                  dec_foreign_i,
     output act_e                  act_o,
     output logic                  evmm_o,
     output logic                  park_o,
@@ -75,16 +77,19 @@ module lrb_assemble_seq
   // ==========================================================================
 
   l1id_t                    last_q                [Links];
+  own_t                     last_own_q            [Links];
   mask_t                    first_q;
   mask_t                    mark_q;
   logic                     last_write_q;
   link_t                    last_write_link_q;
   l1id_t                    last_write_value_q;
+  own_t                     last_write_own_q;
   logic                     last_write_mark_q;
   logic                     last_write_first_q;
   logic                     release_write_q;
   link_t                    release_write_link_q;
   l1id_t                    release_write_value_q;
+  own_t                     release_write_own_q;
   logic                     release_write_first_q;
   mask_t                    link_en_q;
   hold_kind_e               hold_kind_q           [Links];
@@ -116,6 +121,8 @@ module lrb_assemble_seq
 
   l1id_t                    sel_last_q;
   l1id_t                    sel_step_q;
+  own_t                     sel_step_own_q;
+  own_t                     step_own_q;
   l1id_t                    sel_ecr_q;
   l1id_t                    sel_held_next_q;
   l1id_t                    sel_held_q;
@@ -135,6 +142,8 @@ module lrb_assemble_seq
   l1id_t                    pre_last;
   l1id_t                    pre_step;
   l1id_t                    last_next_all         [Links];
+  own_t                     own_next_all          [Links];
+  own_t                     pre_step_own;
   l1id_t                    held_next_all         [Links];
   block_t                   held_up_all           [Links];
   block_t                   held_down_all         [Links];
@@ -144,6 +153,7 @@ module lrb_assemble_seq
   always_comb begin
     for (int k = 0; k < Links; k++) begin
       last_next_all[k] = l1id_next(last_q[k]);
+      own_next_all[k]  = own_next(last_own_q[k], last_q[k] == '1, chip_i, SlotBits);
       held_next_all[k] = l1id_next(hold_q[k].l1id);
       held_up_all[k]   = hold_q[k].l1id[L1ID_W-1:SlotBits] + 1'b1;
       held_down_all[k] = hold_q[k].l1id[L1ID_W-1:SlotBits] - 1'b1;
@@ -151,12 +161,16 @@ module lrb_assemble_seq
   end
 
   assign pre_bypass = release_write_q && (release_write_link_q == pre_link_i);
-  assign pre_last   = pre_bypass ? release_write_value_q : last_q[pre_link_i];
-  assign pre_step   = pre_bypass ? l1id_next(release_write_value_q) : last_next_all[pre_link_i];
+  assign pre_last = pre_bypass ? release_write_value_q : last_q[pre_link_i];
+  assign pre_step = pre_bypass ? l1id_next(release_write_value_q) : last_next_all[pre_link_i];
+  assign pre_step_own = pre_bypass ? own_next(
+      release_write_own_q, release_write_value_q == '1, chip_i, SlotBits
+  ) : own_next_all[pre_link_i];
 
   always_ff @(posedge clk_i) begin
     sel_last_q      <= pre_last;
     sel_step_q      <= pre_step;
+    sel_step_own_q  <= pre_step_own;
     sel_ecr_q       <= {pre_last[L1ID_W-1-:8] + 8'd1, 24'd0};
     sel_held_next_q <= held_next_all[pre_link_i];
     sel_held_q      <= hold_q[pre_link_i].l1id;
@@ -211,6 +225,7 @@ module lrb_assemble_seq
   // The compare stage's L1ID is the decision stage's one cycle later
   always_ff @(posedge clk_i) begin
     rel_q       <= rel_d;
+    step_own_q  <= sel_step_own_q;
     dec_key_q   <= cmp_key;
     prev_up_q   <= sel_voting_q ? sel_held_up_q : sel_in_up_q;
     prev_down_q <= sel_voting_q ? sel_held_down_q : sel_in_down_q;
@@ -239,6 +254,7 @@ module lrb_assemble_seq
   logic       set_last;
   logic       set_mark;
   l1id_t      new_last;
+  own_t       new_last_own;
   logic       set_ref;
   logic       ref_cand;
   logic       take_vote;
@@ -326,6 +342,7 @@ module lrb_assemble_seq
     set_last     = 1'b0;
     set_mark     = 1'b0;
     new_last     = op.l1id;
+    new_last_own = op.place;
     ref_cand     = dec_valid_i && op.refcand;
     take_vote    = 1'b0;
     recount      = 1'b0;
@@ -346,8 +363,9 @@ module lrb_assemble_seq
           // restarted behind L, and placing it would shift the link.
           act_o = ACT_RESOLVE;
           if (rel_q.ahead) begin
-            set_last = 1'b1;
-            new_last = held.l1id;
+            set_last     = 1'b1;
+            new_last     = held.l1id;
+            new_last_own = held.place;
           end else begin
             target.drop = 1'b1;
           end
@@ -364,6 +382,7 @@ module lrb_assemble_seq
             target.l1id = held.l1id;
           end else if (rel_q.skip2) begin
             target.l1id = rel_q.step;
+            target.place = step_own_q;
             target.desc.err.evmm = 1'b1;
           end else begin
             target.desc.err.evmm = 1'b1;
@@ -371,6 +390,7 @@ module lrb_assemble_seq
           end
           set_last = (kind != HOLD_LAPSED);
           new_last = target.l1id;
+          new_last_own = target.place;
         end
         HOLD_VOTE: begin
           if (rel_q.held_same) begin
@@ -418,9 +438,11 @@ module lrb_assemble_seq
               target   = op;
               target.seq = 1'b0;
               target.l1id = rel_q.step;
+              target.place = step_own_q;
               target.desc.err.evmm = 1'b1;
               set_last = 1'b1;
               new_last = rel_q.step;
+              new_last_own = step_own_q;
             end else begin
               act_o = ACT_DROP;
             end
@@ -444,13 +466,16 @@ module lrb_assemble_seq
               target   = op;
               target.seq = 1'b0;
               target.l1id = rel_q.step;
+              target.place = step_own_q;
               target.desc.err.evmm = 1'b1;
               set_last = 1'b1;
               new_last = rel_q.step;
+              new_last_own = step_own_q;
             end else begin
               act_o                    = ACT_HOLD;
               hold_back                = 1'b1;
               hold_entry.l1id          = rel_q.step;
+              hold_entry.place         = step_own_q;
               hold_entry.desc.err.evmm = 1'b1;
             end
           end
@@ -528,7 +553,10 @@ module lrb_assemble_seq
 
   // The reference moves only with a fragment placed in sequence, so it stays
   // among the open events and the window covers all of them.
-  assign set_ref = ref_cand && (act_o == ACT_SLOT) && dec_placed_i && (!ref_valid_q || ref_newer);
+  // A placement that another chip owns moves the reference as if it were
+  // placed here.
+  assign set_ref = ref_cand && (act_o == ACT_SLOT) && (dec_placed_i || dec_foreign_i) &&
+      (!ref_valid_q || ref_newer);
 
   // ==========================================================================
   // Releases of held fragments
@@ -602,6 +630,7 @@ module lrb_assemble_seq
     if (!rst_ni) begin
       foreach (last_q[k]) begin
         last_q[k]      <= '0;
+        last_own_q[k]  <= '0;
         hold_kind_q[k] <= HOLD_NONE;
       end
       first_q         <= '1;
@@ -642,12 +671,14 @@ module lrb_assemble_seq
       last_write_q <= set_last;
       if (last_write_q) begin
         last_q[last_write_link_q] <= last_write_value_q;
+        last_own_q[last_write_link_q] <= last_write_own_q;
         mark_q[last_write_link_q] <= last_write_mark_q;
         if (last_write_first_q) first_q[last_write_link_q] <= 1'b0;
       end
       release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED) && !rel_entry_o.drop;
       if (release_write_q) begin
         last_q[release_write_link_q] <= release_write_value_q;
+        last_own_q[release_write_link_q] <= release_write_own_q;
         mark_q[release_write_link_q] <= 1'b0;
         if (release_write_first_q) first_q[release_write_link_q] <= 1'b0;
       end
@@ -742,10 +773,12 @@ module lrb_assemble_seq
   always_ff @(posedge clk_i) begin
     last_write_link_q <= link;
     last_write_value_q <= new_last;
+    last_write_own_q <= new_last_own;
     last_write_mark_q <= set_mark;
     last_write_first_q <= !enabled_rise[link];
     release_write_link_q <= rel_link;
     release_write_value_q <= hold_q[rel_link].l1id;
+    release_write_own_q <= hold_q[rel_link].place;
     release_write_first_q <= !enabled_rise[rel_link];
   end
 

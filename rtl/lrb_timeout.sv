@@ -9,8 +9,9 @@ module lrb_timeout
     parameter cfg_t CFG = CFG_FULL,
     parameter type tclose_t = lrb_pkg::tclose_t
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input chip_t chip_i = CHIP_SINGLE,
 
     input logic [STAMP_W-1:0] timeout_i,
 
@@ -183,6 +184,12 @@ module lrb_timeout
   assign tclose_valid_o = tclose_valid_q;
   assign tclose_o       = tclose_q;
 
+  // The chip value is read only by the checks
+  /* verilator lint_off UNUSED */
+  logic unused_chip;
+  assign unused_chip = ^chip_i;
+  /* verilator lint_on UNUSED */
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -199,9 +206,11 @@ module lrb_timeout
       open_valid_i |-> (32'(open_slot_i) < Slots))
   else $error("lrb_timeout: open slot %0d past %0d slots", open_slot_i, Slots);
 
+  // With several chips the slot is the quotient's, which is not checked here
   a_oldest_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      oldest_valid_i |-> (slot_t'(oldest_l1id_i) == slot_t'(oldest_slot_i)))
+      (oldest_valid_i && (chip_i.count == CHIP_COUNT_W'(1))) |->
+      (slot_t'(oldest_l1id_i) == slot_t'(oldest_slot_i)))
   else
     $error(
         "lrb_timeout: oldest slot %0d is not its L1ID %08h modulo the slots",

@@ -335,6 +335,7 @@ module lrb_top
   ) u_assemble (
       .clk_i          (clk_i),
       .rst_ni         (dp_rst_n),
+      .chip_i         (chip_eff),
       .commit_valid_i (commit_valid),
       .commit_ready_o (commit_ready),
       .commit_i       (commit),
@@ -376,6 +377,7 @@ module lrb_top
   ) u_timeout (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
+      .chip_i        (chip_eff),
       .timeout_i     (timeout),
       .open_valid_i  (open_valid),
       .open_slot_i   (open_slot),
