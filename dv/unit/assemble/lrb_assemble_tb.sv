@@ -70,6 +70,13 @@ module lrb_assemble_tb
   logic         [STAMP_W-1:0] timeout;
   logic                       use_sweep = 1'b0;
 
+  // Chip count and index, changed only around a reset
+  int                         chips = 1;
+  int                         chip_index = 0;
+  chip_t                      chip;
+
+  assign chip         = '{count: CHIP_COUNT_W'(chips), index: CHIP_INDEX_W'(chip_index)};
+
   assign tclose_valid = use_sweep ? sweep_valid : tb_tclose_valid;
   assign tclose       = use_sweep ? sweep_close : tb_tclose;
 
@@ -84,6 +91,7 @@ module lrb_assemble_tb
   ) u_assemble (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .chip_i         (chip),
       .commit_valid_i (commit_valid),
       .commit_ready_o (commit_ready),
       .commit_i       (commit),
@@ -123,6 +131,7 @@ module lrb_assemble_tb
   ) u_timeout (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .chip_i        (chip),
       .timeout_i     (timeout),
       .open_valid_i  (open_valid),
       .open_slot_i   (open_slot),
@@ -188,7 +197,8 @@ module lrb_assemble_tb
     R_JOIN,
     R_DUP,
     R_LATE,
-    R_WAIT
+    R_WAIT,
+    R_FOREIGN
   } result_e;
 
   typedef enum int {
@@ -269,6 +279,7 @@ module lrb_assemble_tb
   close_log_t             closes          [    $];
   int                     n_result        [    5];
   int                     n_tout;
+  int                     n_foreign;
   int                     n_complete;
   int                     n_window_lag;
   int                     p_corrupt = 0;
@@ -325,14 +336,28 @@ module lrb_assemble_tb
     return d[31];
   endfunction
 
+  // Reach of the slot table, slots x N L1IDs
   function automatic bit ahead_window(logic [31:0] a, logic [31:0] b);
     logic [31:0] d;
     d = a - b;
-    return !d[31] && (d >= 32'(Slots));
+    return !d[31] && (d >= 32'(Slots) * 32'(chips));
   endfunction
 
+  // Slot of an L1ID: its quotient by N modulo the slot count
   function automatic int slot_of(logic [31:0] l1id);
-    return int'(l1id & 32'(Slots - 1));
+    return int'((l1id / 32'(chips)) & 32'(Slots - 1));
+  endfunction
+
+  function automatic bit owned(logic [31:0] l1id);
+    return (l1id % 32'(chips)) == 32'(chip_index);
+  endfunction
+
+  function automatic own_t own_of(logic [31:0] l1id);
+    own_t o;
+    o.rem   = CHIP_INDEX_W'(l1id % 32'(chips));
+    o.slot  = SLOT_W'(slot_of(l1id));
+    o.owner = owned(l1id);
+    return o;
   endfunction
 
   function automatic void m_oldest(output bit valid, output logic [31:0] l1id);
@@ -840,10 +865,39 @@ module lrb_assemble_tb
     bit                   any_open;
     bit                   complete;
     bit                   lagged;
-    s        = op.slot;
-    k        = op.link;
-    bit_k    = (Links)'(1) << k;
-    got      = evt[k];
+    s     = op.slot;
+    k     = op.link;
+    bit_k = (Links)'(1) << k;
+    got   = evt[k];
+
+    // A placement of another chip is dropped and takes no part in the slot
+    // rules, but moves the reference as a placement does
+    if (!owned(op.l1id)) begin
+      want         = '0;
+      want.foreign = 1'b1;
+      check(got == want, $sformatf(
+            "link %0d L1ID %08h: events %b, foreign drop wants %b", k, op.l1id, got, want));
+      check_rpt(k, op.own, op.check, '0);
+      check(open_valid == 1'b0, "open reported for a foreign placement");
+      n_foreign++;
+      outcomes.push_back('{l1id: op.l1id, link: k, result: R_FOREIGN, at: cycle,
+                         evmm: op.desc.err.evmm, own: op.own});
+      if (op.desc.pages != '0) begin
+        exp_free.push_back('{head: op.desc.head, pages: op.desc.pages});
+      end
+      if (op.refcand && (!m_ref_valid || newer(op.l1id, m_ref))) begin
+        if (m_ref_valid && op.l1id[31:24] != m_ref[31:24]) begin
+          m_ref_old       = m_ref;
+          m_ref_old_valid = 1'b1;
+        end
+        m_ref = op.l1id;
+      end
+      if (op.refcand) m_ref_valid = 1'b1;
+      if (m_hold_kind[k] == H_NEXT) m_next(k);
+      else m_busy[k] = 1'b0;
+      return;
+    end
+
     any_open = m_any_open();
     r        = m_decide(op.l1id, k);
 
@@ -1184,8 +1238,8 @@ module lrb_assemble_tb
           void'(hist_l1id.pop_front());
         end
         check(oldest_valid == valid, $sformatf("oldest valid %b, model %b", oldest_valid, valid));
-        check(32'(oldest_slot) == (oldest_l1id & 32'(Slots - 1)),
-              "oldest slot is not its L1ID modulo the slots");
+        check(32'(oldest_slot) == 32'(slot_of(oldest_l1id)),
+              "oldest slot is not the slot of its L1ID");
         stable = (hist_valid.size() == LagCycles);
         foreach (hist_valid[i]) begin
           stable &= (hist_valid[i] == valid) && (hist_l1id[i] == oldest);
@@ -1474,6 +1528,7 @@ module lrb_assemble_tb
           commit              <= '0;
           commit.link         <= LINK_W'(offer_link);
           commit.l1id         <= f.l1id;
+          commit.own          <= own_of(f.l1id);
           commit.bcid         <= f.desc.bcid;
           commit.ttype        <= f.desc.ttype;
           commit.head         <= f.desc.head;
@@ -1578,6 +1633,7 @@ module lrb_assemble_tb
     max_popped     = 4;
     n_result       = '{default: 0};
     n_tout         = 0;
+    n_foreign      = 0;
     n_complete     = 0;
     n_window_lag   = 0;
     tb_tclose      = '0;

@@ -2214,9 +2214,202 @@ task automatic t_queued_wait();
   end
 endtask
 
+// --------------------------------------------------------------------------
+// Several chips
+// --------------------------------------------------------------------------
+
+// Restarts the design as chip k of n
+task automatic chip_restart(int n, int k, logic [31:0] l1id);
+  chips      = n;
+  chip_index = k;
+  restart(l1id);
+endtask
+
+function automatic int foreign_of(int link, logic [31:0] l1id);
+  int count;
+  count = 0;
+  foreach (outcomes[i]) begin
+    if (outcomes[i].link == link && outcomes[i].l1id == l1id && outcomes[i].result == R_FOREIGN)
+      count++;
+  end
+  return count;
+endfunction
+
+// Clean events on every link: only owned events leave, each once, and every
+// other placement is dropped as foreign with its pages freed
+task automatic t_chips_foreign(int n);
+  logic [31:0] base;
+  int          events;
+  int          want_foreign;
+  events = 4 * Slots;
+  for (int k = 0; k < n; k++) begin
+    base = 32'h2100_0040 + 32'(k * 8 * Slots);
+    chip_restart(n, k, base - 1);
+    n_foreign = 0;
+    want_foreign = 0;
+    for (int e = 0; e < events; e++) begin
+      send_event(base + e, link_en, cycle + 4 * e + 1);
+      if (!owned(base + e)) want_foreign += Links;
+    end
+    drain(40000, 1'b0);
+    check(n_foreign == want_foreign, $sformatf(
+          "chip %0d of %0d: %0d foreign drops, %0d expected", k, n, n_foreign, want_foreign));
+    for (int e = 0; e < events; e++) begin
+      check(closes_of(base + e) == int'(owned(base + e)), $sformatf(
+            "chip %0d of %0d: event %08h left %0d times", k, n, base + e, closes_of(base + e)));
+    end
+    check(exp_free.size() == 0, "foreign pages not freed");
+  end
+endtask
+
+// Placements at L + 1 take owner and slot by one increment of those of L,
+// for every remainder of L and across the 2^32 wrap, both for a fragment
+// outside the window and for a held one that the next fragment shows to be
+// damaged
+task automatic t_chips_step(int n);
+  logic [31:0] base;
+  logic [31:0] bases[$];
+  chip_restart(n, 1, 32'h3000_0000);
+  for (int j = 0; j < 2 * n; j++) bases.push_back(32'h3000_0010 + 32'(j * 21));
+  // Event 4 of the last stream is the first after the wrap
+  bases.push_back(32'hFFFF_FFFC);
+  foreach (bases[i]) begin
+    bit outside;
+    base = bases[i];
+    outside = (i % 2 == 0);
+    if (i == bases.size() - 1) begin
+      chip_restart(n, 0, base - 1);
+    end else if (i != 0) begin
+      restart(base - 1);
+    end
+    if (outside) stream_with(base, base + 4 + 32'h0010_0000);
+    else stream_with(base, base + 4 + 8);
+    drain(20000, 1'b0);
+    if (owned(base + 4)) begin
+      expect_placed(1, outside ? base + 4 + 32'h0010_0000 : base + 12, base + 4, 1'b1, $sformatf(
+                    "L + 1 at %08h, N %0d", base + 4, n));
+      check(closes_of(base + 4) == 1, $sformatf("event %08h not left once", base + 4));
+    end else begin
+      check(foreign_of(1, base + 4) == 1, $sformatf(
+            "L + 1 at %08h of another chip not dropped as foreign, N %0d", base + 4, n));
+      check(closes_of(base + 4) == 0, $sformatf("foreign event %08h left", base + 4));
+    end
+    for (int e = 0; e < 10; e++) begin
+      check(closes_of(base + e) == int'(owned(base + e)), $sformatf(
+            "event %08h left %0d times, N %0d", base + e, closes_of(base + e), n));
+    end
+  end
+endtask
+
+// The reach is slots x N: with the oldest event X held open, owned events
+// up to X + slots x N - 1 open, and a held fragment at X + slots x N + N,
+// whose slot is free, waits until X closes
+task automatic t_chips_reach(int n);
+  logic [31:0] x;
+  logic [31:0] probe;
+  int          reach;
+  int          beyond_slots;
+  int          want_beyond;
+  bit          waited;
+  reach = Slots * n;
+  x = 32'h4000_0000 + 32'(n);
+  chip_restart(n, int'(x % 32'(n)), x - 1);
+  for (int e = 0; e < reach; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (!(k == 2 && e == 0)) send(k, x + e, cycle + 3 * e + k + 1);
+    end
+  end
+  drain(40000, 1'b0);
+  check(m_state[slot_of(x)] == MS_OPEN && m_tag[slot_of(x)] == x, "oldest event not open");
+  beyond_slots = 0;
+  want_beyond  = 0;
+  for (int e = Slots; e < reach; e++) begin
+    if (owned(x + e)) want_beyond++;
+    if (owned(x + e) && closes_of(x + e) == 1) beyond_slots++;
+  end
+  check(
+      want_beyond > 0 && beyond_slots == want_beyond, $sformatf(
+      "%0d of %0d owned events past one slot count from the oldest left", beyond_slots, want_beyond
+      ));
+
+  // Held ahead, then shown to be a skip by the next fragment
+  probe = x + 32'(reach + n);
+  send(0, probe, cycle + 1);
+  send(0, probe + 1, cycle + 2);
+  waited = 1'b0;
+  for (int c = 0; c < 400; c++) begin
+    @(negedge clk);
+    waited |= m_parked[0];
+  end
+  check(waited && m_parked[0], "fragment beyond the reach placed while the oldest is open");
+  plan_close(cycle + 2, slot_of(x));
+  drain(4000, 1'b0);
+  check(result_of(0, probe) == int'(R_OPEN), "fragment beyond the reach not placed after close");
+endtask
+
+// N = 3: the quotient restarts at the wrap, so L1ID 0 takes the slot of an
+// event from before the wrap and waits until that event leaves. The oldest
+// pointer then steps from the last slot before the wrap to slot 0.
+task automatic t_chips_wrap_wait();
+  logic [31:0] old_id;
+  logic [31:0] open_id;
+  logic [31:0] first;
+  bit          waited;
+  chip_restart(3, 0, 32'hFFFF_FF80);
+  set_link_en((Links)'(3));
+  wait_cycles(4);
+  old_id  = 32'hFFFF_FFFF;
+  open_id = 32'hFFFF_FFFC;
+  for (logic [31:0] id = 32'hFFFF_FF81; id != 32'h0; id++) begin
+    if (owned(id) && slot_of(id) == slot_of(32'h0) && old_id == 32'hFFFF_FFFF) old_id = id;
+  end
+  check(old_id != 32'hFFFF_FFFF && older(old_id, 32'h0) && owned(open_id) && owned(32'h3),
+        "no event before the wrap shares slot 0");
+  first = 32'hFFFF_FF81;
+  for (logic [31:0] id = first; id != 32'h4; id++) begin
+    send(0, id, cycle + 2 * (id - first) + 1);
+    if (id != old_id && id != open_id && id != 32'h3) send(1, id, cycle + 2 * (id - first) + 2);
+  end
+  waited = 1'b0;
+  for (int c = 0; c < 2000; c++) begin
+    @(negedge clk);
+    waited |= m_parked[0] && (m_park[0].l1id == 32'h0);
+  end
+  check(waited && m_parked[0], "L1ID 0 placed while its slot holds an event from before the wrap");
+  check(m_state[slot_of(32'h0)] == MS_OPEN && m_tag[slot_of(32'h0)] == old_id,
+        "slot of L1ID 0 not held by the event before the wrap");
+  plan_close(cycle + 2, slot_of(old_id));
+  drain(4000, 1'b0);
+  check(result_of(0, 32'h0) inside {int'(R_OPEN), int'(R_JOIN)} && closes_of(32'h0) == 1,
+        "L1ID 0 not placed after the old event left");
+  check(closes_of(old_id) == 1, "event before the wrap not left once");
+  check(oldest_valid && oldest_l1id == open_id, $sformatf(
+        "oldest %08h before the wrap, expected %08h", oldest_l1id, open_id));
+  plan_close(cycle + 2, slot_of(open_id));
+  wait_cycles(100);
+  check(oldest_valid && oldest_l1id == 32'h3 && 32'(oldest_slot) == 32'(slot_of(32'h3)), $sformatf(
+        "oldest %08h slot %0d after the wrap, expected 00000003 slot %0d",
+        oldest_l1id,
+        oldest_slot,
+        slot_of(
+            32'h3
+        )
+        ));
+  plan_close(cycle + 2, slot_of(32'h3));
+  drain(4000, 1'b0);
+  set_link_en('1);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "assemble_basic":               t_basic();
+    "assemble_chips_foreign2":      t_chips_foreign(2);
+    "assemble_chips_foreign3":      t_chips_foreign(3);
+    "assemble_chips_step2":         t_chips_step(2);
+    "assemble_chips_step3":         t_chips_step(3);
+    "assemble_chips_reach2":        t_chips_reach(2);
+    "assemble_chips_reach3":        t_chips_reach(3);
+    "assemble_chips_wrap_wait":     t_chips_wrap_wait();
     "assemble_close_meet":          t_close_meet();
     "assemble_forward":             t_forward();
     "assemble_min_frag":            t_min_frag();
