@@ -510,9 +510,9 @@ module lrb_assemble
     end else begin
       clear_q            <= acquire;
       clear_keep_q       <= d_q.slot;
-      // A vote won by a waiting link's count places nothing, so no slot is
-      // kept
-      clear_keep_valid_q <= (act == ACT_SLOT);
+      // A vote won by a waiting link's count, or by a fragment of another
+      // chip, places nothing, so no slot is kept
+      clear_keep_valid_q <= (act == ACT_SLOT) && d_q.place.owner;
       wb_q               <= wb_d;
       hist_q.tag_write   <= wb_q.tag_write;
       hist_q.slot        <= wb_q.slot;
