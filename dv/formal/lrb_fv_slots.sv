@@ -79,14 +79,16 @@ module lrb_fv_slots
   assign commit_valid = commit_valid_q && !commit_block_mask[commit_q.link[0]];
 
   always_comb begin
-    offer          = '0;
-    offer.link     = LINK_W'(stim_i[8]);
-    offer.l1id     = L1ID_W'(stim_i[11:9]);
-    offer.bcid     = BCID_W'(stim_i[12]);
-    offer.head     = PAGE_W'(stim_i[15:13]);
-    offer.pages    = FRAG_PAGES_W'(stim_i[16]);
-    offer.words    = WCNT_W'(stim_i[17]) + WCNT_W'(FRAG_MIN_STORED);
-    offer.err.dofl = stim_i[18] && stim_i[19];
+    offer           = '0;
+    offer.link      = LINK_W'(stim_i[8]);
+    offer.l1id      = L1ID_W'(stim_i[11:9]);
+    offer.own.owner = 1'b1;
+    offer.own.slot  = SLOT_W'(stim_i[11:9] & 3'(Slots - 1));
+    offer.bcid      = BCID_W'(stim_i[12]);
+    offer.head      = PAGE_W'(stim_i[15:13]);
+    offer.pages     = FRAG_PAGES_W'(stim_i[16]);
+    offer.words     = WCNT_W'(stim_i[17]) + WCNT_W'(FRAG_MIN_STORED);
+    offer.err.dofl  = stim_i[18] && stim_i[19];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
