@@ -5,6 +5,7 @@ rtl/lrb_ram_1p.sv
 rtl/lrb_fifo.sv
 rtl/lrb_rr_arb.sv
 rtl/lrb_rst_sync.sv
+rtl/lrb_link_own.sv
 rtl/lrb_link_rx.sv
 rtl/lrb_page_write.sv
 rtl/lrb_page_free.sv

@@ -1,0 +1,2 @@
+rtl/lrb_pkg.sv
+rtl/lrb_link_own.sv
