@@ -12,6 +12,8 @@ module lrb_link_rx
     input logic clk_i,
     input logic rst_ni,
 
+    input chip_t chip_i,
+
     input logic [WORD_W-1:0] link_data_i,
     input logic              link_ctrl_i,
     input logic              link_valid_i,
@@ -121,8 +123,13 @@ module lrb_link_rx
   logic                                         first_alloc_q;
   logic                                         stage_alloc_q;
   logic                                         stage_hold_q;
+  logic        [         LaneW-1:0]             hold_lane_q;
   logic                                         tail_reserved_q;
   logic        [          PtrW-1:0]             base_q;
+
+  // Ownership of the L1ID
+  logic                                         own_ready;
+  own_t                                         own;
 
   // FIFO bookkeeping
   logic        [          PtrW-1:0]             wr_ptr_q;
@@ -263,6 +270,7 @@ module lrb_link_rx
 
   logic                  frag_short;
   logic                  frag_kept;
+  logic                  stage_end_held;
   logic     [WORD_W-1:0] trailer_status;
   logic     [WORD_W-1:0] trailer_data;
   logic                  trailer_first;
@@ -279,6 +287,11 @@ module lrb_link_rx
 
   assign frag_short = kept_flags_q.short_frag;
   assign frag_kept = finish && !frag_short;
+
+  // Entries after the first carry the ownership of the L1ID, which is ready
+  // three cycles after the L1ID word. A fragment of five or six words ends
+  // before that, so its closing stage entry is held until it is ready.
+  assign stage_end_held = frag_kept && kept_flags_q.end_partial && !own_ready;
 
   // Trailer words are the last three stored words.
   assign trailer_status = history_q[2];
@@ -318,6 +331,23 @@ module lrb_link_rx
       end
     end
   end
+
+  // ==========================================================================
+  // Ownership of the L1ID
+  // ==========================================================================
+
+  lrb_link_own #(
+      .CFG  (CFG),
+      .own_t(own_t)
+  ) u_own (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .chip_i (chip_i),
+      .word_i (link_data_i),
+      .take_i (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)),
+      .ready_o(own_ready),
+      .own_o  (own)
+  );
 
   // ==========================================================================
   // Parser
@@ -378,8 +408,8 @@ module lrb_link_rx
         endcase
       end
 
-      // Held stage entry of a five-word fragment goes out one cycle late
-      if (stage_hold_q) begin
+      // Held stage entry goes out once the ownership is known
+      if (stage_hold_q && own_ready) begin
         stage_hold_q  <= 1'b0;
         stage_alloc_q <= 1'b0;
       end
@@ -389,9 +419,9 @@ module lrb_link_rx
         in_frag_q       <= 1'b0;
         first_alloc_q   <= 1'b0;
         tail_reserved_q <= 1'b0;
-        if (!frag_short && kept_q == MinStored) begin
+        if (!frag_short && (kept_q == MinStored || stage_end_held)) begin
           stage_hold_q <= 1'b1;
-        end else begin
+        end else if (!(stage_hold_q && !own_ready)) begin
           stage_alloc_q <= 1'b0;
         end
       end
@@ -417,6 +447,9 @@ module lrb_link_rx
 
   // Word capture
   always_ff @(posedge clk_i) begin
+    if (frag_kept) begin
+      hold_lane_q <= lane;
+    end
     if (begin_frag) begin
       ttype_q           <= '0;
       early_status_q[0] <= '0;
@@ -457,6 +490,7 @@ module lrb_link_rx
   logic first_write_end;
   logic stage_write_full;
   logic stage_write_end;
+  logic stage_write_held;
   logic parser_write;
   logic tail_ready;
   logic tail_write;
@@ -474,7 +508,8 @@ module lrb_link_rx
   // space check, which keeps that check off the RAM write and the pointers.
   assign first_write = (storable && kept_flags_q.at_bcid) || first_write_end;
   assign stage_write_full = storable && kept_flags_q.lane_full;
-  assign stage_write_end = frag_kept && kept_flags_q.end_partial;
+  assign stage_write_end = frag_kept && kept_flags_q.end_partial && own_ready;
+  assign stage_write_held = stage_hold_q && own_ready;
   assign parser_write = first_write || stage_write_full || stage_write_end;
 
   always_comb begin
@@ -488,12 +523,13 @@ module lrb_link_rx
 
   always_comb begin
     stage_entry         = '0;
+    stage_entry.own     = own;
     stage_entry.payload = stage_beat_q;
     if (stage_write_full) begin
       stage_entry.nwords = 3'(WORDS_PER_BEAT);
       stage_entry.payload[BEAT_W-1-:WORD_W] = in_data_q;
     end else if (stage_hold_q) begin
-      stage_entry.nwords = 3'd1;
+      stage_entry.nwords = {1'b0, hold_lane_q};
     end else begin
       stage_entry.nwords = {1'b0, lane};
     end
@@ -516,14 +552,14 @@ module lrb_link_rx
   always_comb begin
     tail_entry         = '0;
     tail_entry.tail    = 1'b1;
+    tail_entry.own     = own;
     tail_entry.payload = BEAT_W'(tail_out);
   end
 
   assign tail_ready = (tail_state_q == TAIL_WRITE) ||
       (tail_state_q == TAIL_WAIT_FIRST && !second_read_q) || (tail_state_q == TAIL_WAIT_SECOND);
   assign tail_write = tail_ready && !parser_write && !stage_hold_q;
-  // The tail waits only for the writes above, so the enable needs no select.
-  assign ram_we = parser_write || stage_hold_q || tail_ready;
+  assign ram_we = parser_write || stage_write_held || tail_write;
 
   always_comb begin
     if (first_write) begin
@@ -814,7 +850,7 @@ module lrb_link_rx
 
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {first_write, stage_write_full, stage_write_end, stage_hold_q}
+      {first_write, stage_write_full, stage_write_end, stage_write_held}
   ))
   else $error("lrb_link_rx: two writes in one cycle");
 
@@ -858,6 +894,18 @@ module lrb_link_rx
       kept_q
   ) && received_max_q == (received_q == MaxStored))
   else $error("lrb_link_rx: registered count decodes out of step");
+
+  a_own_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_write_full || stage_write_end || stage_write_held || tail_write |-> own_ready)
+  else $error("lrb_link_rx: entry of L1ID %h written before its ownership", l1id_q);
+
+  a_own_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_write_full || stage_write_end || stage_write_held || tail_write) &&
+      chip_i.count != '0 |-> own.rem == CHIP_INDEX_W'(l1id_q % chip_i.count) &&
+      own.slot == SLOT_W'((l1id_q / chip_i.count) % CFG.slots))
+  else $error("lrb_link_rx: ownership of L1ID %h is not that of the fragment", l1id_q);
 
   a_received_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -261,6 +261,7 @@ package lrb_pkg;
     logic [2:0]        nwords;
     logic [L1ID_W-1:0] l1id;
     logic [BCID_W-1:0] bcid;
+    own_t              own;
     logic [BEAT_W-1:0] payload;
   } rx_entry_t;
 

@@ -108,8 +108,8 @@ module lrb_top
   // Registers
   // ==========================================================================
 
-  chip_t                                   chip_strap;
-  chip_t                                   chip_eff;
+  chip_t chip_strap;
+  chip_t chip_eff;
 
   assign chip_strap = '{count: chip_count_i, index: chip_index_i};
   assign chip_eff   = chip_strap;
@@ -231,6 +231,7 @@ module lrb_top
     ) u_link_rx (
         .clk_i        (clk_i),
         .rst_ni       (dp_rst_n),
+        .chip_i       (chip_eff),
         .link_data_i  (link_data_i[k]),
         .link_ctrl_i  (link_ctrl_i[k]),
         .link_valid_i (link_valid_i[k] & dp_active_q),

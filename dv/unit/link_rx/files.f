@@ -1,5 +1,6 @@
 rtl/lrb_pkg.sv
 rtl/lrb_ram_1r1w.sv
+rtl/lrb_link_own.sv
 rtl/lrb_link_rx.sv
 dv/unit/link_rx/link_rx_tb_pkg.sv
 dv/unit/link_rx/link_rx_bench.sv

@@ -34,6 +34,7 @@ module link_rx_bench
   rx_cfg_t                cfg;
   logic      [WORD_W-1:0] src_id;
   logic                   link_en = 1'b1;
+  chip_t                  chip = CHIP_SINGLE;
   logic                   skid_xoff;
   logic                   entry_valid;
   logic                   entry_ready = 1'b1;
@@ -47,6 +48,7 @@ module link_rx_bench
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .chip_i       (chip),
       .link_data_i  (link_data),
       .link_ctrl_i  (link_ctrl),
       .link_valid_i (link_valid),
@@ -615,6 +617,42 @@ module link_rx_bench
     env.check(env.n_tails > total / 2, $sformatf("only %0d tails", env.n_tails));
   endtask
 
+  // Three chips, this one of index 2: every fragment is stored whatever its
+  // owner, and its entries carry the ownership. Fragments of five and six
+  // words end before the ownership is ready.
+  task automatic test_chips();
+    logic [WORD_W-1:0] words[$];
+    #1 rst_n = 1'b0;
+    chip = '{count: CHIP_COUNT_W'(3), index: CHIP_INDEX_W'(2)};
+    env.chip = chip;
+    reset_dut();
+    gap_percent = 5;
+    // The small FIFO needs XOFF obeyed, as in the random test
+    if (Entries < 16) begin
+      env.drop_mode = DROPS_ACCEPT;
+      obey_xoff = 1'b1;
+      xoff_delay = 0;
+      cfg.skid_margin = 10'(4 * Entries - 12);
+      sync_cfg();
+    end
+    for (int i = 0; i < 400; i++) begin
+      logic [L1ID_W-1:0] l1id = (i % 7 == 0) ? env.rnd32() : L1ID_W'(32'h0100_0000 + i - 20);
+      case (i % 4)
+        0: begin
+          env.build_words(words, 0, 0, 1'b0, l1id);
+          words = words[0:4+(i/4)%2];
+          env.send_words(words, (i / 8) % 2 == 0);
+        end
+        1: env.send_damaged($urandom_range(10, 0));
+        default: begin
+          env.build_words(words, $urandom_range(40, 0), $urandom_range(4, 0), i % 2, l1id);
+          env.send_words(words, 1'b1);
+        end
+      endcase
+    end
+    drain();
+  endtask
+
   task automatic test_reset();
     logic [WORD_W-1:0] words[$];
     for (int i = 0; i < 10; i++) begin
@@ -654,6 +692,7 @@ module link_rx_bench
     active = (cfg_name == LABEL);
     if (active) begin
       env = new(LABEL, int'(Entries), int'(LatencyBudget));
+      env.slots = int'(CFG.slots);
       env.rpt_latency = int'(ReportLatency);
       set_config(1'b1);
       fork
@@ -680,6 +719,7 @@ module link_rx_bench
         "link_rx_random", "link_rx_random2", "link_rx_random3": test_random(1'b0);
         "link_rx_random_formal": test_random(1'b1);
         "link_rx_reset": test_reset();
+        "link_rx_chips", "link_rx_chips_formal": test_chips();
         default: begin
           $error("link_rx: unknown test %s", test_name);
           env.errors++;

@@ -50,6 +50,8 @@ package link_rx_tb_pkg;
     rx_cfg_t                 cfg;
     logic       [WORD_W-1:0] src_id;
     drop_mode_e              drop_mode           = DROPS_NONE;
+    chip_t                   chip                = CHIP_SINGLE;
+    int                      slots               = 1;
     link_word_t              send_q         [$];
 
     function new(input string label, input int entries, input int latency_budget);
@@ -278,6 +280,15 @@ package link_rx_tb_pkg;
       m_run_reported  = 1'b0;
     endfunction
 
+    // Ownership by the divide of the simulator
+    function own_t own_of(input logic [L1ID_W-1:0] l1id);
+      own_t want = '0;
+      want.rem   = CHIP_INDEX_W'(l1id % L1ID_W'(chip.count));
+      want.slot  = SLOT_W'((l1id / L1ID_W'(chip.count)) % L1ID_W'(slots));
+      want.owner = (want.rem == chip.index);
+      return want;
+    endfunction
+
     // Returns 1 if the fragment was short.
     function bit model_finish(input bit truncated, input int end_cycle);
       int                    n = m_stored.size();
@@ -287,6 +298,7 @@ package link_rx_tb_pkg;
       logic     [WORD_W-1:0] d_word;
       bit                    count_ok;
       bit                    extract;
+      own_t                  own;
       int                    d;
       int                    s;
       m_in_frag = 1'b0;
@@ -306,9 +318,11 @@ package link_rx_tb_pkg;
       end
       expect_q.push_back(item);
 
-      // Data entries
+      // Data entries and the tail carry the ownership of the L1ID
+      own = own_of(m_stored[4]);
       for (int base = 4; base < n; base += 4) begin
         item.entry = '0;
+        item.entry.own = own;
         item.entry.nwords = 3'((n - base) < 4 ? (n - base) : 4);
         for (int i = 0; i < 4 && base + i < n; i++) begin
           item.entry.payload[32*i+:32] = m_stored[base+i];
@@ -354,6 +368,7 @@ package link_rx_tb_pkg;
       end
       item.entry = '0;
       item.entry.tail = 1'b1;
+      item.entry.own = own;
       item.entry.payload = BEAT_W'(tail);
       item.end_cycle = end_cycle;
       expect_q.push_back(item);
