@@ -24,7 +24,6 @@ module lrb_link_own
 );
 
   localparam int unsigned DigitW = 4;
-  localparam int unsigned Digits = L1ID_W / DigitW;
   localparam int unsigned RemW = CHIP_INDEX_W;
   localparam int unsigned ValueW = RemW + DigitW;
   localparam int unsigned SlotIdxW = (CFG.slots > 1) ? $clog2(CFG.slots) : 1;
@@ -73,6 +72,8 @@ module lrb_link_own
   // Several digits, remainder and the low quotient digits
   // --------------------------------------------------------------------------
 
+  // Only the remainder is kept from the upper digits.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RemW-1:0] divide_rem(
       input logic [RemW-1:0] rem, input logic [L1ID_W-1:0] word, input int high,
       input int count_digits, input logic [CHIP_COUNT_W-1:0] count);
@@ -83,6 +84,7 @@ module lrb_link_own
     end
     return step.rem;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Chip count and index
@@ -147,8 +149,11 @@ module lrb_link_own
   // Last stage: remainder, owner and slot index
   // ==========================================================================
 
+  // The quotient digits above the slot index are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
   step_t                         last_step [LastDigits];
   logic  [LastDigits*DigitW-1:0] last_quot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     step_t step;
@@ -235,9 +240,9 @@ module lrb_link_own
 
   a_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_q |-> own_o.rem == RemW'(result_l1id_q % chip_i.count) &&
-      own_o.slot == SLOT_W'((result_l1id_q / chip_i.count) % CFG.slots) &&
-      own_o.owner == (RemW'(result_l1id_q % chip_i.count) == chip_i.index))
+      ready_q |-> own_o.rem == RemW'(result_l1id_q % L1ID_W'(chip_i.count)) &&
+      own_o.slot == SLOT_W'((result_l1id_q / L1ID_W'(chip_i.count)) % CFG.slots) &&
+      own_o.owner == (RemW'(result_l1id_q % L1ID_W'(chip_i.count)) == chip_i.index))
   else
     $error(
         "lrb_link_own: L1ID %h gave remainder %0d slot %0d", result_l1id_q, own_o.rem, own_o.slot

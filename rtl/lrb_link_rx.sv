@@ -903,8 +903,8 @@ module lrb_link_rx
   a_own_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (stage_write_full || stage_write_end || stage_write_held || tail_write) &&
-      chip_i.count != '0 |-> own.rem == CHIP_INDEX_W'(l1id_q % chip_i.count) &&
-      own.slot == SLOT_W'((l1id_q / chip_i.count) % CFG.slots))
+      chip_i.count != '0 |-> own.rem == CHIP_INDEX_W'(l1id_q % L1ID_W'(chip_i.count)) &&
+      own.slot == SLOT_W'((l1id_q / L1ID_W'(chip_i.count)) % CFG.slots))
   else $error("lrb_link_rx: ownership of L1ID %h is not that of the fragment", l1id_q);
 
   a_received_bound :
