@@ -16,6 +16,9 @@ module lrb_page_buf
     input logic clk_i,
     input logic rst_ni,
 
+    // Chip count and index, one chip where none is given
+    input chip_t chip_i = CHIP_SINGLE,
+
     // Link FIFOs
     input  logic   [CFG.links-1:0] entry_valid_i,
     output logic   [CFG.links-1:0] entry_ready_o,
@@ -116,6 +119,25 @@ module lrb_page_buf
   );
 
   // ==========================================================================
+  // Reserve span
+  // ==========================================================================
+
+  // The reserve counts this chip's events, so it spans RESERVE_EVENTS x N
+  // L1IDs. The product is registered, which keeps the multiply off the
+  // window test.
+  localparam int unsigned ReserveW = SLOT_W + 1 + CHIP_INDEX_W;
+
+  logic [ReserveW-1:0] reserve_span_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_span_q <= '0;
+    end else begin
+      reserve_span_q <= ReserveW'(reserve_i.events * chip_i.count);
+    end
+  end
+
+  // ==========================================================================
   // Writer
   // ==========================================================================
 
@@ -130,32 +152,33 @@ module lrb_page_buf
       .entry_t (entry_t),
       .commit_t(commit_t)
   ) u_write (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .active_i        (active_q),
-      .entry_valid_i   (entry_valid_i),
-      .entry_ready_o   (entry_ready_o),
-      .entry_i         (entry_i),
-      .commit_valid_o  (commit_valid_o),
-      .commit_ready_i  (commit_ready_i),
-      .commit_o        (commit_o),
-      .commit_block_i  (commit_block_i),
-      .commit_wait_o   (commit_wait_o),
-      .hold_due_i      (hold_due_i),
-      .alloc_avail_i   (alloc_avail),
-      .alloc_page_i    (alloc_page),
-      .alloc_take_o    (alloc_take),
-      .none_free_i     (none_free),
-      .at_reserve_i    (at_reserve),
-      .reserve_events_i(reserve_i.events),
-      .oldest_valid_i  (oldest_valid_i),
-      .oldest_l1id_i   (oldest_l1id_i),
-      .bank_we_o       (bank_we),
-      .bank_waddr_o    (bank_waddr),
-      .bank_wdata_o    (bank_wdata),
-      .next_we_o       (next_we),
-      .next_waddr_o    (next_waddr),
-      .next_wdata_o    (next_wdata)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_i      (active_q),
+      .chip_i        (chip_i),
+      .entry_valid_i (entry_valid_i),
+      .entry_ready_o (entry_ready_o),
+      .entry_i       (entry_i),
+      .commit_valid_o(commit_valid_o),
+      .commit_ready_i(commit_ready_i),
+      .commit_o      (commit_o),
+      .commit_block_i(commit_block_i),
+      .commit_wait_o (commit_wait_o),
+      .hold_due_i    (hold_due_i),
+      .alloc_avail_i (alloc_avail),
+      .alloc_page_i  (alloc_page),
+      .alloc_take_o  (alloc_take),
+      .none_free_i   (none_free),
+      .at_reserve_i  (at_reserve),
+      .reserve_span_i(reserve_span_q),
+      .oldest_valid_i(oldest_valid_i),
+      .oldest_l1id_i (oldest_l1id_i),
+      .bank_we_o     (bank_we),
+      .bank_waddr_o  (bank_waddr),
+      .bank_wdata_o  (bank_wdata),
+      .next_we_o     (next_we),
+      .next_waddr_o  (next_waddr),
+      .next_wdata_o  (next_wdata)
   );
 
   // ==========================================================================

@@ -9,11 +9,17 @@ module lrb_page_write
     parameter cfg_t CFG = CFG_FULL,
     parameter type entry_t = lrb_pkg::rx_entry_t,
     parameter type commit_t = lrb_pkg::frag_commit_t,
-    localparam int unsigned IndexW = (CFG.pages > 1) ? $clog2(CFG.pages) : 1
+    localparam int unsigned IndexW = (CFG.pages > 1) ? $clog2(CFG.pages) : 1,
+    localparam int unsigned ReserveW = SLOT_W + 1 + CHIP_INDEX_W
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic active_i,
+
+    // Only the count is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input chip_t chip_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Link FIFOs
     input  logic   [CFG.links-1:0] entry_valid_i,
@@ -35,10 +41,10 @@ module lrb_page_write
     input  logic              none_free_i,
     input  logic              at_reserve_i,
 
-    // Page reserve
-    input logic [  SLOT_W:0] reserve_events_i,
-    input logic              oldest_valid_i,
-    input logic [L1ID_W-1:0] oldest_l1id_i,
+    // Page reserve, in L1IDs
+    input logic [ReserveW-1:0] reserve_span_i,
+    input logic                oldest_valid_i,
+    input logic [  L1ID_W-1:0] oldest_l1id_i,
 
     // Bank and next-pointer writes, registered
     output logic [BEATS_PER_PAGE-1:0]             bank_we_o,
@@ -66,6 +72,7 @@ module lrb_page_write
   logic   [Links-1:0][      WCNT_W-1:0] words_q;
   logic   [Links-1:0][      L1ID_W-1:0] l1id_q;
   logic   [Links-1:0][      BCID_W-1:0] bcid_q;
+  own_t   [Links-1:0]                   own_q;
   logic   [Links-1:0]                   cut_q;
   logic   [Links-1:0]                   window_q;
   logic   [Links-1:0]                   stable_q;
@@ -147,6 +154,14 @@ module lrb_page_write
   logic [Links-1:0]              tail_take;
   logic                          no_page;
   logic                          restricted;
+  logic [Links-1:0]              next_present;
+  logic [Links-1:0]              next_owner;
+  logic [Links-1:0]              owner_seen_q;
+  logic [Links-1:0]              held_owner;
+  logic                          single_chip;
+
+  // With one chip every fragment is this chip's, and nothing waits for it.
+  assign single_chip = (chip_i.count == CHIP_COUNT_W'(1));
 
   assign no_page = none_free_i;
   assign restricted = at_reserve_i;
@@ -161,9 +176,14 @@ module lrb_page_write
     assign head_bank[k] = head_first[k] ? '0 : offset_q[k];
     assign need_page[k] = head_data[k] && !head_cut[k] && (head_bank[k] == '0);
 
-    // The window flag of a new first entry is ready one cycle after it
-    // reaches the head.
-    assign window_known[k] = !head_first[k] || stable_q[k];
+    // The ownership of a fragment comes with its second entry, which waits
+    // behind the first in the stage. The window flag of a new first entry is
+    // ready one cycle after both are in, or after the first reaches the head
+    // when every L1ID is this chip's.
+    assign next_present[k] = count_q[k][1];
+    assign next_owner[k] = single_chip || slot_q[k][!rd_ptr_q[k]].own.owner;
+    assign held_owner[k] = single_chip || own_q[k].owner;
+    assign window_known[k] = !head_first[k] || (stable_q[k] && owner_seen_q[k]);
     assign refuse[k] = need_page[k] && (no_page || (restricted && window_known[k] && !window_q[k]));
     assign discard[k] = (head_data[k] && head_cut[k]) || refuse[k];
   end
@@ -267,7 +287,7 @@ module lrb_page_write
   // are below the events and its high bits are zero, that is when the high
   // L1ID bits equal those of the oldest, plus one after a low borrow. This
   // keeps a 32-bit subtract out of the path from the link FIFO.
-  localparam int unsigned LowW = SLOT_W + 1;
+  localparam int unsigned LowW = ReserveW;
   localparam int unsigned HighW = L1ID_W - LowW;
 
   logic [HighW-1:0] oldest_high;
@@ -292,25 +312,25 @@ module lrb_page_write
 
   for (genvar k = 0; k < Links; k++) begin : g_ctx
     assign head_in_window[k] = in_reserve(
-        stage_entry[k].l1id,
-        oldest_high,
-        oldest_high_next,
-        oldest_l1id_i[LowW-1:0],
-        reserve_events_i
+        stage_entry[k].l1id, oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_span_i
     );
     assign held_in_window[k] = in_reserve(
-        l1id_q[k], oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_events_i
+        l1id_q[k], oldest_high, oldest_high_next, oldest_l1id_i[LowW-1:0], reserve_span_i
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        cut_q[k]    <= 1'b0;
-        stable_q[k] <= 1'b0;
-        window_q[k] <= 1'b0;
+        cut_q[k]        <= 1'b0;
+        stable_q[k]     <= 1'b0;
+        owner_seen_q[k] <= 1'b0;
+        window_q[k]     <= 1'b0;
       end else begin
         stable_q[k] <= head_valid[k] && !stage_pop[k];
+        owner_seen_q[k] <= next_present[k] || single_chip;
+        // A fragment of another chip is never in the window.
         window_q[k] <= !oldest_valid_i ||
-            ((head_valid[k] && head_first[k]) ? head_in_window[k] : held_in_window[k]);
+            ((head_valid[k] && head_first[k]) ? head_in_window[k] && next_owner[k] :
+                                                held_in_window[k] && held_owner[k]);
         if (discard[k]) begin
           cut_q[k] <= 1'b1;
         end else if (bank_gnt[0][k] && head_first[k]) begin
@@ -323,6 +343,12 @@ module lrb_page_write
     // the head, not on its grant, which keeps the grant off these enables.
     // The previous fragment's commit was formed when its tail left the head.
     always_ff @(posedge clk_i) begin
+      // Ownership from the second entry, seen behind the first or at the head
+      if (head_data[k] && head_first[k] && next_present[k]) begin
+        own_q[k] <= slot_q[k][!rd_ptr_q[k]].own;
+      end else if (head_data[k] && !head_first[k]) begin
+        own_q[k] <= stage_entry[k].own;
+      end
       if (head_data[k] && head_first[k]) begin
         l1id_q[k]  <= stage_entry[k].l1id;
         bcid_q[k]  <= stage_entry[k].bcid;
@@ -408,8 +434,7 @@ module lrb_page_write
     commit_next.link[LinkIdxW-1:0] = tail_idx;
     commit_next.l1id               = l1id_q[tail_idx];
     commit_next.bcid               = bcid_q[tail_idx];
-    commit_next.own.owner          = 1'b1;
-    commit_next.own.slot           = SLOT_W'(l1id_q[tail_idx] & (CFG.slots - 1));
+    commit_next.own                = stage_entry[tail_idx].own;
     commit_next.ttype              = tail.ttype;
     commit_next.pages              = pages_q[tail_idx];
     if (pages_q[tail_idx] != '0) begin
@@ -558,14 +583,20 @@ module lrb_page_write
     a_window_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         head_valid[k] && oldest_valid_i |->
-        head_in_window[k] == ((stage_entry[k].l1id - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
+        head_in_window[k] == ((stage_entry[k].l1id - oldest_l1id_i) < L1ID_W'(reserve_span_i)))
     else $error("lrb_page_write: link %0d head window flag disagrees with the distance", k);
 
     a_window_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_valid_i && !$isunknown(
         l1id_q[k]
-    ) |-> held_in_window[k] == ((l1id_q[k] - oldest_l1id_i) < L1ID_W'(reserve_events_i)))
+    ) |-> held_in_window[k] == ((l1id_q[k] - oldest_l1id_i) < L1ID_W'(reserve_span_i)))
     else $error("lrb_page_write: link %0d held window flag disagrees with the distance", k);
+
+    a_foreign_no_reserve :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_gnt[0][k] && restricted && oldest_valid_i |->
+        (head_first[k] ? next_owner[k] : held_owner[k]))
+    else $error("lrb_page_write: link %0d granted a reserve page for another chip", k);
 
     a_nwords :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

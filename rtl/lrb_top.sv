@@ -279,6 +279,7 @@ module lrb_top
   ) u_page_buf (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
+      .chip_i        (chip_eff),
       .entry_valid_i (entry_valid),
       .entry_ready_o (entry_ready),
       .entry_i       (entry),

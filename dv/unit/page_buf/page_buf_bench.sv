@@ -46,6 +46,7 @@ module page_buf_bench
   reserve_t                  reserve;
   logic                      oldest_valid = 1'b0;
   logic         [L1ID_W-1:0] oldest_l1id = '0;
+  chip_t                     chip = CHIP_SINGLE;
   logic         [  PAGE_W:0] free_pages;
 
   lrb_page_buf #(
@@ -58,6 +59,7 @@ module page_buf_bench
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .chip_i        (chip),
       .entry_valid_i (entry_valid),
       .entry_ready_o (entry_ready),
       .entry_i       (entry),
@@ -677,6 +679,41 @@ module page_buf_bench
     finish_all();
   endtask
 
+  // Three chips, this one of index 1, with the whole store under the
+  // reserve: two events span six L1IDs from the oldest, and only this chip's
+  // fragments among them get pages.
+  task automatic test_reserve_chips();
+    int cut_before;
+    int granted = 0;
+    reserve.pages  = (PAGE_W + 1)'(Pages);
+    reserve.events = (SLOT_W + 1)'(2);
+    oldest_valid   = 1'b1;
+    env.allow_cut  = 1'b1;
+    foreach (oldest_start[i]) begin
+      oldest_l1id = oldest_start[i];
+      cut_before  = env.n_cut;
+      for (int d = -2; d < 10; d++) begin
+        logic [L1ID_W-1:0] l1id = oldest_l1id + L1ID_W'(d);
+        bit owned = (l1id % 3 == 1);
+        void'(env.add_fragment((d + 2) % Links, $urandom_range(20, 5), l1id));
+        wait_committed();
+        env.check((env.n_cut == cut_before) == (owned && d >= 0 && d < 6), $sformatf(
+                  "L1ID %h, %0d from the oldest, owner %0b: cut %0b",
+                  l1id,
+                  d,
+                  owned,
+                  env.n_cut != cut_before
+                  ));
+        granted += int'(env.n_cut == cut_before);
+        cut_before = env.n_cut;
+      end
+    end
+    env.check(granted == 2 * oldest_start.size(), $sformatf("%0d fragments granted", granted));
+    finish_all();
+  endtask
+
+  logic [L1ID_W-1:0] oldest_start[] = '{32'h0000_3001, 32'h0100_0000, 32'hFFFF_FFFD};
+
   task automatic test_latency();
     int start;
     int worst;
@@ -811,6 +848,11 @@ module page_buf_bench
       env = new(LABEL, Links, Pages);
       reserve.pages = '0;
       reserve.events = '0;
+      env.slots = int'(CFG.slots);
+      if (test_name == "page_buf_reserve_chips") begin
+        chip = '{count: CHIP_COUNT_W'(3), index: CHIP_INDEX_W'(1)};
+        env.chip = chip;
+      end
       fork
         forever #5 clk = !clk;
       join_none
@@ -826,6 +868,7 @@ module page_buf_bench
         "page_buf_fresh", "page_buf_fresh_formal": test_fresh();
         "page_buf_reset": test_reset();
         "page_buf_reserve": test_reserve();
+        "page_buf_reserve_chips": test_reserve_chips();
         "page_buf_latency": test_latency();
         "page_buf_commit_wait", "page_buf_commit_wait_formal": test_commit_wait();
         "page_buf_random", "page_buf_random_formal", "page_buf_random_small": test_random();

@@ -14,6 +14,7 @@ package page_buf_tb_pkg;
     int                    link;
     logic     [L1ID_W-1:0] l1id;
     logic     [BCID_W-1:0] bcid;
+    own_t                  own;
     rx_tail_t              tail;
     int                    words;
     logic     [BEAT_W-1:0] beats       [$];
@@ -92,6 +93,18 @@ package page_buf_tb_pkg;
     // Fragment stream
     // ========================================================================
 
+    // Ownership by the divide of the simulator, as the receiver hands it over
+    chip_t chip = CHIP_SINGLE;
+    int    slots = 1;
+
+    function own_t own_of(input logic [L1ID_W-1:0] l1id);
+      own_t want = '0;
+      want.rem   = CHIP_INDEX_W'(l1id % L1ID_W'(chip.count));
+      want.slot  = SLOT_W'((l1id / L1ID_W'(chip.count)) % L1ID_W'(slots));
+      want.owner = (want.rem == chip.index);
+      return want;
+    endfunction
+
     // A fragment of n stored words with a random tail
     function frag_rec add_fragment(input int link, input int n, input logic [L1ID_W-1:0] l1id);
       frag_rec f = new();
@@ -100,6 +113,7 @@ package page_buf_tb_pkg;
       f.link  = link;
       f.l1id  = l1id;
       f.bcid  = BCID_W'($urandom());
+      f.own   = own_of(l1id);
       f.words = n;
       for (int i = 0; i < n; i++) begin
         words.push_back(rnd32());
@@ -120,6 +134,8 @@ package page_buf_tb_pkg;
         if (e.first) begin
           e.l1id = l1id;
           e.bcid = f.bcid;
+        end else begin
+          e.own = f.own;
         end
         f.beats.push_back(e.payload);
         send_q[link].push_back(e);
@@ -140,6 +156,7 @@ package page_buf_tb_pkg;
       end
       e = '0;
       e.tail = 1'b1;
+      e.own = f.own;
       e.payload = BEAT_W'(f.tail);
       send_q[link].push_back(e);
       avail_q[link].push_back(0);
@@ -238,7 +255,7 @@ package page_buf_tb_pkg;
       // Header fields and checks
       check(
           c.l1id == f.l1id && c.bcid == f.bcid && c.ttype == f.tail.ttype &&
-            c.check == f.tail.check,
+            c.check == f.tail.check && c.own == f.own,
           $sformatf(
           "fields of %s, expected l1id %h bcid %h ttype %h check %b",
           commit_text(
