@@ -235,6 +235,7 @@ module lrb_top
     ) u_link_rx (
         .clk_i        (clk_i),
         .rst_ni       (dp_rst_n),
+        .chip_i       (chip_eff),
         .link_data_i  (link_data_i[k]),
         .link_ctrl_i  (link_ctrl_i[k]),
         .link_valid_i (link_valid_i[k] & dp_active_q & ~held),
@@ -282,6 +283,7 @@ module lrb_top
   ) u_page_buf (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
+      .chip_i        (chip_eff),
       .entry_valid_i (entry_valid),
       .entry_ready_o (entry_ready),
       .entry_i       (entry),
