@@ -32,6 +32,7 @@ package lrb_tb_pkg;
   localparam logic [15:0] REG_RESERVE = 16'h0040;
   localparam logic [15:0] REG_DEC_CTRL = 16'h0044;
   localparam logic [15:0] REG_NODE_REVIVE = 16'h0048;
+  localparam logic [15:0] REG_CHIP = 16'h004C;
   localparam logic [15:0] REG_SLOTS_USED = 16'h0050;
   localparam logic [15:0] REG_FREE_PAGES = 16'h0054;
   localparam logic [15:0] REG_DEC_USED = 16'h0058;
@@ -51,9 +52,17 @@ package lrb_tb_pkg;
 
   localparam int unsigned CTRL_FLUSH = 0;
   localparam int unsigned CTRL_MODE = 1;
+  localparam int unsigned CTRL_RUN = 2;
   localparam int unsigned STATUS_FLUSH_DONE = 0;
   localparam int unsigned STATUS_DP_RESET = 1;
   localparam int unsigned STATUS_BUSY = 2;
+  localparam int unsigned STATUS_HELD = 3;
+
+  // CHIP fields: written value and value in effect
+  localparam int unsigned CHIP_COUNT_LSB = 0;
+  localparam int unsigned CHIP_INDEX_LSB = 8;
+  localparam int unsigned CHIP_COUNT_EFF_LSB = 16;
+  localparam int unsigned CHIP_INDEX_EFF_LSB = 24;
 
   // Monitor selector fields
   localparam int unsigned MON_ERRORS = 16;
@@ -76,7 +85,8 @@ package lrb_tb_pkg;
   localparam int unsigned LC_MISSING = 9;
   localparam int unsigned LC_WINDOW = 10;
   localparam int unsigned LC_FIFO_OVF = 11;
-  localparam int unsigned LINK_COUNTERS = 12;
+  localparam int unsigned LC_FOREIGN = 12;
+  localparam int unsigned LINK_COUNTERS = 13;
 
   // Block counters
   localparam int unsigned BC_RECORDS = 0;
@@ -116,6 +126,7 @@ package lrb_tb_pkg;
       LC_MISSING:  return "MISSING";
       LC_WINDOW:   return "WINDOW";
       LC_FIFO_OVF: return "FIFO_OVF";
+      LC_FOREIGN:  return "FOREIGN";
       default:     return "?";
     endcase
   endfunction
@@ -370,6 +381,7 @@ package lrb_tb_pkg;
     bit                            evmm;
     bit                            loose;
     bit                            page_cut;
+    bit                            foreign;
     longint unsigned               t_end;
 
     function bit idte();
@@ -446,6 +458,18 @@ package lrb_tb_pkg;
     bit flush_pending = 1'b0;
     bit in_reset = 1'b1;
 
+    // Chip split: straps, the CHIP register and the datapath's copy
+    int unsigned strap_count;
+    int unsigned strap_index;
+    int unsigned written_count;
+    int unsigned written_index;
+    bit written_from_straps;
+    int unsigned chip_count = 1;
+    int unsigned chip_index = 0;
+    bit chip_held = 1'b0;
+    longint unsigned held_since = 0;
+    longint unsigned run_at = 0;
+
     // Assembler copy of LINK_EN, one cycle behind the register
     logic [MAX_LINKS-1:0] asm_en;
     logic [MAX_LINKS-1:0] asm_en_next;
@@ -459,6 +483,9 @@ package lrb_tb_pkg;
     bit frag_oversize[MAX_LINKS];
     logic [WORD_W-1:0] frag_words[MAX_LINKS][$];
     logic [MAX_LINKS-1:0] loose_links = '0;
+
+    // Cycle of the last end word of each L1ID, for latency
+    longint unsigned end_seen[logic [L1ID_W-1:0]];
 
     // Set while words may be lost to a full FIFO: records of unknown L1IDs
     // and events that never leave are then accepted
@@ -606,14 +633,16 @@ package lrb_tb_pkg;
     // Request model of RoIB-R, when the testbench has one
     lrb_record_hook record_hook;
 
-    function new(cfg_t cfg);
-      this.cfg   = cfg;
-      this.links = cfg.links;
-      this.slots = cfg.slots;
-      slot_used  = new[cfg.slots];
-      slot_tag   = new[cfg.slots];
-      slot_voted = new[cfg.slots];
-      log        = new(cfg);
+    function new(cfg_t cfg, int unsigned chip_count = 1, int unsigned chip_index = 0);
+      this.cfg    = cfg;
+      this.links  = cfg.links;
+      this.slots  = cfg.slots;
+      strap_count = chip_count;
+      strap_index = chip_index;
+      slot_used   = new[cfg.slots];
+      slot_tag    = new[cfg.slots];
+      slot_voted  = new[cfg.slots];
+      log         = new(cfg);
       pin_reset();
     endfunction
 
@@ -699,6 +728,11 @@ package lrb_tb_pkg;
     endfunction
 
     function void pin_reset();
+      written_count       = strap_count;
+      written_index       = strap_index;
+      written_from_straps = 1'b1;
+      chip_held           = 1'b0;
+      load_chip();
       regs.delete();
       regs[REG_CTRL] = '0;
       regs[REG_LINK_EN] = 32'((64'd1 << links) - 1);
@@ -739,6 +773,107 @@ package lrb_tb_pkg;
       clear_datapath();
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Chip count and index
+    // ------------------------------------------------------------------------
+
+    function bit chip_legal(int unsigned count, int unsigned index);
+      return count >= 1 && count <= MAX_CHIPS && index < count;
+    endfunction
+
+    // New straps, read at the next pin reset or at once while in reset
+    function void set_straps(int unsigned count, int unsigned index);
+      strap_count = count;
+      strap_index = index;
+      if (in_reset) begin
+        written_count       = count;
+        written_index       = index;
+        written_from_straps = 1'b1;
+        load_chip();
+      end
+    endfunction
+
+    // A legal CHIP write, as the register takes it. The datapath copies it
+    // when the next reset or flush ends.
+    function void write_chip(int unsigned count, int unsigned index);
+      written_count       = count;
+      written_index       = index;
+      written_from_straps = 1'b0;
+    endfunction
+
+    // Copy taken by the datapath; illegal straps give a single chip
+    function void load_chip();
+      if (chip_legal(written_count, written_index)) begin
+        chip_count = written_count;
+        chip_index = written_index;
+      end else begin
+        chip_count = 1;
+        chip_index = 0;
+      end
+    endfunction
+
+    // The links stay held after the datapath leaves its reset. The copy is
+    // loaded in every reset cycle, so at the release it equals the written
+    // value, or a single chip for illegal straps.
+    function bit hold_at_release();
+      return !chip_legal(written_count, written_index) || written_count > 1;
+    endfunction
+
+    function logic [31:0] chip_value();
+      return (32'(chip_index) << CHIP_INDEX_EFF_LSB) | (32'(chip_count) << CHIP_COUNT_EFF_LSB) |
+          (32'(written_index & 4'hF) << CHIP_INDEX_LSB) |
+          (32'(written_count & 5'h1F) << CHIP_COUNT_LSB);
+    endfunction
+
+    function bit owns(logic [L1ID_W-1:0] l1id);
+      return l1id % chip_count == chip_index;
+    endfunction
+
+    // The datapath leaves a reset or flush with the written value in effect
+    function void chip_release(longint unsigned now);
+      load_chip();
+      chip_held = hold_at_release();
+      if (chip_held) begin
+        held_since = now;
+        note($sformatf("links held at %0d with N %0d, k %0d", now, chip_count, chip_index));
+      end
+    endfunction
+
+    // Datapath out of the pin reset
+    function void leave_reset(longint unsigned now);
+      in_reset = 1'b0;
+      chip_release(now);
+    endfunction
+
+    function void run_written(logic [31:0] wdata, logic [3:0] strb, longint unsigned now);
+      if (!strb[0] || !wdata[CTRL_RUN]) return;
+      if (wdata[CTRL_FLUSH] || flush_pending || in_reset || (written_from_straps && !chip_legal(
+              written_count, written_index
+          ))) begin
+        note($sformatf("RUN ignored at %0d", now));
+        return;
+      end
+      if (chip_held) note($sformatf("RUN releases the links at %0d", now));
+      chip_held = 1'b0;
+      run_at    = now;
+    endfunction
+
+    // A held release is seen only in STATUS, as XOFF stays raised
+    function void status_read(logic [31:0] rdata, longint unsigned now);
+      if (in_reset && !rdata[STATUS_DP_RESET] && hold_at_release()) begin
+        leave_reset(now);
+      end else if (flush_pending && rdata[STATUS_FLUSH_DONE] && !rdata[STATUS_DP_RESET] &&
+                   hold_at_release()) begin
+        flush_done(now);
+      end
+      if (in_reset || flush_pending) return;
+      check(rdata[STATUS_HELD] == chip_held, $sformatf(
+            "STATUS 0x%08h at %0d: HELD %0b, model %0b", rdata, now, rdata[STATUS_HELD], chip_held
+            ));
+      if (chip_held)
+        check(rdata[STATUS_BUSY], $sformatf("STATUS 0x%08h: BUSY low while held", rdata));
+    endfunction
+
     function logic [31:0] dec_marks_reset();
       int unsigned hi;
       int unsigned lo;
@@ -762,6 +897,7 @@ package lrb_tb_pkg;
       log.flush();
       if (record_hook != null) record_hook.datapath_reset(1'b1, 0);
       clear_datapath();
+      chip_release(now);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -803,7 +939,7 @@ package lrb_tb_pkg;
 
     function bit is_mapped(logic [15:0] addr);
       if (addr[1:0] != 0) return 1'b0;
-      if (addr <= REG_NODE_REVIVE) return 1'b1;
+      if (addr <= REG_CHIP) return 1'b1;
       if (addr >= REG_SLOTS_USED && addr <= REG_DEC_USED) return 1'b1;
       if (addr == REG_MON_SEL || addr == REG_MON_PRESCALE) return 1'b1;
       if (is_src_reg(addr) || is_node_reg(addr, REG_NODE_CFG)) return 1'b1;
@@ -846,6 +982,10 @@ package lrb_tb_pkg;
         care  = 32'hFFFF_FFFE;
         return 1'b1;
       end
+      if (addr == REG_CHIP) begin
+        value = chip_value();
+        return 1'b1;
+      end
       if (rw_mask(addr) != 0) begin
         value = reg_value(addr);
         return 1'b1;
@@ -871,12 +1011,17 @@ package lrb_tb_pkg;
         return;
       end
       if (!write) begin
+        if (addr == REG_STATUS && !slverr) status_read(rdata, now);
         if (is_datapath_reg(addr) && (in_reset || flush_pending)) return;
         check(!slverr, $sformatf("read of 0x%04h completed with PSLVERR", addr));
         if (predict_config(addr, value, care)) begin
           check((rdata & care) === (value & care), $sformatf(
                 "read of 0x%04h gave 0x%08h, expected 0x%08h", addr, rdata, value));
         end
+        return;
+      end
+      if (addr == REG_CHIP) begin
+        chip_access(wdata, strb, slverr, now);
         return;
       end
       if (slverr) begin
@@ -906,6 +1051,7 @@ package lrb_tb_pkg;
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
       if (addr == REG_LINK_EN) follow_link_en(now);
       if (addr == REG_MON_PRESCALE) mon_count = 0;
+      if (addr == REG_CTRL) run_written(wdata, strb, now);
       if (addr == REG_CTRL && value[CTRL_FLUSH]) begin
         flush_pending = 1'b1;
         note($sformatf("flush written at %0d", now));
@@ -917,6 +1063,27 @@ package lrb_tb_pkg;
         asm_en_written = now;
         asm_en_pending = 1'b1;
       end
+    endfunction
+
+    // COUNT and INDEX change together, so both low byte strobes are needed
+    function void chip_access(logic [31:0] wdata, logic [3:0] strb, bit slverr,
+                              longint unsigned now);
+      int unsigned count;
+      int unsigned index;
+      bit legal;
+      count = wdata[CHIP_COUNT_LSB+:CHIP_COUNT_W];
+      index = wdata[CHIP_INDEX_LSB+:CHIP_INDEX_W];
+      legal = strb[0] && strb[1] && chip_legal(count, index);
+      check(slverr == !legal, $sformatf(
+            "CHIP write of 0x%08h with PSTRB 0x%h: PSLVERR %0b, expected %0b",
+            wdata,
+            strb,
+            slverr,
+            !legal
+            ));
+      if (!legal) return;
+      write_chip(count, index);
+      note($sformatf("CHIP written N %0d, k %0d at %0d", count, index, now));
     endfunction
 
     function logic [MAX_LINKS-1:0] link_en();
@@ -974,7 +1141,7 @@ package lrb_tb_pkg;
     function void link_word(int k, logic [WORD_W-1:0] data, bit ctrl, longint unsigned now);
       bit is_start;
       bit is_end;
-      if (in_reset) return;
+      if (in_reset || chip_held) return;
       is_start = ctrl && data == regs[REG_START_WORD];
       is_end   = ctrl && data == regs[REG_END_WORD];
       if (!in_frag[k]) begin
@@ -1082,6 +1249,7 @@ package lrb_tb_pkg;
            now
            ));
       log.fragment_end(k, frag.l1id);
+      if (!truncated) end_seen[frag.l1id] = now;
       follow_link_en(now);
       judge(frag, now);
     endfunction
@@ -1375,7 +1543,7 @@ package lrb_tb_pkg;
     // ------------------------------------------------------------------------
 
     function int unsigned slot_of(logic [L1ID_W-1:0] l1id);
-      return l1id % slots;
+      return (l1id / chip_count) % slots;
     endfunction
 
     function logic [MAX_LINKS-1:0] required(tb_event ev);
@@ -1401,10 +1569,14 @@ package lrb_tb_pkg;
     function bit [LINK_COUNTERS-1:0] placed_counters(tb_frag frag);
       bit [LINK_COUNTERS-1:0] counters;
       counters = '0;
+      if (frag.foreign) begin
+        counters[LC_FOREIGN] = 1'b1;
+        return counters;
+      end
       counters[LC_FRAGS] = 1'b1;
-      counters[LC_IDTE] = frag.idte() || frag.status0[ES_IDTE];
-      counters[LC_DOFL] = frag.dofl() || frag.status0[ES_DOFL];
-      counters[LC_EVMM] = frag.evmm || frag.status0[ES_EVMM];
+      counters[LC_IDTE]  = frag.idte() || frag.status0[ES_IDTE];
+      counters[LC_DOFL]  = frag.dofl() || frag.status0[ES_DOFL];
+      counters[LC_EVMM]  = frag.evmm || frag.status0[ES_EVMM];
       return counters;
     endfunction
 
@@ -1460,6 +1632,15 @@ package lrb_tb_pkg;
       k = frag.link;
       frag.evmm = evmm;
       note_newest(x);
+
+      // Placement of another chip: counted and dropped, no slot
+      if (!owns(x)) begin
+        frag.foreign = 1'b1;
+        count_placed(frag, 1);
+        note_placed(frag, now);
+        note($sformatf("link %0d placement at 0x%08h belongs to chip %0d", k, x, x % chip_count));
+        return;
+      end
       if (events.exists(x) && !events[x].closed) begin
         ev = events[x];
         if (ev.present[k] || ev.maybe[k]) begin

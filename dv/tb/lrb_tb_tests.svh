@@ -108,7 +108,7 @@ task automatic test_single_event();
   // Reset values, unmapped address, saturating timeout
   read_settings();
   expect_reg(REG_STATUS, 32'h4, 32'h7, "STATUS after reset with every node disabled");
-  u_apb.read(16'h004C, value, err);
+  u_apb.read(16'h005C, value, err);
   u_apb.read(16'h0FFC, value, err);
   apb_write(REG_TIMEOUT, 32'h0001_FFFF);
   apb_read(REG_TIMEOUT, value);

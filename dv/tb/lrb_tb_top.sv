@@ -360,6 +360,7 @@ module lrb_tb_top;
   bit mon_prev_ready = 1'b0;
   logic [BEAT_W+KEEP_W:0] mon_prev_payload;
   bit req_reported = 1'b0;
+  longint unsigned rec_first_valid[logic [L1ID_W-1:0]];
   longint unsigned rec_beats = 0;
   longint unsigned rec_stalls = 0;
   longint unsigned apb_wait_max = 0;
@@ -403,12 +404,25 @@ module lrb_tb_top;
     end
   endfunction
 
+  // With the links held, the datapath's release is seen in STATUS and the
+  // XOFF fall only follows RUN
   function automatic void monitor_release();
-    if (dp_wait && model.in_reset && xoff_all(1'b0)) begin
+    if (dp_wait && xoff_all(1'b0)) begin
+      if (model.in_reset) model.leave_reset(cycle);
+      tb_check(!model.chip_held, $sformatf(
+               "XOFF fell at %0d with the links held (N %0d written, %0d in effect)",
+               cycle,
+               model.written_count,
+               model.chip_count
+               ));
       dp_wait = 1'b0;
-      model.in_reset = 1'b0;
       dp_release_cycle = cycle;
       ->dp_released;
+    end
+    if (flush_active && !model.flush_pending) begin
+      flush_active = 1'b0;
+      flush_release_cycle = cycle;
+      ->flush_released;
     end
     if (flush_active) begin
       if (!flush_xoff_seen) begin
@@ -424,10 +438,30 @@ module lrb_tb_top;
         flush_active = 1'b0;
         flush_release_cycle = cycle;
         model.flush_done(cycle);
+        tb_check(!model.chip_held, $sformatf(
+                 "XOFF fell at the end of a flush with N %0d written", model.written_count));
         ->flush_released;
-      end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE) begin
+      end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE &&
+                   !model.hold_at_release()) begin
         model.fail("decision input TREADY high during a flush");
       end
+    end
+  endfunction
+
+  // Every link held and BUSY asserted from the release to RUN
+  bit held_fault = 1'b0;
+  longint unsigned held_cycles = 0;
+
+  function automatic void monitor_held();
+    if (!model.chip_held || model.in_reset || model.flush_pending) begin
+      held_fault = 1'b0;
+      return;
+    end
+    held_cycles++;
+    if (held_fault) return;
+    if (!xoff_all(1'b1) || busy !== 1'b1) begin
+      model.fail($sformatf("links held at %0d with XOFF 0x%h, BUSY %b", cycle, link_xoff, busy));
+      held_fault = 1'b1;
     end
   endfunction
 
@@ -460,6 +494,10 @@ module lrb_tb_top;
     if (rec_prev_valid && !rec_prev_ready) begin
       tb_check(rec_tvalid === 1'b1, "record stream dropped TVALID before TREADY");
       tb_check(payload === rec_prev_payload, "record stream payload changed while stalled");
+    end
+    if (rec_tvalid === 1'b1 && !rec_in_packet && !(rec_prev_valid && !rec_prev_ready) &&
+        head.kind == KIND_RECORD) begin
+      rec_first_valid[head.l1id] = cycle;
     end
     if (rec_tvalid === 1'b1 && !rec_in_packet && !(rec_prev_valid && !rec_prev_ready) &&
         flush_active && cycle > flush_write_cycle + GRACE) begin
@@ -637,6 +675,7 @@ module lrb_tb_top;
       end else begin
         monitor_release();
         monitor_apb();
+        monitor_held();
         for (int k = 0; k < LINKS; k++) begin
           if (link_valid[k] === 1'b1) model.link_word(k, link_data[k], link_ctrl[k], cycle);
         end
@@ -887,7 +926,58 @@ module lrb_tb_top;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
-    @(dp_released);
+    if (model.hold_at_release()) begin
+      wait_held();
+      run_chip();
+    end else begin
+      @(dp_released);
+    end
+    @(posedge clk);
+  endtask
+
+  // Straps change only in reset, and the caller's reset then goes on
+  task automatic set_straps(int unsigned count, int unsigned index);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    chip_count = CHIP_COUNT_W'(count);
+    chip_index = CHIP_INDEX_W'(index);
+    model.set_straps(count, index);
+  endtask
+
+  // STATUS polled until the model has seen the datapath leave its reset or
+  // flush with the links held
+  task automatic wait_held(longint unsigned limit = 20000);
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    while (model.in_reset || model.flush_pending) begin
+      apb_read(REG_STATUS, value);
+      if (cycle - start > limit) begin
+        model.fail($sformatf("datapath not out of reset or flush after %0d cycles", limit));
+        break;
+      end
+    end
+    tb_check(model.chip_held && value[STATUS_HELD], $sformatf(
+             "STATUS 0x%08h after the release, links not held", value));
+  endtask
+
+  task automatic run_chip(longint unsigned limit = 64);
+    longint unsigned start;
+    apb_write(REG_CTRL, 32'(1) << CTRL_RUN);
+    start = cycle;
+    while (!xoff_all(1'b0) && cycle - start < limit) @(posedge clk);
+    tb_check(xoff_all(1'b0), $sformatf("XOFF still raised %0d cycles after RUN", limit));
+  endtask
+
+  // Flush with the barrier: held flushes end in STATUS
+  task automatic flush_block(bit run = 1'b1);
+    apb_write(REG_CTRL, 32'(1) << CTRL_FLUSH);
+    if (model.hold_at_release()) begin
+      wait_held(200000);
+      if (run) run_chip();
+    end else begin
+      @(flush_released);
+    end
     @(posedge clk);
   endtask
 
@@ -928,6 +1018,9 @@ module lrb_tb_top;
   // Counters and datapath registers against the model, once quiet
   bit skip_counter[LINKS][LINK_COUNTERS];
 
+  // FOREIGN is read by the tests of the chip split
+  bit read_foreign = 1'b0;
+
   task automatic check_quiet_registers(bit all_nodes = 1'b1);
     logic [31:0] value;
     logic [31:0] want;
@@ -941,7 +1034,7 @@ module lrb_tb_top;
       for (int c = 0; c < LINK_COUNTERS; c++) begin
         logic [15:0] addr;
         addr = REG_LINK_CNT + 16'(64 * k + 4 * c);
-        if (skip_counter[k][c]) continue;
+        if (skip_counter[k][c] || (c == LC_FOREIGN && !read_foreign)) continue;
         apb_read(addr, value);
         void'(model.predict_quiet(addr, want));
         slack = 32'(model.counter_slack(addr));
@@ -1032,12 +1125,13 @@ module lrb_tb_top;
   `include "lrb_tb_regbound_tests.svh"
   `include "lrb_tb_decide_tests.svh"
   `include "lrb_tb_dispatch_tests.svh"
+  `include "lrb_tb_chip_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
 
   initial begin
-    model = new(CFG);
+    model = new(CFG, chip_count, chip_index);
     if (!$value$plusargs("test=%s", test_name)) begin
       if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "top_single_event";
     end
@@ -1054,6 +1148,7 @@ module lrb_tb_top;
     else if (is_corner_test(test_name)) run_corner_test(test_name);
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
+    else if (is_chip_test(test_name)) run_chip_test(test_name);
     else run_test(test_name);
 `else
     if (is_sweep_test(test_name)) run_sweep_test(test_name);
@@ -1066,6 +1161,7 @@ module lrb_tb_top;
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else if (is_logcode_test(test_name)) run_logcode_test(test_name);
     else if (is_logorder_test(test_name)) run_logorder_test(test_name);
+    else if (is_chip_test(test_name)) run_chip_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
