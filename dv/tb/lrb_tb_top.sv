@@ -949,6 +949,10 @@ module lrb_tb_top;
   task automatic wait_held(longint unsigned limit = 20000);
     logic [31:0] value;
     longint unsigned start;
+
+    // Polls start once the registers are out of reset, to keep off the
+    // transfer held over the register reset
+    if (model.in_reset) repeat (4) @(posedge clk);
     start = cycle;
     while (model.in_reset || model.flush_pending) begin
       apb_read(REG_STATUS, value);
