@@ -494,6 +494,7 @@ task automatic fifo_overflow(logic [L1ID_W-1:0] first);
            overflow, dofl_records, model.loose_records);
   for (int c = 0; c < LINK_COUNTERS; c++) begin
     logic [31:0] value;
+    if (c == LC_FOREIGN && !read_foreign) continue;
     apb_read(REG_LINK_CNT + 16'(4 * c), value);
     $display("tb: link 0 %s %0d", link_counter_name(c), value);
   end
