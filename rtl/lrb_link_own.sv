@@ -186,7 +186,7 @@ module lrb_link_own
     own_next       = '0;
     own_next.rem   = last_step[LastDigits-1].rem;
     own_next.owner = (last_step[LastDigits-1].rem == chip_q.index);
-    own_next.slot  = SLOT_W'(last_quot[SlotIdxW-1:0]);
+    own_next.slot[SlotIdxW-1:0] = last_quot[SlotIdxW-1:0];
   end
 
   always_ff @(posedge clk_i) begin

@@ -108,7 +108,7 @@ task automatic test_single_event();
   // Reset values, unmapped address, saturating timeout
   read_settings();
   expect_reg(REG_STATUS, 32'h4, 32'h7, "STATUS after reset with every node disabled");
-  u_apb.read(16'h004C, value, err);
+  u_apb.read(16'h005C, value, err);
   u_apb.read(16'h0FFC, value, err);
   apb_write(REG_TIMEOUT, 32'h0001_FFFF);
   apb_read(REG_TIMEOUT, value);
@@ -494,6 +494,7 @@ task automatic fifo_overflow(logic [L1ID_W-1:0] first);
            overflow, dofl_records, model.loose_records);
   for (int c = 0; c < LINK_COUNTERS; c++) begin
     logic [31:0] value;
+    if (c == LC_FOREIGN && !read_foreign) continue;
     apb_read(REG_LINK_CNT + 16'(4 * c), value);
     $display("tb: link 0 %s %0d", link_counter_name(c), value);
   end
