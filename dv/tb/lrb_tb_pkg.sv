@@ -812,11 +812,13 @@ package lrb_tb_pkg;
       end
     endfunction
 
-    // The links stay held after the datapath leaves its reset. The copy is
-    // loaded in every reset cycle, so at the release it equals the written
-    // value, or a single chip for illegal straps.
-    function bit hold_at_release();
-      return !chip_legal(written_count, written_index) || written_count > 1;
+    // The links stay held after the datapath leaves its reset when the
+    // written value has N above 1 or is illegal, or, at the end of a flush,
+    // when the copy in effect before the flush has N above 1. A pin reset
+    // reloads the copy from the straps, so only the written value counts.
+    function bit hold_at_release(bit after_flush = 1'b0);
+      return !chip_legal(written_count, written_index) || written_count > 1 ||
+          (after_flush && chip_count > 1);
     endfunction
 
     function logic [31:0] chip_value();
@@ -830,9 +832,9 @@ package lrb_tb_pkg;
     endfunction
 
     // The datapath leaves a reset or flush with the written value in effect
-    function void chip_release(longint unsigned now);
+    function void chip_release(longint unsigned now, bit after_flush = 1'b0);
+      chip_held = hold_at_release(after_flush);
       load_chip();
-      chip_held = hold_at_release();
       if (chip_held) begin
         held_since = now;
         note($sformatf("links held at %0d with N %0d, k %0d", now, chip_count, chip_index));
@@ -863,7 +865,7 @@ package lrb_tb_pkg;
       if (in_reset && !rdata[STATUS_DP_RESET] && hold_at_release()) begin
         leave_reset(now);
       end else if (flush_pending && rdata[STATUS_FLUSH_DONE] && !rdata[STATUS_DP_RESET] &&
-                   hold_at_release()) begin
+                   hold_at_release(1'b1)) begin
         flush_done(now);
       end
       if (in_reset || flush_pending) return;
@@ -897,7 +899,7 @@ package lrb_tb_pkg;
       log.flush();
       if (record_hook != null) record_hook.datapath_reset(1'b1, 0);
       clear_datapath();
-      chip_release(now);
+      chip_release(now, 1'b1);
     endfunction
 
     // ------------------------------------------------------------------------

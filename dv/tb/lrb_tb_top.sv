@@ -442,7 +442,7 @@ module lrb_tb_top;
                  "XOFF fell at the end of a flush with N %0d written", model.written_count));
         ->flush_released;
       end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE &&
-                   !model.hold_at_release()) begin
+                   !model.hold_at_release(1'b1)) begin
         model.fail("decision input TREADY high during a flush");
       end
     end
@@ -976,7 +976,7 @@ module lrb_tb_top;
   // Flush with the barrier: held flushes end in STATUS
   task automatic flush_block(bit run = 1'b1);
     apb_write(REG_CTRL, 32'(1) << CTRL_FLUSH);
-    if (model.hold_at_release()) begin
+    if (model.hold_at_release(1'b1)) begin
       wait_held(200000);
       if (run) run_chip();
     end else begin
