@@ -951,8 +951,10 @@ module lrb_tb_top;
     longint unsigned start;
 
     // Polls start once the registers are out of reset, to keep off the
-    // transfer held over the register reset
-    if (model.in_reset) repeat (4) @(posedge clk);
+    // transfer held over the register reset, and once the model has taken a
+    // FLUSH write just made
+    value = '0;
+    repeat (4) @(posedge clk);
     start = cycle;
     while (model.in_reset || model.flush_pending) begin
       apb_read(REG_STATUS, value);
