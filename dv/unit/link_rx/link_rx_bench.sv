@@ -653,6 +653,72 @@ module link_rx_bench
     drain();
   endtask
 
+  // Three chips, this one of index 0, at the word cap. Data and status of
+  // 50 words make a clean 63-word fragment, and one more status word makes
+  // it oversize (DOFL, and IDTE from the count check on the stored words).
+  // A fragment cut in two by a stop of the link leaves garbage that marks
+  // the next fragment IDTE.
+  int unsigned cap_tails = 0;
+  int unsigned cap_flagged = 0;
+
+  always @(posedge clk) begin
+    if (active && rst_n && entry_valid && entry_ready && entry.tail) begin
+      rx_tail_t tail;
+      tail = rx_tail_t'(entry.payload[$bits(rx_tail_t)-1:0]);
+      cap_tails++;
+      if (tail.check != '0) cap_flagged++;
+    end
+  end
+
+  task automatic test_chips_cap();
+    logic [WORD_W-1:0] words[$];
+    int unsigned tails_before;
+    int unsigned flagged_before;
+    #1 rst_n = 1'b0;
+    chip = '{count: CHIP_COUNT_W'(3), index: CHIP_INDEX_W'(0)};
+    env.chip = chip;
+    reset_dut();
+
+    // Clean at the cap, both orders, owned and foreign L1IDs
+    flagged_before = cap_flagged;
+    for (int i = 0; i < 12; i++) begin
+      env.send_good(48, 2, 1'(i % 2));
+      env.build_words(words, 48 - i % 3, 2 + i % 3, 1'(i / 2 % 2), 32'h0030_0000 + i);
+      env.send_words(words, 1'b1);
+    end
+    drain();
+    env.check(cap_flagged == flagged_before, $sformatf(
+              "%0d of the 63-word fragments flagged", cap_flagged - flagged_before));
+
+    // One word over the cap
+    tails_before   = cap_tails;
+    flagged_before = cap_flagged;
+    for (int i = 0; i < 6; i++) begin
+      env.build_words(words, 48, 3, 1'(i % 2), 32'h0030_0003 + i);
+      env.send_words(words, 1'b1);
+    end
+    drain();
+    env.check(cap_tails - tails_before == 6 && cap_flagged - flagged_before == 6, $sformatf(
+              "%0d of %0d 64-word fragments flagged",
+              cap_flagged - flagged_before,
+              cap_tails - tails_before
+              ));
+
+    // A fragment cut by a stop: its rest arrives as garbage
+    env.build_words(words, 12, 2, 1'b1, 32'h0004_009c);
+    words = words[7:$];
+    foreach (words[i]) env.push_word(words[i], 1'b0);
+    env.push_word(cfg.end_word, 1'b1);
+    flagged_before = cap_flagged;
+    env.build_words(words, 12, 2, 1'b1, 32'h0004_009d);
+    env.send_words(words, 1'b1);
+    env.send_good(12, 2, 1'b1);
+    drain();
+    env.check(cap_flagged - flagged_before == 1, $sformatf(
+              "%0d fragments flagged after the cut one, one expected", cap_flagged - flagged_before
+              ));
+  endtask
+
   task automatic test_reset();
     logic [WORD_W-1:0] words[$];
     for (int i = 0; i < 10; i++) begin
@@ -720,6 +786,7 @@ module link_rx_bench
         "link_rx_random_formal": test_random(1'b1);
         "link_rx_reset": test_reset();
         "link_rx_chips", "link_rx_chips_formal": test_chips();
+        "link_rx_chips_cap": test_chips_cap();
         default: begin
           $error("link_rx: unknown test %s", test_name);
           env.errors++;
