@@ -2028,3 +2028,168 @@ MINOR at each of their five reads, and ``csr_map``, ``csr_flush`` and
 ``top_csr_map`` failed on the whole value. In a copy with MINOR set to 1,
 ``top_id_revision`` and ``csr_map`` failed (``scripts/run_tests`` on each
 copy).
+
+13 One-line RTL faults
+======================
+
+The fault table (``dv/mutants/table.tsv``) holds deliberate test bugs. Each
+row gives one RTL line as old and new text and the unit tests that must fail
+on it. ``make mutants`` copies ``rtl/`` and ``dv/`` for every row of a unit
+listed in ``dv/mutants/units.txt``, changes the line in the copy and runs the
+row's tests there until the first one fails. A row is killed when a test
+fails on a check, an assertion or the testbench's cycle watchdog. A copy that
+does not build, or a test stopped by the wall-clock limit with no fault in
+its log, kills nothing. Rows are only added. ``scripts/draw_mutants`` picks
+their lines with ``shuf`` and the committed random source from the candidate
+lines of the files given, which exclude the check signals and assertions
+under ```ifndef SYNTHESIS``, ```ifdef LRB_CHECKS`` and ```ifdef FORMAL``.
+
+13.1 Rows of the chip split
+---------------------------
+
+The fourteen rows M54 to M67 were drawn on the logic added for several chips
+with the three commands below. The option ``--changed-since`` keeps only the
+lines that differ from the release 1.0 sources, and the ownership unit and
+the chip register get a draw of their own, so that each holds at least one
+row. The assembler's pointer unit (``lrb_assemble_oldest``) was left out of
+the draw because it is still being changed.
+
+.. code-block:: sh
+
+   scripts/draw_mutants --add 2 --files rtl/lrb_link_own.sv
+   scripts/draw_mutants --add 2 --files rtl/lrb_csr_chip.sv
+   scripts/draw_mutants --add 10 --changed-since release-1.0 --files \
+       rtl/lrb_csr.sv rtl/lrb_csr_counters.sv rtl/lrb_link_rx.sv \
+       rtl/lrb_page_write.sv rtl/lrb_assemble.sv rtl/lrb_assemble_issue.sv \
+       rtl/lrb_assemble_rules.sv rtl/lrb_assemble_seq.sv rtl/lrb_assemble_pkg.sv
+
+Each row runs the unit tests at N above 1 first (``own_divide``,
+``link_rx_chips``, ``page_buf_reserve_chips``, ``csr_chip_rw``,
+``csr_chip_held`` and the seven ``assemble_chips_*`` tests), then the unit's
+other tests. The results are listed in the following table
+(``scripts/run_mutants M54 M55 M56 M57 M58 M59 M60 M61 M62 M63 M64 M65 M66
+M67``, two rows at a time).
+
+.. list-table:: Faults in the logic of the chip split
+   :header-rows: 1
+   :widths: 7 17 36 12 28
+
+   * - Row
+     - Unit
+     - Fault
+     - Result
+     - First failing test
+   * - M54
+     - ``lrb_link_own``
+     - The third stage takes its two digits one bit higher in the L1ID
+     - killed
+     - ``own_divide``
+   * - M55
+     - ``lrb_link_own``
+     - The owner bit is inverted
+     - killed
+     - ``own_divide``
+   * - M56
+     - ``lrb_csr_chip``
+     - HELD is loaded while the datapath is active instead of in reset
+     - killed
+     - ``csr_chip_rw``
+   * - M57
+     - ``lrb_csr_chip``
+     - The value in effect counts as a split at N 1 and as one chip above 1
+     - killed
+     - ``csr_chip_rw``
+   * - M58
+     - ``lrb_link_rx``
+     - The stage allocation is cleared at a fragment end only once the
+       ownership is ready
+     - survived, waived
+     - none
+   * - M59
+     - ``lrb_page_write``
+     - The window flag of every valid entry is formed as for a first entry,
+       from the head's L1ID field and the owner of the entry behind it
+     - killed
+     - ``page_buf_reserve_chips``
+   * - M60
+     - ``lrb_assemble``
+     - A report is made only for a commit with no event bit
+     - killed
+     - ``assemble_chips_foreign2``
+   * - M61
+     - ``lrb_assemble``
+     - The slot kept by a vote is cleared on actions other than a placement
+       instead of on a placement of this chip
+     - killed
+     - ``assemble_chips_foreign2``
+   * - M62
+     - ``lrb_page_write``
+     - The held ownership is also loaded from a first entry at the head with
+       no entry behind it, and from an idle or tail head
+     - survived
+     - none
+   * - M63
+     - ``lrb_link_rx``
+     - Parser writes reach the FIFO only together with a held stage entry
+     - killed
+     - ``link_rx_chips``
+   * - M64
+     - ``lrb_page_write``
+     - The single-chip case is taken for every N except 1
+     - killed
+     - ``page_buf_reserve_chips``
+   * - M65
+     - ``lrb_assemble_rules``
+     - A placement of this chip is flagged as opening a slot on every outcome
+       but OPEN
+     - killed
+     - ``assemble_chips_foreign2``
+   * - M66
+     - ``lrb_assemble_pkg``
+     - Every forward distance below 32 slot counts is taken as beyond the
+       reach of slots x N
+     - killed
+     - ``assemble_chips_reach2``
+   * - M67
+     - ``lrb_csr``
+     - Every control index but ``SLOTS_USED`` is decoded as mapped, and a
+       read of ``SLOTS_USED`` ends with PSLVERR
+     - killed
+     - ``csr_chip_rw``
+
+13.2 Survivors
+--------------
+
+M58 is waived as equivalent, with the reason in its row. The changed branch
+differs from the RTL only at a fragment end with the ownership still pending
+and no held stage entry. A fragment that ends within the three cycles of the
+ownership latency has five to seven stored words and takes the hold branch
+instead, so the branch is reached only by a short fragment before the first
+L1ID after reset, when no stage entry is allocated. This was worked out by
+hand and not proved by a tool. An assertion of it, added to a copy of the RTL,
+held in all 21 link receiver tests, and the branch was reached once
+(``link_rx_short``).
+
+M62 survives and is not waived, because the table allows two waivers and M34
+holds the other. The held ownership (``own_q``) is read only through the
+window flag of a data entry that opens a page, which is the fifth entry of a
+fragment or later. At least two cycles before that flag is read, the entries
+of the same fragment after the first have loaded the correct ownership in
+both the RTL and the copy, so the fault is believed to be equivalent. This is
+reasoning only. A probe in a copy that shadowed the changed register found
+the window flag equal at all 39 page openings at N above 1 that read it, all
+in ``page_buf_reserve_chips``, the only page store test at N above 1. A
+sequential equivalence proof of ``lrb_page_write`` against the copy is not
+run.
+
+13.3 Rows moved by the chip split
+---------------------------------
+
+The chip split moved the lines of twelve earlier rows, whose line numbers
+were updated to the line that holds their text: M01 (``lrb_timeout``), M08,
+M12, M20, M22 and M25 (``lrb_assemble_seq``), M09, M14, M16, M21 and M38
+(``lrb_link_rx``) and M43 (``lrb_assemble_rules``). The text of M17
+(``lrb_assemble_rules``, the LATE event bit) is gone, because the chip split
+changed ``is_place`` to ``is_own`` on that line. The row is kept as drawn and
+cannot be applied, so ``make mutants`` reports it as not applied until the
+table's owners decide on it.
