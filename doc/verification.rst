@@ -2193,3 +2193,30 @@ M12, M20, M22 and M25 (``lrb_assemble_seq``), M09, M14, M16, M21 and M38
 changed ``is_place`` to ``is_own`` on that line. The row is kept as drawn and
 cannot be applied, so ``make mutants`` reports it as not applied until the
 table's owners decide on it.
+
+13.4 Whole table
+----------------
+
+The table holds 57 rows. Their results in a run of ``make mutants JOBS=2`` on
+this RTL are given in the following table. The run fails on M62 and M17 and
+took about seven minutes.
+
+.. list-table:: Results of the whole table
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Result
+     - Rows
+     - Row ids
+   * - Killed
+     - 53
+     - every row not named below
+   * - Survived, waived as equivalent
+     - 2
+     - M34, M58
+   * - Survived
+     - 1
+     - M62
+   * - Not applied, old text gone
+     - 1
+     - M17
