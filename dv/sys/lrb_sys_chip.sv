@@ -245,12 +245,24 @@ module lrb_sys_chip
   longint unsigned link_cycles = 0;
   longint unsigned xoff_link_cycles = 0;
   bit measuring = 1'b0;
+  bit flush_active = 1'b0;
+  bit flush_xoff_seen = 1'b0;
+  bit dec_waiting = 1'b0;
+  longint unsigned dec_presented = 0;
+
+  rec_hdr0_t head;
+  assign head = rec_hdr0_t'(rec_tdata[$bits(rec_hdr0_t)-1:0]);
 
   always @(posedge clk_i) begin
     if (board != null) begin
       if (rst_ni !== 1'b1) begin
-        if (!in_reset && hook != null) hook.pin_reset(board.now);
+        if (!in_reset) begin
+          board.chip_disrupted(INDEX, 1'b0);
+          if (hook != null) hook.pin_reset(board.now);
+        end
         in_reset   = 1'b1;
+        flush_active = 1'b0;
+        dec_waiting = 1'b0;
         in_packet  = 1'b0;
         first_seen = 1'b0;
         packet.delete();
@@ -261,9 +273,17 @@ module lrb_sys_chip
               $sformatf("chip %0d: XOFF 0x%0h BUSY %0b in reset", INDEX, link_xoff_o, busy_o));
         end
       end else begin
-        if (in_reset && link_xoff_o == '0) begin
+        if (flush_active && link_xoff_o == '1) flush_xoff_seen = 1'b1;
+        if ((in_reset || (flush_active && flush_xoff_seen)) && link_xoff_o == '0) begin
           if (hook != null) hook.released(board.now);
           in_reset = 1'b0;
+          flush_active = 1'b0;
+        end
+        if (psel && penable && pready && pwrite && paddr == APB_ADDR_W'(SYS_REG_CTRL) &&
+            pstrb[0] && pwdata[SYS_CTRL_FLUSH] && pslverr !== 1'b1 && !flush_active) begin
+          board.chip_disrupted(INDEX, 1'b1);
+          flush_active = 1'b1;
+          flush_xoff_seen = 1'b0;
         end
         reset_cycles = 0;
         if (measuring) begin
@@ -279,6 +299,16 @@ module lrb_sys_chip
             hook.apb_access(pwrite, paddr, pwdata, pstrb, prdata, pslverr === 1'b1, board.now);
           end
           if (dec_in_tvalid && dec_in_tready) hook.decision_in(dec_in_tdata, board.now);
+          hook.monitor_ready(u_mon_sink.ready_pct, board.now);
+
+          // Stalls and moves of the outputs can hide a pick from the model
+          if (rec_tvalid === 1'b1 && rec_tready !== 1'b1) begin
+            hook.stream_stalled(board.now);
+          end else if (rec_tvalid === 1'b1 && (in_packet || head.kind != KIND_NOTICE)) begin
+            hook.stream_moved(board.now);
+          end
+          if (dec_out_tvalid === 1'b1 && dec_out_tready !== 1'b1) hook.decision_held(board.now);
+          if (link_xoff_o != '0) hook.xoff(board.now);
           if (board.now % 8 == 0) hook.tick(board.now);
         end
 
@@ -307,8 +337,10 @@ module lrb_sys_chip
           end
         end
 
+        if (dec_out_tvalid === 1'b1 && !dec_waiting) dec_presented = board.now;
+        dec_waiting = dec_out_tvalid === 1'b1 && dec_out_tready !== 1'b1;
         if (dec_out_tvalid === 1'b1 && dec_out_tready === 1'b1) begin
-          board.decision_seen(INDEX, dec_out_tdata);
+          board.decision_seen(INDEX, dec_out_tdata, dec_presented);
           if (hook != null) hook.decision_out(dec_out_tdata, board.now);
         end
 

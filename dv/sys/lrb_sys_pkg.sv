@@ -117,6 +117,16 @@ package lrb_sys_pkg;
     endfunction
     virtual function void decision_out(logic [DEC_DATA_W-1:0] word, longint unsigned cycle);
     endfunction
+    virtual function void monitor_ready(int unsigned pct, longint unsigned cycle);
+    endfunction
+    virtual function void stream_stalled(longint unsigned cycle);
+    endfunction
+    virtual function void stream_moved(longint unsigned cycle);
+    endfunction
+    virtual function void decision_held(longint unsigned cycle);
+    endfunction
+    virtual function void xoff(longint unsigned cycle);
+    endfunction
     virtual function void tick(longint unsigned cycle);
     endfunction
     virtual function int unsigned final_checks();
@@ -193,6 +203,14 @@ package lrb_sys_pkg;
     int unsigned chip_records[16];
     int unsigned chip_decisions[16];
     int unsigned decided[16][logic [L1ID_W-1:0]];
+    longint unsigned decision_presented[16][logic [L1ID_W-1:0]];
+    longint unsigned decision_taken[16][logic [L1ID_W-1:0]];
+    sys_record_t chip_record_q[16][$];
+    longint unsigned decisions_excused = 0;
+
+    // Starts of each chip's flushes and pin resets
+    longint unsigned disrupted_at[16][$];
+    bit disrupted_by_flush[16][$];
     longint unsigned latency_max = 0;
 
     // Fragments per chip and link that were not its own
@@ -353,6 +371,7 @@ package lrb_sys_pkg;
       entry.first_valid = first_valid;
       entry.cycle = now;
       chip_records[chip]++;
+      chip_record_q[chip].push_back(entry);
 
       if (!first_start.exists(header.l1id)) begin
         fail($sformatf("chip %0d: record for L1ID 0x%08h that no link carried", chip, header.l1id));
@@ -546,21 +565,64 @@ package lrb_sys_pkg;
     // ------------------------------------------------------------------------
 
     // Judged at the end, because a node can answer before the record's TLAST
-    function void decision_seen(int unsigned chip, logic [DEC_DATA_W-1:0] data);
+    function void decision_seen(int unsigned chip, logic [DEC_DATA_W-1:0] data,
+                                longint unsigned presented);
       dec_word_t word;
       word = dec_word_t'(data);
       chip_decisions[chip]++;
       if (decided[chip].exists(word.l1id)) decided[chip][word.l1id]++;
       else decided[chip][word.l1id] = 1;
+      decision_presented[chip][word.l1id] = presented;
+      decision_taken[chip][word.l1id] = now;
       check(decided[chip][word.l1id] == 1, $sformatf(
             "chip %0d: second decision for L1ID 0x%08h", chip, word.l1id));
     endfunction
 
+    // A FLUSH write or the fall of a chip's reset pin
+    function void chip_disrupted(int unsigned chip, bit flush);
+      disrupted_at[chip].push_back(now);
+      disrupted_by_flush[chip].push_back(flush);
+    endfunction
+
+    // Every record gets exactly one decision, except that a flush discards
+    // decisions not yet presented and a pin reset those not yet taken. A
+    // record whose decision had not left when its chip's next flush or reset
+    // began is excused, and a decision that left later is an error.
     function void check_decisions();
       for (int c = 0; c < chips; c++) begin
         foreach (decided[c, l1id]) begin
           check(records.exists(l1id) && records[l1id].size() > 0 && records[l1id][$].chip == c,
                 $sformatf("chip %0d: decision for L1ID 0x%08h that it sent no record for", c, l1id
+                ));
+        end
+        foreach (chip_record_q[c][i]) begin
+          sys_record_t entry;
+          int cut;
+          longint unsigned left;
+          entry = chip_record_q[c][i];
+          cut   = -1;
+          foreach (disrupted_at[c][j]) begin
+            if (disrupted_at[c][j] >= entry.first_valid) begin
+              cut = j;
+              break;
+            end
+          end
+          if (!decided[c].exists(entry.l1id)) begin
+            if (cut >= 0) decisions_excused++;
+            check(cut >= 0, $sformatf(
+                  "chip %0d: no decision for the record of L1ID 0x%08h", c, entry.l1id));
+            continue;
+          end
+          if (cut < 0) continue;
+          left = disrupted_by_flush[c][cut] ? decision_presented[c][entry.l1id] :
+              decision_taken[c][entry.l1id];
+          check(left <= disrupted_at[c][cut], $sformatf(
+                "chip %0d: decision for L1ID 0x%08h left at %0d, after the %s at %0d",
+                c,
+                entry.l1id,
+                left,
+                disrupted_by_flush[c][cut] ? "flush" : "reset",
+                disrupted_at[c][cut]
                 ));
         end
       end

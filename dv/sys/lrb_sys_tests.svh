@@ -519,31 +519,48 @@ task automatic test_corner_timed_out();
   system_checks(1'b0);
 endtask
 
-// Every slot of both chips partial while the store runs down to its reserve
+// The store runs down to its reserve with events of both chips partial, and
+// the last link then completes them oldest first. The last link may lag G by
+// less than the slot count only, or its first fragment is outside the
+// sequence window and goes to a vote that it cannot win. At N = 2 this opens
+// 32 of the 64 slots of each chip, so RESERVE_PAGES is raised to run the
+// store down.
 task automatic test_corner_pages();
-  traffic_t t;
   lrb_frag late_frags[$];
   int unsigned cut;
-  t.min_data = 48;
-  t.max_data = 48;
-  t.max_status = 2;
-  t.skew = 0;
+  int unsigned events_n;
+  int unsigned reserve_pages;
+  logic [L1ID_W-1:0] base;
+  base = 32'h0300_0100;
+  events_n = CFG.slots - 1;
+  reserve_pages = CFG.pages * 3 / 4;
   timeout_cycles = 130_000;
   board.strict = 1'b0;
   bring_up();
+
+  // Which fragments the reserve cuts depends on timing
+`ifdef LRB_SYS_MODEL
+  for (int c = 0; c < CHIPS; c++) begin
+    lrb_tb_pkg::lrb_model model;
+    model = chip_model(c);
+    if (model != null) model.page_cut_allowed = 1'b1;
+  end
+`endif
+
+  // Water marks out of reach
   for (int c = 0; c < CHIPS; c++) begin
     write_reg(c, 16'h0034, 32'h01FE_01FF);
     write_reg(c, 16'h0038, 32'h0000_0000);
-    write_reg(c, 16'h0040, (32'd8 << 16) | 32'd500);
+    write_reg(c, 16'h0040, (32'd8 << 16) | 32'(reserve_pages));
   end
-  for (int i = 0; i < CFG.slots * CHIPS; i++) begin
-    logic [L1ID_W-1:0] l1id;
+
+  // Every link but the last
+  for (int i = 0; i < events_n; i++) begin
     logic [BCID_W-1:0] bcid;
-    l1id = 32'h0300_0100 + i;
     bcid = BCID_W'($urandom);
     for (int k = 0; k < LINKS; k++) begin
       lrb_frag frag;
-      frag = make_frag(k, l1id, bcid, 8'h11, 48, 2);
+      frag = make_frag(k, base + i, bcid, 8'h11, 48, 2);
       if (k == LINKS - 1) late_frags.push_back(frag);
       else push_job(k, SJ_SEND, frag.build());
     end
@@ -552,6 +569,24 @@ task automatic test_corner_pages();
   repeat (300) @(posedge clk);
   board.check(board.chip_records[0] + board.chip_records[1] == 0,
               "records left before the last link sent");
+  for (int c = 0; c < CHIPS; c++) begin
+    logic [31:0] value;
+    int unsigned owned;
+    owned = 0;
+    for (int i = 0; i < events_n; i++) if (owner_of(base + i, CHIPS) == c) owned++;
+    read_reg(c, 16'h0050, value);
+    board.check(value == owned, $sformatf(
+                "chip %0d: SLOTS_USED reads %0d with %0d partial events", c, value, owned));
+    read_reg(c, 16'h0054, value);
+    board.check(value == reserve_pages, $sformatf(
+                "chip %0d: FREE_PAGES reads %0d once the store has run down, reserve %0d",
+                c,
+                value,
+                reserve_pages
+                ));
+  end
+
+  // The last link, oldest event first
   foreach (late_frags[i]) push_job(LINKS - 1, SJ_SEND, late_frags[i].build());
   drain(300_000);
   cut = 0;

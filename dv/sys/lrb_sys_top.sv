@@ -453,27 +453,24 @@ module lrb_sys_top;
   endtask
 
   // One record per L1ID from its owner, and one decision per record
-  task automatic system_checks(bit foreign_exact = 1'b1, bit decisions = 1'b1);
+  task automatic system_checks(bit foreign_exact = 1'b1);
     int unsigned missing;
     int unsigned excused;
     board.check_one_record_each(missing, excused);
     board.check_decisions();
     $display("sys: %0d L1IDs on the links, %0d fragments, %0d without a record, %0d near a barrier",
              board.first_start.size(), board.wire_frags, missing, excused);
+    $display("sys: %0d records without a decision, each cut off by its chip's flush or reset",
+             board.decisions_excused);
     for (int c = 0; c < CHIPS; c++) begin
       if (!attached[c]) continue;
       $display("sys: chip %0d sent %0d records and %0d decisions", c, board.chip_records[c],
                board.chip_decisions[c]);
-      if (decisions) begin
-        board.check(board.chip_decisions[c] == board.chip_records[c], $sformatf(
-                    "chip %0d: %0d decisions for %0d records",
-                    c,
-                    board.chip_decisions[c],
-                    board.chip_records[c]
-                    ));
-      end
       if (foreign_exact) check_foreign(c);
     end
+`ifdef LRB_SYS_MODEL
+    check_model_registers();
+`endif
   endtask
 
   task automatic finish_test(string name);
