@@ -247,6 +247,7 @@ module lrb_sys_chip
   bit measuring = 1'b0;
   bit flush_active = 1'b0;
   bit flush_xoff_seen = 1'b0;
+  bit dec_ready_low = 1'b0;
   bit dec_waiting = 1'b0;
   longint unsigned dec_presented = 0;
 
@@ -263,6 +264,7 @@ module lrb_sys_chip
         in_reset   = 1'b1;
         flush_active = 1'b0;
         dec_waiting = 1'b0;
+        dec_ready_low = 1'b1;
         in_packet  = 1'b0;
         first_seen = 1'b0;
         packet.delete();
@@ -273,6 +275,16 @@ module lrb_sys_chip
               $sformatf("chip %0d: XOFF 0x%0h BUSY %0b in reset", INDEX, link_xoff_o, busy_o));
         end
       end else begin
+        // TREADY of the decision input is low from a FLUSH write or the pin
+        // reset until the datapath leaves its reset, and rises in the first
+        // cycle after it. With the links held, no other port shows that edge.
+        if (dec_in_tready !== 1'b1 && (in_reset || flush_active)) begin
+          dec_ready_low = 1'b1;
+        end else if (dec_in_tready === 1'b1 && dec_ready_low) begin
+          dec_ready_low = 1'b0;
+          if (hook != null) hook.datapath_running(board.now);
+        end
+
         if (flush_active && link_xoff_o == '1) flush_xoff_seen = 1'b1;
         if ((in_reset || (flush_active && flush_xoff_seen)) && link_xoff_o == '0) begin
           if (hook != null) hook.released(board.now);
@@ -284,6 +296,7 @@ module lrb_sys_chip
           board.chip_disrupted(INDEX, 1'b1);
           flush_active = 1'b1;
           flush_xoff_seen = 1'b0;
+          dec_ready_low = 1'b0;
         end
         reset_cycles = 0;
         if (measuring) begin

@@ -31,6 +31,13 @@ class lrb_sys_model_hook extends lrb_sys_hook;
                 ));
   endfunction
 
+  // Decision input ready again: the datapath left the reset or flush, which
+  // the model otherwise learns from a later STATUS read while held
+  virtual function void datapath_running(longint unsigned cycle);
+    if (model.in_reset && model.hold_at_release()) model.leave_reset(cycle);
+    else if (model.flush_pending && model.hold_at_release(1'b1)) model.flush_done(cycle);
+  endfunction
+
   virtual function void link_word(int unsigned link, logic [WORD_W-1:0] data, logic ctrl,
                                   longint unsigned cycle);
     model.link_word(int'(link), data, ctrl, cycle);
@@ -118,17 +125,14 @@ function automatic bit model_wanted(string name);
                       "sys_link_masked_n2", "sys_change_n", "sys_reset_one_n3"};
 endfunction
 
-initial begin
-  string name;
-  if (!$value$plusargs("LRB_TEST=%s", name)) void'($value$plusargs("test=%s", name));
-  if (model_wanted(name)) begin
-    for (int c = 0; c < CHIPS; c++) begin
-      lrb_sys_model_hook hook;
-      hook = new(CFG, CHIPS, c);
-      g_hooks[c] = hook;
-    end
+function automatic void attach_models(string name);
+  if (!model_wanted(name)) return;
+  for (int c = 0; c < CHIPS; c++) begin
+    lrb_sys_model_hook hook;
+    hook = new(CFG, CHIPS, c);
+    g_hooks[c] = hook;
   end
-end
+endfunction
 
 function automatic lrb_tb_pkg::lrb_model chip_model(int unsigned c);
   lrb_sys_model_hook hook;

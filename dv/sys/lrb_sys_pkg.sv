@@ -102,6 +102,8 @@ package lrb_sys_pkg;
     endfunction
     virtual function void released(longint unsigned cycle);
     endfunction
+    virtual function void datapath_running(longint unsigned cycle);
+    endfunction
     virtual function void link_word(int unsigned link, logic [WORD_W-1:0] data, logic ctrl,
                                     longint unsigned cycle);
     endfunction

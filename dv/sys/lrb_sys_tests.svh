@@ -85,8 +85,8 @@ task automatic test_change_n();
   board.check(CHIPS == 3, "the change test runs three chips");
 
   // Two chips at N = 2, the third out of the system and in reset
-  strap_count[0] = 2;
-  strap_count[1] = 2;
+  set_chip_straps(0, 2, 0);
+  set_chip_straps(1, 2, 1);
   attached[2] = 1'b0;
   count_now = 2;
   board.count_value[0] = 2;

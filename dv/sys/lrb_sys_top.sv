@@ -222,6 +222,15 @@ module lrb_sys_top;
   int unsigned node_credit = 8;
   int unsigned timeout_cycles = 72000;
 
+  // Straps of a chip in reset, which its model reads at once
+  function automatic void set_chip_straps(int unsigned c, int unsigned count, int unsigned index);
+    strap_count[c] = CHIP_COUNT_W'(count);
+    strap_index[c] = CHIP_INDEX_W'(index);
+`ifdef LRB_SYS_MODEL
+    if (chip_model(c) != null) chip_model(c).set_straps(count, index);
+`endif
+  endfunction
+
   task automatic check_held(int unsigned c, int unsigned count);
     logic [31:0] status;
     read_reg(c, SYS_REG_STATUS, status);
@@ -504,6 +513,9 @@ module lrb_sys_top;
     end
     void'($value$plusargs("max_cycles=%d", max_cycles));
     board = new(LINKS, CHIPS, CHIPS);
+`ifdef LRB_SYS_MODEL
+    attach_models(test_name);
+`endif
     $display("sys: test %s, %0d chips of the reduced build, %0d links, %0d slots, %0d pages",
              test_name, CHIPS, LINKS, CFG.slots, CFG.pages);
     run_test(test_name);
