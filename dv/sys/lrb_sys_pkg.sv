@@ -198,6 +198,12 @@ package lrb_sys_pkg;
     longint unsigned last_finish[logic [L1ID_W-1:0]];
     bit damaged[logic [L1ID_W-1:0]][int];
     bit ignored[logic [L1ID_W-1:0]];
+
+    // A held chip hunts for a start word after RUN, so the rest of a
+    // fragment that the stop cut in two is garbage there and the link's next
+    // fragment may carry IDTE on that chip
+    bit [15:0] stop_pending[16];
+    bit [15:0] after_stop[logic [L1ID_W-1:0]][int];
     longint unsigned wire_frags = 0;
 
     // Outputs
@@ -231,7 +237,10 @@ package lrb_sys_pkg;
         foreign_reset_cycle[c] = 0;
         for (int k = 0; k < 16; k++) foreign[c][k] = 0;
       end
-      for (int k = 0; k < 16; k++) in_frag[k] = 1'b0;
+      for (int k = 0; k < 16; k++) begin
+        in_frag[k] = 1'b0;
+        stop_pending[k] = '0;
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -274,6 +283,7 @@ package lrb_sys_pkg;
       b.count_after = new_count;
       b.chips = chip_mask;
       barriers.push_back(b);
+      for (int k = 0; k < 16; k++) stop_pending[k] |= chip_mask;
     endfunction
 
     // Index of the barrier that an event straddles, or -1
@@ -314,6 +324,10 @@ package lrb_sys_pkg;
       if (ignored.exists(frag.l1id)) return;
       frags[frag.l1id][k] = frag;
       wire_frags++;
+      if (stop_pending[k] != 0 && frag.start > barriers[$].finish) begin
+        after_stop[frag.l1id][k] = stop_pending[k];
+        stop_pending[k] = '0;
+      end
       if (!first_start.exists(frag.l1id) || frag.start < first_start[frag.l1id]) begin
         first_start[frag.l1id] = frag.start;
       end
@@ -474,7 +488,9 @@ package lrb_sys_pkg;
         length += (int'(stored) + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
         if (!sent[k] || is_damaged(l1id, k)) continue;
         if (judge_all) begin
-          check(summary == 0, $sformatf(
+          bit stopped;
+          stopped = after_stop.exists(l1id) && after_stop[l1id].exists(k) && after_stop[l1id][k][chip];
+          check(summary == 0 || (stopped && summary == 8'(1 << SYS_ES_IDTE)), $sformatf(
                 "L1ID 0x%08h chip %0d link %0d: error summary 0x%02h on a clean fragment",
                 l1id,
                 chip,

@@ -7,7 +7,9 @@
 // Common traffic
 // ============================================================================
 
-// Events back to back from base, with no gaps beyond the skew
+// Events back to back from base, with no gaps beyond the skew. With 48 data
+// words a fragment takes at most two status words, or it exceeds the 63-word
+// limit and is cut with DOFL.
 task automatic stream_events(logic [L1ID_W-1:0] base, int unsigned count, traffic_t t);
   for (int unsigned i = 0; i < count; i++) begin
     wait_queue_below(8);
@@ -261,6 +263,7 @@ task automatic test_robust();
   int unsigned hits;
   int unsigned counted;
   sys_damage_t damage_q[$];
+  int unsigned damage_bit_lo;
   longint unsigned start;
   longint unsigned period;
   traffic_t t;
@@ -280,6 +283,9 @@ task automatic test_robust();
   end
   fragments = 0;
   planned   = 0;
+
+  // A corrupted L1ID must stay clear of every L1ID of the run
+  damage_bit_lo = events <= 1024 ? 10 : $clog2(events) + 1;
   bring_up();
   start = cycle + 100;
 
@@ -324,7 +330,7 @@ task automatic test_robust();
         SD_SRC_ID: push_job(k, SJ_BAD_HEADER, words, 3);
         SD_L1ID: begin
           logic [WORD_W-1:0] mask;
-          mask = WORD_W'(1) << $urandom_range(31, 10);
+          mask = WORD_W'(1) << $urandom_range(31, damage_bit_lo);
           board.ignore(l1id ^ mask);
           push_job(k, SJ_BAD_HEADER, words, 4, mask);
         end
@@ -458,6 +464,7 @@ task automatic test_latency();
   int unsigned count;
   t = default_traffic();
   t.skew = 0;
+  t.max_status = 2;
   bring_up();
   worst = 0;
   sum   = 0;
@@ -639,6 +646,7 @@ task automatic test_corner_mask();
   t = default_traffic();
   t.min_data = 40;
   t.max_data = 48;
+  t.max_status = 2;
   t.skew = 0;
   timeout_cycles = 4000;
   bring_up();
