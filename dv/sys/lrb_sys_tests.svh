@@ -309,7 +309,7 @@ task automatic test_robust();
       fragments++;
       frag  = make_frag(k, l1id, bcid, ttype, $urandom_range(t.max_data), $urandom_range(3));
       words = frag.build();
-      push_job(k, SJ_AT, {}, start + i * period + $urandom_range(t.skew));
+      push_job(k, SJ_AT, no_words, start + i * period + $urandom_range(t.skew));
       if (cool[k] > 0) cool[k]--;
       hit = i >= 8 && i + 8 < events && cool[k] == 0 && !in_event && planned < fragments / 20 &&
           $urandom_range(3) == 0;
@@ -339,14 +339,14 @@ task automatic test_robust();
         SD_OVERSIZE: push_job(k, SJ_OVERSIZE, words, $urandom_range(8, 1));
         SD_NO_END: push_job(k, SJ_NO_END, words);
         SD_GARBAGE: begin
-          push_job(k, SJ_GARBAGE, {}, $urandom_range(6, 1));
+          push_job(k, SJ_GARBAGE, no_words, $urandom_range(6, 1));
           push_job(k, SJ_SEND, words);
         end
         SD_SKIPPED: ;
         SD_SILENT: begin
-          push_job(k, SJ_SILENT, {}, 1_000_000_000);
+          push_job(k, SJ_SILENT, no_words, 1_000_000_000);
           push_job(k, SJ_SEND, words);
-          push_job(k, SJ_SILENT, {}, 0);
+          push_job(k, SJ_SILENT, no_words, 0);
         end
         default: push_job(k, SJ_SEND, words);
       endcase

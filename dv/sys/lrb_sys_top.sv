@@ -349,7 +349,11 @@ module lrb_sys_top;
   // Traffic
   // ==========================================================================
 
-  function automatic void push_job(int k, sys_job_e kind, link_word_t words[$] = {},
+  // Job without words; an empty queue literal as an argument is refused by
+  // the coverage build
+  link_word_t no_words[$];
+
+  function automatic void push_job(int k, sys_job_e kind, link_word_t words[$] = no_words,
                                    longint unsigned arg = 0, logic [WORD_W-1:0] mask = '0);
     lrb_sys_job job;
     job = new();
@@ -401,8 +405,8 @@ module lrb_sys_top;
       if (!mask[k]) continue;
       frag = make_frag(k, l1id, bcid, ttype, $urandom_range(t.max_data, t.min_data),
                        $urandom_range(t.max_status));
-      if (at > 0) push_job(k, SJ_AT, {}, at + $urandom_range(t.skew));
-      else if (t.skew > 0) push_job(k, SJ_GAP, {}, $urandom_range(t.skew));
+      if (at > 0) push_job(k, SJ_AT, no_words, at + $urandom_range(t.skew));
+      else if (t.skew > 0) push_job(k, SJ_GAP, no_words, $urandom_range(t.skew));
       push_job(k, SJ_SEND, frag.build());
     end
   endfunction
