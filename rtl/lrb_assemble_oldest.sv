@@ -47,6 +47,7 @@ module lrb_assemble_oldest
   typedef logic [L1ID_W-1:0] l1id_t;
   typedef logic [MultipleBits-1:0] multiple_t;
   typedef logic [GroupBits:0] position_t;
+  typedef logic [L1ID_W-MultipleBits-1:0] upper_t;
 
   slot_t                   slot_q;
   l1id_t                   l1id_q;
@@ -57,10 +58,9 @@ module lrb_assemble_oldest
   logic    [GroupSize-1:0] group_open;
   logic    [GroupSize-1:0] group_hold;
   logic    [GroupSize-1:0] stop;
+  logic    [GroupSize-1:0] earlier;
+  logic    [  GroupSize:0] pick;
   logic                    found;
-  offset_t                 first;
-  slot_t                   next_slot;
-  logic                    wrap;
   logic                    step;
 
   // ==========================================================================
@@ -106,32 +106,30 @@ module lrb_assemble_oldest
 
   assign stop = (group_open | group_hold) & ({GroupSize{1'b1}} << offset);
 
+  // First stop as a one-hot pick, the last bit standing for the next
+  // group's base. A one-hot select keeps the encoder off the L1ID path.
   always_comb begin
-    found = 1'b0;
-    first = '0;
-    for (int b = int'(GroupSize) - 1; b >= 0; b--) begin
-      if (stop[b]) begin
-        found = 1'b1;
-        first = offset_t'(b);
-      end
-    end
+    earlier[0] = 1'b0;
+    for (int b = 1; b < int'(GroupSize); b++) earlier[b] = earlier[b-1] | stop[b-1];
   end
 
-  assign next_slot = found ? (group_base | slot_t'(first)) : next_base;
-  assign step      = active_i && (next_slot != slot_q);
+  assign found = |stop;
+  assign pick  = {!found, stop & ~earlier};
+
+  // With a single group the next base is the pointer's own slot 0, and the
+  // pointer stays there rather than stepping a whole round of slots.
+  assign step  = active_i && (found ? !stop[offset] : (next_base != slot_q));
 
   // ==========================================================================
-  // L1ID of the pointer
+  // Candidate pointers
   // ==========================================================================
 
-  // Consecutive slots hold L1IDs N apart. The L1IDs of every slot position
-  // in the group and of the next group's base are added ahead of the scan
-  // from registered multiples of N, so the scan result only selects one.
-  multiple_t               multiple_q    [GroupSize+1];
-  l1id_t                   position      [GroupSize+1];
-  logic      [GroupSize:0] position_wrap;
-  l1id_t                   next_l1id;
-  l1id_t                   set_base;
+  // Consecutive slots hold L1IDs N apart. The L1ID of every slot position
+  // in the group and of the next group's base is formed from the group's
+  // base and registered multiples of N while the scan runs. A multiple is
+  // narrower than an L1ID, so only its low bits are added and the upper
+  // bits take the base or one shared increment of it.
+  multiple_t multiple_q[GroupSize+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,20 +139,78 @@ module lrb_assemble_oldest
     end
   end
 
-  always_comb begin
-    for (int b = 0; b <= int'(GroupSize); b++) begin
-      {position_wrap[b], position[b]} = {1'b0, base_q} + (L1ID_W + 1)'(multiple_q[b]);
-    end
-  end
+  upper_t                  base_upper;
+  upper_t                  base_upper_next;
+  logic                    base_upper_last;
+  logic   [MultipleBits:0] lower_sum       [GroupSize+1];
+  l1id_t                   position        [GroupSize+1];
+  logic   [   GroupSize:0] position_wrap;
+  l1id_t                   candidate_l1id  [GroupSize+1];
+  slot_t                   candidate_slot  [GroupSize+1];
+  l1id_t                   candidate_base  [GroupSize+1];
 
-  assign next_l1id = found ? position[position_t'(first)] : position[GroupSize];
-  assign wrap      = found ? position_wrap[position_t'(first)] : position_wrap[GroupSize];
-  assign set_base  = set_l1id_i - L1ID_W'(multiple_q[position_t'(offset_t'(set_slot_i))]);
+  assign base_upper      = base_q[L1ID_W-1:MultipleBits];
+  assign base_upper_next = base_upper + upper_t'(1);
+  assign base_upper_last = &base_upper;
 
   // A step past the last L1ID restarts the pointer at slot 0 with L1ID k,
   // because the quotient restarts there. The slots it passes on the way
   // hold events from before the wrap, older than the pointer, so none is
   // open.
+  always_comb begin
+    for (int b = 0; b <= int'(GroupSize); b++) begin
+      lower_sum[b] = {1'b0, base_q[MultipleBits-1:0]} + {1'b0, multiple_q[b]};
+      position[b] = {
+        lower_sum[b][MultipleBits] ? base_upper_next : base_upper, lower_sum[b][MultipleBits-1:0]
+      };
+      position_wrap[b] = lower_sum[b][MultipleBits] && base_upper_last;
+      if (position_wrap[b]) begin
+        candidate_l1id[b] = L1ID_W'(chip_i.index);
+        candidate_slot[b] = '0;
+        candidate_base[b] = L1ID_W'(chip_i.index);
+      end else if (b == int'(GroupSize)) begin
+        candidate_l1id[b] = position[b];
+        candidate_slot[b] = next_base;
+        candidate_base[b] = position[b];
+      end else begin
+        candidate_l1id[b] = position[b];
+        candidate_slot[b] = group_base | slot_t'(b);
+        candidate_base[b] = base_q;
+      end
+    end
+  end
+
+  l1id_t next_l1id;
+  slot_t next_slot;
+  l1id_t next_group_l1id;
+  l1id_t set_base;
+
+  always_comb begin
+    next_l1id       = '0;
+    next_slot       = '0;
+    next_group_l1id = '0;
+    for (int b = 0; b <= int'(GroupSize); b++) begin
+      next_l1id |= candidate_l1id[b] & {L1ID_W{pick[b]}};
+      next_slot |= candidate_slot[b] & {SlotBits{pick[b]}};
+      next_group_l1id |= candidate_base[b] & {L1ID_W{pick[b]}};
+    end
+  end
+
+  // Base of a set pointer's group, split in the same way
+  upper_t                  set_upper;
+  logic   [MultipleBits:0] set_lower;
+
+  assign set_upper = set_l1id_i[L1ID_W-1:MultipleBits];
+  assign set_lower = {1'b0, set_l1id_i[MultipleBits-1:0]} -
+      {1'b0, multiple_q[position_t'(offset_t'(set_slot_i))]};
+  assign set_base = {
+    set_lower[MultipleBits] ? set_upper - upper_t'(1) : set_upper, set_lower[MultipleBits-1:0]
+  };
+
+  // ==========================================================================
+  // Pointer
+  // ==========================================================================
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q <= '0;
@@ -165,15 +221,9 @@ module lrb_assemble_oldest
       l1id_q <= set_l1id_i;
       base_q <= set_base;
     end else if (step) begin
-      if (wrap) begin
-        slot_q <= '0;
-        l1id_q <= L1ID_W'(chip_i.index);
-        base_q <= L1ID_W'(chip_i.index);
-      end else begin
-        slot_q <= next_slot;
-        l1id_q <= next_l1id;
-        if (!found) base_q <= next_l1id;
-      end
+      slot_q <= next_slot;
+      l1id_q <= next_l1id;
+      base_q <= next_group_l1id;
     end
   end
 
@@ -207,6 +257,10 @@ module lrb_assemble_oldest
       (active_i && ((hold_valid_i[0] && (hold_slot_i[0] == slot_q)) ||
                     (hold_valid_i[1] && (hold_slot_i[1] == slot_q)))) |-> !step)
   else $error("lrb_assemble_oldest: pointer leaves held slot %0d", slot_q);
+
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(pick))
+  else $error("lrb_assemble_oldest: scan pick %b not one-hot", pick);
 `endif
 
 endmodule
