@@ -109,8 +109,12 @@ module lrb_assemble_oldest
   // First stop as a one-hot pick, the last bit standing for the next
   // group's base. A one-hot select keeps the encoder off the L1ID path.
   always_comb begin
-    earlier[0] = 1'b0;
-    for (int b = 1; b < int'(GroupSize); b++) earlier[b] = earlier[b-1] | stop[b-1];
+    logic seen;
+    seen = 1'b0;
+    for (int b = 0; b < int'(GroupSize); b++) begin
+      earlier[b] = seen;
+      seen |= stop[b];
+    end
   end
 
   assign found = |stop;
