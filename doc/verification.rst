@@ -2220,3 +2220,134 @@ took about seven minutes.
    * - Not applied, old text gone
      - 1
      - M17
+
+14 Several chips
+================
+
+The split of events by L1ID modulo N (specification section 16) is tested at
+three levels. Each level takes its expected values from a model of its own,
+never from the RTL.
+
+14.1 Unit tests
+---------------
+
+The unit tests of the split are listed below. Each runs in ``make test``.
+
+.. list-table:: Unit tests of the split
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``own_divide``, ``own_divide_formal``
+     - Remainder, owner and slot of the ownership unit for every N from 1 to
+       16 and every k, on corner L1IDs (0, 1, N - 1, 0xFFFF_FFFF and the ECR
+       steps) and random ones, against ``%`` and ``/`` in the testbench
+   * - ``link_rx_chips``, ``link_rx_chips_formal``
+     - Ownership on the receiver's entries at N = 3, with the short
+       fragments whose closing entry waits for it
+   * - ``link_rx_chips_cap``
+     - Fragments of exactly 63 words clean at N = 3, fragments one word over
+       the cap flagged, and the fragment after one cut by a link stop
+   * - ``page_buf_reserve_chips``
+     - Reserve pages only for this chip's fragments within RESERVE x N
+       L1IDs of the oldest open L1ID, across an ECR and the 2\ :sup:`32`
+       wrap, at N = 3
+   * - ``csr_chip_rw``, ``csr_chip_held``, ``csr_chip_formal``
+     - The ``CHIP`` register, its legal and illegal writes, the value in
+       effect, HELD, RUN and the ``FOREIGN`` counter
+   * - ``assemble_chips_foreign2``, ``assemble_chips_foreign3``
+     - Foreign placements dropped at N = 2 and 3, pages freed, the event
+       pulse, no error report, L and G moved
+   * - ``assemble_chips_step2``, ``assemble_chips_step3``
+     - Owner and slot of a placement at L + 1 by increment, across N and
+       across the 2\ :sup:`32` wrap
+   * - ``assemble_chips_reach2``, ``assemble_chips_reach3``
+     - The slot table's reach and the late rule at slots x N L1IDs
+   * - ``assemble_chips_wrap_wait``
+     - At N = 3, a fragment just after the wrap waits for the slot of an
+       event from before it, and the oldest-open pointer restarts at slot 0
+
+14.2 Top-level tests
+--------------------
+
+The top-level tests run one chip of several, with its straps set, against
+the reference model of section 11.1 given the chip count and index. The model
+runs the sequence rules over every fragment and drops the placements of other
+chips, counting them in ``FOREIGN``.
+
+.. list-table:: Top-level tests of the split
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``top_chip_reg``, ``top_chip_reg_r``
+     - Reset value from the straps, legal and illegal writes, readback of
+       both values, the value in effect changing only when a flush or reset
+       ends, illegal straps
+   * - ``top_chip_barrier``, ``top_chip_barrier_r``
+     - HELD after a reset and after a flush at N = 2, XOFF and BUSY while
+       held, words discarded, RUN, RUN ignored with or during a flush, N = 1
+       releasing itself
+   * - ``top_chip_foreign_n2``, ``top_chip_foreign_n3``,
+       ``top_chip_foreign_n3_r``
+     - Traffic with skew, two ECRs and the 2\ :sup:`32` wrap at k = 0 and
+       k = N - 1: records only of owned L1IDs, every counter as the model
+       predicts
+   * - ``top_chip_latency_n3``
+     - Latency at N = 3, k = 1, isolated and with all sixteen links ending
+       together
+   * - ``top_chip_reserve``
+     - At N = 2 the store is run down to the reserve, and slow foreign
+       fragments never take a reserve page
+
+14.3 System testbench
+---------------------
+
+The system testbench (``dv/sys``) places N chips of the reduced build (4
+links, 64 slots, 1,024 pages, 16 nodes) on shared link models. Every chip
+receives every word, each link stops while any chip raises its XOFF, and the
+BUSY levels are OR-ed. Each chip has its own straps, APB master, node models,
+sinks and reference model. The scoreboard checks that every L1ID sent leaves
+exactly one record in the system, from chip L1ID mod N, that no chip sends a
+record it does not own, every record's content against the words on the
+links, and one decision per record, excused only for a record whose decision
+had not left when its chip's flush or reset began. At the end every counter
+of every chip, ``FOREIGN`` included, is compared with that chip's model.
+Every test brings the chips up with the sequence of specification section
+16.4.
+
+.. list-table:: System tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Run
+   * - ``sys_basic_n2``, ``sys_basic_n3``, ``sys_basic_n16``
+     - 300 to 320 events of random traffic
+   * - ``sys_ecr_wrap_n3``, ``sys_ecr_wrap_n16``
+     - ECRs and the 2\ :sup:`32` wrap, then a barrier and more events
+   * - ``sys_change_n``
+     - N from 2 to 3 through the barrier under traffic, with the flushes
+       ending at different times
+   * - ``sys_reset_one_n3``
+     - A reset of one chip alone under traffic
+   * - ``sys_throughput_n3``
+     - 600 events at 1 MHz, 8 to 48 data words, skew up to 20 us
+   * - ``sys_robust_n3``
+     - 1,000 events, 5 % of fragments damaged in twelve kinds
+   * - ``sys_damage_first_n16``
+     - First fragments damaged after a flush at N = 16
+   * - ``sys_latency_n3``
+     - Isolated events of each size
+   * - ``sys_timed_out_n2``, ``sys_pages_n2``, ``sys_empty_max_n2``,
+       ``sys_link_masked_n2``, ``sys_l1id_wrap_n2``
+     - The corner cases of the requirements at N = 2
+   * - ``sys_harness_n1``, ``sys_model_n1``
+     - One chip at N = 1, the harness without and with the model
+
+The runs are reduced so that the set takes about six minutes of simulation.
+The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
+events) and ``sys_robust_n3_long`` (10,000 events). The system tests are
+left out of ``make coverage`` (``KNOWN_ISSUES.txt``).
