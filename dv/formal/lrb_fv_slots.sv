@@ -5,7 +5,9 @@
 
 // The assembler and the timeout sweep are wired as in the top. The record
 // builder is replaced by a source of descriptor reads and releases that
-// takes closed slots in the order they leave.
+// takes closed slots in the order they leave. The chip count is 1 or 2, so
+// that the slot of an L1ID is its quotient by N and some placements belong
+// to the other chip.
 module lrb_fv_slots
   import lrb_pkg::*;
 #(
@@ -19,10 +21,11 @@ module lrb_fv_slots
     parameter bit FreeClose = 1'b0,
     localparam int unsigned StimWidth = 256
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic [StimWidth-1:0] stim_i,
-    output logic                 check_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  chip_t                 chip_i,
+    input  logic  [StimWidth-1:0] stim_i,
+    output logic                  check_o
 );
 
   localparam int unsigned Links = CFG.links;
@@ -62,14 +65,64 @@ module lrb_fv_slots
   assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(Slots) + (STAMP_W + 2)'(Margin);
 
   // ===========================================================================
+  // Chip count and index
+  // ===========================================================================
+
+  // Taken while reset is asserted and held after it, as the register block
+  // holds the value in effect. The assumptions keep N at 1 or 2 and the index
+  // below N.
+  chip_t chip_q;
+  logic  split;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      chip_q <= chip_i;
+    end
+  end
+
+  assign split = (chip_q.count == CHIP_COUNT_W'(2));
+
+  // Owner, remainder and slot of an L1ID, as the link receiver gives them.
+  // With N at most 2 the quotient is a shift.
+  function automatic own_t own_of(logic [L1ID_W-1:0] l1id, chip_t chip);
+    own_t              own;
+    logic              halve;
+    logic [L1ID_W-1:0] quotient;
+
+    halve     = (chip.count == CHIP_COUNT_W'(2));
+    quotient  = halve ? (l1id >> 1) : l1id;
+    own       = '0;
+    own.rem   = CHIP_INDEX_W'(halve && l1id[0]);
+    own.slot  = SLOT_W'(slot_t'(quotient));
+    own.owner = (own.rem == chip.index);
+    return own;
+  endfunction
+
+  function automatic slot_t slot_of(logic [L1ID_W-1:0] l1id, chip_t chip);
+    own_t own;
+    own = own_of(l1id, chip);
+    return slot_t'(own.slot);
+  endfunction
+
+  function automatic logic owned(logic [L1ID_W-1:0] l1id, chip_t chip);
+    own_t own;
+    own = own_of(l1id, chip);
+    return own.owner;
+  endfunction
+
+  // ===========================================================================
   // Commit source
   // ===========================================================================
 
   // L1IDs are drawn from a window of eight so that fragments meet in slots,
-  // repeat, arrive late and run ahead. A commit is held until taken, and is
-  // offered only while its link is not blocked, as the page writer does.
+  // repeat, arrive late and run ahead, and of sixteen with two chips, which
+  // keeps two L1IDs of this chip on each slot. A commit is held until taken,
+  // and is offered only while its link is not blocked, as the page writer
+  // does. Its ownership is computed from the L1ID on the way out, so it
+  // always agrees with the chip value.
   logic                     commit_valid_q;
   frag_commit_t             commit_q;
+  frag_commit_t             commit;
   frag_commit_t             offer;
   logic                     commit_ready;
   logic         [Links-1:0] link_en_q;
@@ -79,9 +132,14 @@ module lrb_fv_slots
   assign commit_valid = commit_valid_q && !commit_block_mask[commit_q.link[0]];
 
   always_comb begin
+    commit     = commit_q;
+    commit.own = own_of(commit_q.l1id, chip_q);
+  end
+
+  always_comb begin
     offer          = '0;
     offer.link     = LINK_W'(stim_i[8]);
-    offer.l1id     = L1ID_W'(stim_i[11:9]);
+    offer.l1id     = L1ID_W'({split && stim_i[37], stim_i[11:9]});
     offer.bcid     = BCID_W'(stim_i[12]);
     offer.head     = PAGE_W'(stim_i[15:13]);
     offer.pages    = FRAG_PAGES_W'(stim_i[16]);
@@ -182,9 +240,10 @@ module lrb_fv_slots
   ) u_assemble (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .chip_i         (chip_q),
       .commit_valid_i (commit_valid),
       .commit_ready_o (commit_ready),
-      .commit_i       (commit_q),
+      .commit_i       (commit),
       .commit_block_o (commit_block_mask),
       .free_valid_o   (free_valid),
       .free_ready_i   (stim_i[35]),
@@ -238,6 +297,7 @@ module lrb_fv_slots
     ) u_timeout (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .chip_i        (chip_q),
         .timeout_i     (timeout_q),
         .open_valid_i  (open_valid),
         .open_slot_i   (open_slot),
@@ -400,9 +460,13 @@ module lrb_fv_slots
     end
   end
 
-  assign close_taken  = !tclose_valid || tclose_ready;
-  assign open_fresh   = !open_valid || !prev_open_q[opened];
-  assign oldest_named = !oldest_valid || (slot_t'(oldest_l1id) == slot_t'(oldest_slot));
+  assign close_taken = !tclose_valid || tclose_ready;
+  assign open_fresh = !open_valid || !prev_open_q[opened];
+  assign oldest_named = !oldest_valid || ((slot_of(
+      oldest_l1id, chip_q
+  ) == slot_t'(oldest_slot)) && owned(
+      oldest_l1id, chip_q
+  ));
 
   // ===========================================================================
   // Slot state of the assembler
@@ -524,30 +588,149 @@ module lrb_fv_slots
       release_agrees[s] = (release_count[s] <= 1);
       queue_agrees[s] = (queued_count[s] <= 1);
 
-      // Every tag written to a slot is an L1ID of that slot
-      tag_agrees[s] = table_free[s] || (slot_t'(u_assemble.u_tag.g_flops.mem_q[s]) == slot_t'(s)) ||
+      // Every tag written to a slot is an L1ID of this chip and that slot
+      tag_agrees[s] = table_free[s] ||
+          ((slot_of(u_assemble.u_tag.g_flops.mem_q[s], chip_q) == slot_t'(s)) &&
+           owned(u_assemble.u_tag.g_flops.mem_q[s], chip_q)) ||
           (u_assemble.wb_q.tag_write && (pushed == slot_t'(s)));
     end
   end
 
-  // Close records carry an L1ID of their own slot
+  // Close records carry an L1ID of this chip and of their own slot
   always_comb begin
     close_queue_agrees = (close_count <= CloseDepth) &&
         (slot_t'(u_assemble.u_queue.u_close.g_flops.rd_ptr_q + close_count) ==
          slot_t'(u_assemble.u_queue.u_close.g_flops.wr_ptr_q));
     for (int i = 0; i < int'(CloseDepth); i++) begin
-      if ((i < close_count) && ((slot_t'(close_entry[i].l1id) != slot_t'(close_entry[i].slot)) ||
-                                (32'(close_entry[i].slot) >= Slots))) begin
+      if ((i < close_count) && ((slot_of(
+              close_entry[i].l1id, chip_q
+          ) != slot_t'(close_entry[i].slot)) || !owned(
+              close_entry[i].l1id, chip_q
+          ) || (32'(close_entry[i].slot) >= Slots))) begin
         close_queue_agrees = 1'b0;
       end
     end
   end
 
-  assign push_agrees = (!u_assemble.wb_q.close_push ||
-      ((slot_t'(u_assemble.wb_q.close.l1id) == pushed) &&
-       (u_assemble.wb_q.close.slot == SLOT_W'(pushed)))) &&
-      (!u_assemble.wb_q.tag_write || (slot_t'(u_assemble.wb_q.l1id) == pushed)) &&
-      (32'(order_count_q) <= Slots);
+  assign push_agrees = (!u_assemble.wb_q.close_push || ((slot_of(
+      u_assemble.wb_q.close.l1id, chip_q
+  ) == pushed) && owned(
+      u_assemble.wb_q.close.l1id, chip_q
+  ) && (u_assemble.wb_q.close.slot == SLOT_W'(pushed)))) &&
+      (!u_assemble.wb_q.tag_write || ((slot_of(
+      u_assemble.wb_q.l1id, chip_q
+  ) == pushed) && owned(
+      u_assemble.wb_q.l1id, chip_q
+  ))) && (32'(order_count_q) <= Slots);
+
+  // ===========================================================================
+  // Placements of this chip and of the other
+  // ===========================================================================
+
+  // A placement is a commit that reaches the slot rules, at its own L1ID or
+  // at L + 1 of its link. Its owner, remainder and slot must be those of
+  // that L1ID, whichever way the sequence rules found them.
+  logic placing;
+  own_t place_own;
+  logic place_foreign;
+  logic place_agrees;
+  logic foreign_untouched;
+  logic foreign_freed;
+  logic placed_tag;
+
+  assign placing = u_assemble.d_valid_q &&
+      (u_assemble.d_q.kind == lrb_assemble_pkg::OP_COMMIT) &&
+      (u_assemble.act == lrb_assemble_pkg::ACT_SLOT);
+  assign place_own = own_of(u_assemble.d_q.l1id, chip_q);
+  assign place_foreign = placing && !place_own.owner;
+
+  assign place_agrees = !placing || ((u_assemble.d_q.place == place_own) &&
+                                     (slot_t'(u_assemble.d_q.slot) == slot_t'(place_own.slot)));
+
+  // Fragments on their way to a placement, and each link's L with the owner
+  // and slot kept for it, carry those of their L1ID. The owner bit kept with
+  // L is not compared, because it is found again for L + 1.
+  function automatic logic own_agrees(own_t own, logic [L1ID_W-1:0] l1id, logic with_owner,
+                                      chip_t chip);
+    own_t wanted;
+    wanted = own_of(l1id, chip);
+    return (own.rem == wanted.rem) && (own.slot == wanted.slot) &&
+        (!with_owner || (own.owner == wanted.owner));
+  endfunction
+
+  logic [ Links-1:0] link_own_agrees;
+  logic              write_own_agrees;
+  logic              op_own_agrees;
+  own_t              park_own         [Links];
+  logic [L1ID_W-1:0] park_l1id        [Links];
+
+  always_comb begin
+    for (int k = 0; k < int'(Links); k++) begin
+      park_own[k]  = u_assemble.u_park.entry_q[k].place;
+      park_l1id[k] = u_assemble.u_park.entry_q[k].l1id;
+      if (u_assemble.u_park.stage_hit_q[k]) begin
+        park_own[k]  = u_assemble.u_park.stage_entry_q.place;
+        park_l1id[k] = u_assemble.u_park.stage_entry_q.l1id;
+      end
+
+      link_own_agrees[k] =
+          own_agrees(u_assemble.u_seq.last_own_q[k], u_assemble.u_seq.last_q[k], 1'b0, chip_q);
+      if (u_assemble.u_seq.hold_kind_q[k] != lrb_assemble_pkg::HOLD_NONE) begin
+        link_own_agrees[k] &= own_agrees(u_assemble.u_seq.hold_q[k].place,
+                                         u_assemble.u_seq.hold_q[k].l1id, 1'b1, chip_q);
+      end
+      if (u_assemble.u_park.parked_q[k]) begin
+        link_own_agrees[k] &= own_agrees(park_own[k], park_l1id[k], 1'b1, chip_q);
+      end
+    end
+
+    write_own_agrees = 1'b1;
+    if (u_assemble.u_seq.last_write_q) begin
+      write_own_agrees &= own_agrees(u_assemble.u_seq.last_write_own_q,
+                                     u_assemble.u_seq.last_write_value_q, 1'b0, chip_q);
+    end
+    if (u_assemble.u_seq.release_write_q) begin
+      write_own_agrees &= own_agrees(u_assemble.u_seq.release_write_own_q,
+                                     u_assemble.u_seq.release_write_value_q, 1'b0, chip_q);
+    end
+
+    // Commits in the slot pipeline
+    op_own_agrees = 1'b1;
+    if (u_assemble.s1_valid_q && (u_assemble.s1_q.kind == lrb_assemble_pkg::OP_COMMIT)) begin
+      op_own_agrees &= own_agrees(u_assemble.s1_q.place, u_assemble.s1_q.l1id, 1'b1, chip_q) &&
+          (SLOT_W'(u_assemble.s1_q.slot) == u_assemble.s1_q.place.slot);
+    end
+    if (u_assemble.s2_valid_q && (u_assemble.s2_q.kind == lrb_assemble_pkg::OP_COMMIT)) begin
+      op_own_agrees &= own_agrees(u_assemble.s2_q.place, u_assemble.s2_q.l1id, 1'b1, chip_q) &&
+          (SLOT_W'(u_assemble.s2_q.slot) == u_assemble.s2_q.place.slot);
+    end
+    if (u_assemble.d_valid_q && (u_assemble.d_q.kind == lrb_assemble_pkg::OP_COMMIT)) begin
+      op_own_agrees &= own_agrees(u_assemble.d_q.place, u_assemble.d_q.l1id, 1'b1, chip_q) &&
+          (SLOT_W'(u_assemble.d_q.slot) == u_assemble.d_q.place.slot);
+    end
+  end
+  // A placement of the other chip writes no slot state, waits for nothing and
+  // is counted as foreign. Every placement of this chip is not.
+  assign foreign_untouched = (!place_foreign || (!u_assemble.wr_valid && !u_assemble.opened &&
+      !u_assemble.placed && !u_assemble.dec_wait && !u_assemble.set_ptr &&
+      !u_assemble.set_newest && !u_assemble.wb_d.tag_write && !u_assemble.wb_d.stamp &&
+      !u_assemble.wb_d.close_push)) &&
+      (!u_assemble.d_valid_q || (u_assemble.wb_d.evt.foreign == place_foreign));
+
+  // and frees its own chain
+  assign foreign_freed = !place_foreign ||
+      ((u_assemble.wb_d.free_push == (u_assemble.d_q.desc.pages != '0)) &&
+       (u_assemble.wb_d.desc.head == u_assemble.d_q.desc.head) &&
+       (u_assemble.wb_d.desc.pages == u_assemble.d_q.desc.pages));
+
+  // A placed fragment joins or opens the slot of its quotient, whose tag is
+  // its L1ID
+  assign placed_tag = !u_assemble.wb_q.placed || (owned(
+      u_assemble.wb_q.l1id, chip_q
+  ) && (slot_of(
+      u_assemble.wb_q.l1id, chip_q
+  ) == pushed) && (u_assemble.wb_q.tag_write ||
+                   (u_assemble.u_tag.g_flops.mem_q[pushed] == u_assemble.wb_q.l1id)));
 
   // ===========================================================================
   // Properties
@@ -571,8 +754,12 @@ module lrb_fv_slots
 
   // A slot opens only when free or released, and closes once per opening
   assign open_from_free = (life_q[opened] == S_FREE);
-  assign close_once     = (life_q[closed] == S_OPEN) || (life_q[closed] == S_QUEUED);
-  assign close_slot_tag = (slot_t'(close.l1id) == closed) && (32'(close.slot) < Slots);
+  assign close_once = (life_q[closed] == S_OPEN) || (life_q[closed] == S_QUEUED);
+  assign close_slot_tag = (slot_of(
+      close.l1id, chip_q
+  ) == closed) && owned(
+      close.l1id, chip_q
+  ) && (32'(close.slot) < Slots);
   assign release_closed = (life_q[released] == S_CLOSED);
 
   // A slot shown open is open in the port view, and is closed within
@@ -625,6 +812,11 @@ module lrb_fv_slots
   f_reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
+  f_chip_count :
+  assume property (@(posedge clk_i) (chip_q.count == CHIP_COUNT_W'(1)) || split);
+  f_chip_index :
+  assume property (@(posedge clk_i) 32'(chip_q.index) < 32'(chip_q.count));
+
   if (!CloseBound) begin : g_life
     f_open_from_free :
     assert property (@(posedge clk_i) init_q || !rst_ni || !open_valid || open_from_free);
@@ -648,6 +840,16 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || (&tag_agrees));
     f_push_agrees :
     assert property (@(posedge clk_i) init_q || !rst_ni || push_agrees);
+    f_place_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || place_agrees);
+    f_own_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || ((&link_own_agrees) && write_own_agrees && op_own_agrees));
+    f_foreign_untouched :
+    assert property (@(posedge clk_i) init_q || !rst_ni || foreign_untouched);
+    f_foreign_freed :
+    assert property (@(posedge clk_i) init_q || !rst_ni || foreign_freed);
+    f_placed_tag :
+    assert property (@(posedge clk_i) init_q || !rst_ni || placed_tag);
 
     c_reopened :
     cover property (@(posedge clk_i) !init_q && rst_ni && reopened);
@@ -657,6 +859,10 @@ module lrb_fv_slots
     cover property (@(posedge clk_i) !init_q && rst_ni && one_pass);
     c_reclosed :
     cover property (@(posedge clk_i) !init_q && rst_ni && reclosed);
+    c_foreign :
+    cover property (@(posedge clk_i) !init_q && rst_ni && place_foreign);
+    c_reopened_split :
+    cover property (@(posedge clk_i) !init_q && rst_ni && split && reopened);
   end else begin : g_bound
     f_timeout_range :
     assume property (@(posedge clk_i) (timeout_q >= STAMP_W'(Slots)) && (timeout_q <= MAX_TIMEOUT));
@@ -716,6 +922,42 @@ module lrb_fv_slots
     a_push_agrees :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push_agrees)
     else $error("lrb_fv_slots: close record pushed with an L1ID of another slot");
+
+    a_place_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) place_agrees)
+    else
+      $error(
+          "lrb_fv_slots: placement of L1ID %08h with owner and slot of another L1ID",
+          u_assemble.d_q.l1id
+      );
+
+    a_own_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (&link_own_agrees) && write_own_agrees && op_own_agrees)
+    else $error("lrb_fv_slots: owner or slot kept with an L1ID disagrees with it");
+
+    a_foreign_untouched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) foreign_untouched)
+    else
+      $error(
+          "lrb_fv_slots: placement of L1ID %08h touched a slot or was miscounted, N %0d k %0d",
+          u_assemble.d_q.l1id,
+          chip_q.count,
+          chip_q.index
+      );
+
+    a_foreign_freed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) foreign_freed)
+    else
+      $error(
+          "lrb_fv_slots: placement of the other chip kept its pages, L1ID %08h", u_assemble.d_q.l1id
+      );
+
+    a_placed_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) placed_tag)
+    else
+      $error(
+          "lrb_fv_slots: fragment of L1ID %08h placed in slot %0d", u_assemble.wb_q.l1id, pushed
+      );
   end else begin : g_bound
     a_close_taken :
     assert property (@(posedge clk_i) disable iff (!rst_ni) close_taken)

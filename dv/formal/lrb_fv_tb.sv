@@ -3,7 +3,9 @@
 // Random stimulus for the formal harnesses
 // =============================================================================
 
-module lrb_fv_tb;
+module lrb_fv_tb
+  import lrb_pkg::*;
+;
 
   localparam int unsigned StimWidth = 256;
   localparam int unsigned Harnesses = 6;
@@ -17,10 +19,11 @@ module lrb_fv_tb;
     H_SWEEP  = 5
   } harness_e;
 
-  logic                 clk;
-  logic [Harnesses-1:0] rst_n;
-  logic [StimWidth-1:0] stim;
-  logic [Harnesses-1:0] check;
+  logic                  clk;
+  logic  [Harnesses-1:0] rst_n;
+  logic  [StimWidth-1:0] stim;
+  logic  [Harnesses-1:0] check;
+  chip_t                 chip;
 
   initial begin
     clk = 1'b0;
@@ -57,6 +60,7 @@ module lrb_fv_tb;
   ) u_slots (
       .clk_i  (clk),
       .rst_ni (rst_n[H_SLOTS]),
+      .chip_i (chip),
       .stim_i (stim),
       .check_o(check[H_SLOTS])
   );
@@ -66,6 +70,7 @@ module lrb_fv_tb;
   ) u_close (
       .clk_i  (clk),
       .rst_ni (rst_n[H_CLOSE]),
+      .chip_i (chip),
       .stim_i (stim),
       .check_o(check[H_CLOSE])
   );
@@ -94,6 +99,15 @@ module lrb_fv_tb;
       checks++;
     end
   end
+
+  // Chip count and index taken at each reset in turn, so that a run of
+  // 20,000 cycles sees N = 1 and both chips of N = 2
+  localparam chip_t Chips[4] = '{
+      '{count: CHIP_COUNT_W'(2), index: CHIP_INDEX_W'(0)},
+      '{count: CHIP_COUNT_W'(1), index: CHIP_INDEX_W'(0)},
+      '{count: CHIP_COUNT_W'(2), index: CHIP_INDEX_W'(1)},
+      '{count: CHIP_COUNT_W'(1), index: CHIP_INDEX_W'(0)}
+  };
 
   function automatic logic [StimWidth-1:0] draw();
     logic [StimWidth-1:0] value;
@@ -130,6 +144,7 @@ module lrb_fv_tb;
     // Reset, with the stimulus drawn so that values taken in reset vary
     rst_n  = '0;
     stim   = draw();
+    chip   = Chips[0];
     checks = 0;
     repeat (3) @(negedge clk);
     rst_n[chosen] = 1'b1;
@@ -139,6 +154,9 @@ module lrb_fv_tb;
       @(negedge clk);
       stim = draw();
       rst_n[chosen] = ((cycle % reset_every) != reset_every - 1);
+      if (!rst_n[chosen]) begin
+        chip = Chips[(cycle/reset_every+1)%4];
+      end
     end
 
     if (checks > 0) begin
