@@ -647,6 +647,29 @@ module lrb_fv_slots
   assign place_agrees = !placing || ((u_assemble.d_q.place == place_own) &&
                                      (slot_t'(u_assemble.d_q.slot) == slot_t'(place_own.slot)));
 
+  // The assembler works with the chip value of the harness from the second
+  // cycle after reset, and the oldest-slot pointer with its multiples of N
+  // from the third
+  logic [1:0] chip_age_q;
+  logic       chip_agrees;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chip_age_q <= '0;
+    end else if (chip_age_q != 2'd2) begin
+      chip_age_q <= chip_age_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    chip_agrees = (chip_age_q == '0) || (u_assemble.chip_q == chip_q);
+    for (int b = 0; b < $size(u_assemble.u_oldest.multiple_q); b++) begin
+      if (chip_age_q == 2'd2) begin
+        chip_agrees &= (32'(u_assemble.u_oldest.multiple_q[b]) == b * 32'(chip_q.count));
+      end
+    end
+  end
+
   // Fragments on their way to a placement, and each link's L with the owner
   // and slot kept for it, carry those of their L1ID. The owner bit kept with
   // L is not compared, because it is found again for L + 1.
@@ -817,6 +840,9 @@ module lrb_fv_slots
   f_chip_index :
   assume property (@(posedge clk_i) 32'(chip_q.index) < 32'(chip_q.count));
 
+  f_chip_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni || chip_agrees);
+
   if (!CloseBound) begin : g_life
     f_open_from_free :
     assert property (@(posedge clk_i) init_q || !rst_ni || !open_valid || open_from_free);
@@ -878,6 +904,10 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || oldest_named);
   end
 `else
+  a_chip_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chip_agrees)
+  else $error("lrb_fv_slots: assembler works with another chip value than the harness");
+
   if (!CloseBound) begin : g_life
     a_open_from_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_valid |-> open_from_free)
