@@ -460,13 +460,39 @@ module lrb_fv_slots
     end
   end
 
+  own_t oldest_own;
+
   assign close_taken = !tclose_valid || tclose_ready;
   assign open_fresh = !open_valid || !prev_open_q[opened];
-  assign oldest_named = !oldest_valid || ((slot_of(
-      oldest_l1id, chip_q
-  ) == slot_t'(oldest_slot)) && owned(
-      oldest_l1id, chip_q
-  ));
+  assign oldest_own = own_of(oldest_l1id, chip_q);
+  assign oldest_named = !oldest_valid ||
+      (oldest_own.owner && (slot_t'(oldest_own.slot) == slot_t'(oldest_slot)));
+
+  // The pointer keeps the L1ID of the first slot of its group, which lies N
+  // times the slot offset behind its own L1ID. Its owner is this chip once
+  // the pointer has been set since reset.
+  localparam int unsigned GroupSize = (Slots < 16) ? Slots : 16;
+
+  logic        pointer_set_q;
+  logic        pointer_agrees;
+  own_t        base_own;
+  int unsigned offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_set_q <= 1'b0;
+    end else if (u_assemble.u_oldest.set_i) begin
+      pointer_set_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    base_own = own_of(u_assemble.u_oldest.base_q, chip_q);
+    offset = 32'(u_assemble.u_oldest.slot_q) % GroupSize;
+    pointer_agrees = (u_assemble.u_oldest.l1id_q ==
+                      u_assemble.u_oldest.base_q + L1ID_W'(offset * 32'(chip_q.count))) &&
+        (32'(base_own.slot) % GroupSize == 0) && (!pointer_set_q || base_own.owner);
+  end
 
   // ===========================================================================
   // Slot state of the assembler
@@ -902,6 +928,8 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || open_fresh);
     f_oldest_named :
     assert property (@(posedge clk_i) init_q || !rst_ni || oldest_named);
+    f_pointer_agrees :
+    assert property (@(posedge clk_i) init_q || !rst_ni || (chip_age_q != 2'd2) || pointer_agrees);
   end
 `else
   a_chip_agrees :
@@ -1008,6 +1036,10 @@ module lrb_fv_slots
     a_oldest_named :
     assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_named)
     else $error("lrb_fv_slots: oldest slot %0d is not its L1ID modulo the slots", oldest_slot);
+
+    a_pointer_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (chip_age_q == 2'd2) |-> pointer_agrees)
+    else $error("lrb_fv_slots: oldest-slot pointer L1ID disagrees with its group base");
 
     a_stamp_agrees :
     assert property (@(posedge clk_i) disable iff (!rst_ni) &stamp_agrees)
