@@ -689,7 +689,7 @@ module lrb_fv_slots
 
   always_comb begin
     chip_agrees = (chip_age_q == '0) || (u_assemble.chip_q == chip_q);
-    for (int b = 0; b < $size(u_assemble.u_oldest.multiple_q); b++) begin
+    for (int b = 0; b <= int'(GroupSize); b++) begin
       if (chip_age_q == 2'd2) begin
         chip_agrees &= (32'(u_assemble.u_oldest.multiple_q[b]) == b * 32'(chip_q.count));
       end
