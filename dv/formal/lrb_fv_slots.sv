@@ -470,7 +470,7 @@ module lrb_fv_slots
 
   // The pointer keeps the L1ID of the first slot of its group, which lies N
   // times the slot offset behind its own L1ID. Its owner is this chip once
-  // the pointer has been set since reset.
+  // the pointer has been set since reset, which it is whenever it is valid.
   localparam int unsigned GroupSize = (Slots < 16) ? Slots : 16;
 
   logic        pointer_set_q;
@@ -491,7 +491,8 @@ module lrb_fv_slots
     offset = 32'(u_assemble.u_oldest.slot_q) % GroupSize;
     pointer_agrees = (u_assemble.u_oldest.l1id_q ==
                       u_assemble.u_oldest.base_q + L1ID_W'(offset * 32'(chip_q.count))) &&
-        (32'(base_own.slot) % GroupSize == 0) && (!pointer_set_q || base_own.owner);
+        (32'(base_own.slot) % GroupSize == 0) && (!pointer_set_q || base_own.owner) &&
+        (!oldest_valid || pointer_set_q);
   end
 
   // ===========================================================================
@@ -688,7 +689,7 @@ module lrb_fv_slots
   end
 
   always_comb begin
-    chip_agrees = (chip_age_q == '0) || (u_assemble.chip_q == chip_q);
+    chip_agrees = (chip_age_q != 2'd3) && ((chip_age_q == '0) || (u_assemble.chip_q == chip_q));
     for (int b = 0; b <= int'(GroupSize); b++) begin
       if (chip_age_q == 2'd2) begin
         chip_agrees &= (32'(u_assemble.u_oldest.multiple_q[b]) == b * 32'(chip_q.count));
