@@ -729,6 +729,10 @@ module lrb_fv_slots
         link_own_agrees[k] &= own_agrees(u_assemble.u_seq.hold_q[k].place,
                                          u_assemble.u_seq.hold_q[k].l1id, 1'b1, chip_q);
       end
+      // A candidate of the vote is the link's held fragment
+      if (u_assemble.u_seq.u_vote.cand_q[k]) begin
+        link_own_agrees[k] &= (u_assemble.u_seq.hold_kind_q[k] == lrb_assemble_pkg::HOLD_VOTE);
+      end
       if (u_assemble.u_park.parked_q[k]) begin
         link_own_agrees[k] &= own_agrees(park_own[k], park_l1id[k], 1'b1, chip_q);
       end
