@@ -490,7 +490,7 @@ module lrb_fv_slots
     base_own = own_of(u_assemble.u_oldest.base_q, chip_q);
     offset = 32'(u_assemble.u_oldest.slot_q) % GroupSize;
     pointer_agrees = (u_assemble.u_oldest.l1id_q ==
-                      u_assemble.u_oldest.base_q + L1ID_W'(offset * 32'(chip_q.count))) &&
+                      u_assemble.u_oldest.base_q + L1ID_W'(u_assemble.u_oldest.multiple_q[offset])) &&
         (32'(base_own.slot) % GroupSize == 0) && (!pointer_set_q || base_own.owner) &&
         (!oldest_valid || pointer_set_q);
   end
@@ -688,12 +688,18 @@ module lrb_fv_slots
     end
   end
 
+  // In the first two cycles nothing is open and the pointer is at its reset
+  // value, and the assembler takes commits from the second.
   always_comb begin
-    chip_agrees = (chip_age_q != 2'd3) && ((chip_age_q == '0) || (u_assemble.chip_q == chip_q));
+    chip_agrees = (chip_age_q != 2'd3) && (u_assemble.active_q == (chip_age_q != '0)) &&
+        (u_assemble.chip_q == ((chip_age_q == '0) ? CHIP_SINGLE : chip_q));
     for (int b = 0; b <= int'(GroupSize); b++) begin
-      if (chip_age_q == 2'd2) begin
-        chip_agrees &= (32'(u_assemble.u_oldest.multiple_q[b]) == b * 32'(chip_q.count));
-      end
+      chip_agrees &= (32'(u_assemble.u_oldest.multiple_q[b]) ==
+                      b * ((chip_age_q == 2'd2) ? 32'(chip_q.count) : 1));
+    end
+    if (chip_age_q != 2'd2) begin
+      chip_agrees &= (slot_open == '0) && !pointer_set_q && (u_assemble.u_oldest.slot_q == '0) &&
+          (u_assemble.u_oldest.l1id_q == '0) && (u_assemble.u_oldest.base_q == '0);
     end
   end
 
@@ -934,7 +940,7 @@ module lrb_fv_slots
     f_oldest_named :
     assert property (@(posedge clk_i) init_q || !rst_ni || oldest_named);
     f_pointer_agrees :
-    assert property (@(posedge clk_i) init_q || !rst_ni || (chip_age_q != 2'd2) || pointer_agrees);
+    assert property (@(posedge clk_i) init_q || !rst_ni || pointer_agrees);
   end
 `else
   a_chip_agrees :
@@ -1043,7 +1049,7 @@ module lrb_fv_slots
     else $error("lrb_fv_slots: oldest slot %0d is not its L1ID modulo the slots", oldest_slot);
 
     a_pointer_agrees :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (chip_age_q == 2'd2) |-> pointer_agrees)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pointer_agrees)
     else $error("lrb_fv_slots: oldest-slot pointer L1ID disagrees with its group base");
 
     a_stamp_agrees :
