@@ -470,7 +470,7 @@ module lrb_fv_slots
 
   // The pointer keeps the L1ID of the first slot of its group, which lies N
   // times the slot offset behind its own L1ID. Its owner is this chip once
-  // the pointer has been set since reset, which it is whenever it is valid.
+  // the pointer has been set since reset, which it is whenever a slot is open.
   localparam int unsigned GroupSize = (Slots < 16) ? Slots : 16;
 
   logic        pointer_set_q;
@@ -492,7 +492,7 @@ module lrb_fv_slots
     pointer_agrees = (u_assemble.u_oldest.l1id_q ==
                       u_assemble.u_oldest.base_q + L1ID_W'(u_assemble.u_oldest.multiple_q[offset])) &&
         (32'(base_own.slot) % GroupSize == 0) && (!pointer_set_q || base_own.owner) &&
-        (!oldest_valid || pointer_set_q);
+        (pointer_set_q || ((slot_open == '0) && !oldest_valid));
   end
 
   // ===========================================================================
