@@ -879,6 +879,9 @@ module lrb_fv_slots
 
   f_chip_agrees :
   assert property (@(posedge clk_i) init_q || !rst_ni || chip_agrees);
+  f_own_agrees :
+  assert property (@(posedge clk_i) init_q || !rst_ni ||
+                   ((&link_own_agrees) && write_own_agrees && op_own_agrees));
 
   if (!CloseBound) begin : g_life
     f_open_from_free :
@@ -905,8 +908,6 @@ module lrb_fv_slots
     assert property (@(posedge clk_i) init_q || !rst_ni || push_agrees);
     f_place_agrees :
     assert property (@(posedge clk_i) init_q || !rst_ni || place_agrees);
-    f_own_agrees :
-    assert property (@(posedge clk_i) init_q || !rst_ni || ((&link_own_agrees) && write_own_agrees && op_own_agrees));
     f_foreign_untouched :
     assert property (@(posedge clk_i) init_q || !rst_ni || foreign_untouched);
     f_foreign_freed :
@@ -946,6 +947,11 @@ module lrb_fv_slots
   a_chip_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chip_agrees)
   else $error("lrb_fv_slots: assembler works with another chip value than the harness");
+
+  a_own_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (&link_own_agrees) && write_own_agrees && op_own_agrees)
+  else $error("lrb_fv_slots: owner or slot kept with an L1ID disagrees with it");
 
   if (!CloseBound) begin : g_life
     a_open_from_free :
@@ -999,10 +1005,6 @@ module lrb_fv_slots
           "lrb_fv_slots: placement of L1ID %08h with owner and slot of another L1ID",
           u_assemble.d_q.l1id
       );
-
-    a_own_agrees :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (&link_own_agrees) && write_own_agrees && op_own_agrees)
-    else $error("lrb_fv_slots: owner or slot kept with an L1ID disagrees with it");
 
     a_foreign_untouched :
     assert property (@(posedge clk_i) disable iff (!rst_ni) foreign_untouched)
