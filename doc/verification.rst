@@ -78,17 +78,22 @@ is not. The results of the last run are given in section 1.5.
      - depth 14
    * - ``slots_prove``
      - One record per slot: a slot opens only when free or released, is
-       handed to the record builder once per opening with an L1ID of its own
-       slot, and is shown open only after it opened, for every sequence of
-       close requests. A slot opened and completed in one pass counts as an
-       opening.
+       handed to the record builder once per opening with an L1ID of this
+       chip and of its own slot, and is shown open only after it opened, for
+       every sequence of close requests. A slot opened and completed in one
+       pass counts as an opening. With one or two chips, a placement carries
+       the owner, remainder and slot of its L1ID, a placement of the other
+       chip writes no slot, tag or close record, never waits, is counted as
+       foreign and frees its own chain, and a placed fragment is in the slot
+       of its L1ID quotient, whose tag is its L1ID.
      - ``lrb_assemble``
      - smtbmc, Yices, k-induction
      - unbounded (k = 10)
    * - ``slots_cover``
      - Reached: a slot opened and completed in one pass (cycle 7), all four
        slots in use (13), a released slot opened again (15) and closed
-       again (16)
+       again (16), a placement of the other chip (6) and a released slot
+       opened again with two chips (15)
      - ``lrb_assemble``
      - smtbmc, Yices
      - cover, depth 17
@@ -131,7 +136,8 @@ is not. The results of the last run are given in section 1.5.
        once and has closed its slot 4 cycles later unless the slot opened
        again in the last two of them, a slot is shown open
        only from a cycle with ``open_valid_o`` for a slot that was not open,
-       and the oldest slot is its L1ID modulo the slot count
+       and the oldest L1ID belongs to this chip and lies in the oldest slot,
+       with one or two chips
      - ``lrb_assemble``, ``lrb_timeout``
      - smtbmc, Yices, k-induction
      - unbounded (k = 8)
@@ -169,6 +175,16 @@ The induction runs to depth 11 rather than the 6 it needs, so that its base
 case also covers a chain dropped and walked back to the free list, which the
 planted fault of section 1.7 first shows at cycle 10.
 
+The slot harness ``lrb_fv_slots`` takes the chip count and index from a
+free input while reset is asserted and holds them after it, as the register
+block holds the value in effect. Two assumptions keep the count at 1 or 2
+and the index below the count. Every commit carries the owner, remainder and
+slot of its L1ID as the link receiver computes them. With N at most 2 the
+quotient is the L1ID shifted right by N - 1. Commit L1IDs are drawn from 0
+to 7 with one chip and from 0 to 15 with two, so that each slot can hold two
+L1IDs of this chip in turn. The simulation tests take N = 2 with k = 0,
+N = 1, N = 2 with k = 1 and N = 1 at their four resets.
+
 ``slots_prove`` replaces the timeout sweep by a source of close requests of
 every kind, for any slot and at any time, so the slot life cycle is proven
 for every sequence of requests that the sweep can make. The harness marks a
@@ -189,8 +205,17 @@ in the table, or closes in this cycle with its close record pushed. A queued
 slot has exactly one close record in the queue, and a closed slot none while
 the harness holds it once. The close records carry an L1ID of their own
 slot, every slot tag that the table does not mark free is an L1ID of its
-slot (``u_tag``), and the pointers of the close queue follow its count. The
-base case runs to depth 10 so that it also holds the planted faults of
+slot (``u_tag``) and of this chip, and the pointers of the close queue follow
+its count. For the placements of two chips, the owner, remainder and slot
+carried by every commit in the slot pipeline (``s1_q``, ``s2_q``, ``d_q``), by each link's
+held fragment (``u_seq.hold_q``), parked entry (``u_park``) and L with its
+pending writes (``u_seq.last_q``, ``last_own_q``) agree with its L1ID, and a
+candidate of the vote (``u_seq.u_vote.cand_q``) is its link's held fragment.
+The assembler's copy of the chip value (``chip_q``) equals the harness's from
+the second cycle after reset, and the multiples of N of the oldest-slot
+pointer (``u_oldest.multiple_q``) from the third. In the first two cycles no
+slot is open and the pointer holds its reset value. The base case runs to
+depth 10 so that it also holds the planted faults of
 section 1.7, which show at cycles 7 and 9.
 
 In the decision harness one allocation, the K-th since reset, is followed. K is
@@ -273,7 +298,11 @@ visits every slot once from its start slot (``round_pos_q``, ``visit_q``,
 ``check_slot_q``), and that an open slot's age is at most ``TIMEOUT`` plus
 the cycles since a check last found it not overdue, while a check that finds
 it overdue is followed by its close request and its close. Together the two
-jobs prove the bound of section 5.4 for slots opened at any time. The
+jobs prove the bound of section 5.4 for slots opened at any time.
+``close_assembler`` also states that the pointer's L1ID (``u_oldest.l1id_q``)
+lies N times its slot offset beyond the L1ID of its group's first slot
+(``base_q``), which belongs to this chip once the pointer has been set, as it
+is whenever a slot is open. The
 harness ``lrb_fv_slots`` with ``CloseBound`` set also checks the whole bound
 on the two units together in simulation (``fv_close``).
 
@@ -331,7 +360,14 @@ beside smtbmc, so that each job leaves the other cores to the other jobs.
 The last run of ``make formal``, within ``make ci`` in a clean clone with a
 layout on the same machine, took 369 s of wall time and 926 s of CPU time,
 and every job passed. ``decide_bmc`` was the longest job and set the wall
-time. The job times of that run are listed below.
+time. The job times of that run are listed below, except those of the three
+jobs of the slot harness. These were run again after the harness took the
+chip count (``scripts/formal slots:prove close:assembler`` and then
+``scripts/formal slots:cover``, at most two jobs at once, at a load average
+of about 17 from other work on the machine), and their rows give those
+runs. The full target was not run again with them. The cover job takes
+about 300 s of CPU time with two chips, against 181 s with one, so on a
+loaded machine it can now set the wall time of the target.
 
 .. list-table:: Job times (``make formal``)
    :header-rows: 1
@@ -351,20 +387,20 @@ time. The job times of that run are listed below.
      - 233 s
    * - ``slots_cover``
      - cover, depth 17
-     - 183 s
-     - 181 s
+     - 389 s
+     - 300 s
    * - ``pages_order``
      - depth 14
      - 57 s
      - 56 s
    * - ``close_assembler``
      - unbounded
-     - 26 s
-     - 27 s
+     - 167 s
+     - 170 s
    * - ``slots_prove``
      - unbounded (k = 10)
-     - 19 s
-     - 26 s
+     - 76 s
+     - 94 s
    * - ``close_sweep``
      - unbounded
      - 15 s
@@ -423,7 +459,8 @@ Each job was run by SymbiYosys on a copy of the RTL of this release with
 one line changed, to show that it can fail. The copies are not kept. The
 faults and the results are listed below, with the cycle of the
 counterexample. The rows of ``decide_bmc`` were run in BMC mode to depth
-10.
+10, and the two rows of ``slots_prove`` for several chips in BMC mode to depth
+12.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -467,6 +504,15 @@ counterexample. The rows of ``decide_bmc`` were run in BMC mode to depth
      - ``lrb_assemble_rules.sv``
      - A close record takes the L1ID of the request instead of the slot tag
      - ``f_push_agrees`` fails in the base case, cycle 9
+   * - ``slots_prove``
+     - ``lrb_assemble_rules.sv``
+     - A placement of the other chip follows the slot rules as one of this
+       chip
+     - ``f_foreign_untouched`` fails, cycle 6
+   * - ``slots_prove``
+     - ``lrb_assemble_pkg.sv``
+     - The slot of L + 1 does not step when the remainder returns to 0
+     - ``f_own_agrees`` fails, cycle 11
    * - ``close_sweep``
      - ``lrb_timeout.sv``
      - A slot is taken as overdue 24 cycles late
@@ -498,6 +544,13 @@ sweep with its overdue queue (section 1.3).
 The page harness leaves ``hold_due_i`` of the page buffer at its default of
 zero and ``commit_wait_o`` open, so the wait of a tail behind a held fragment
 of the assembler is not part of the page proofs.
+
+The slot harness takes N as 1 or 2 only. A count that is not a power of two,
+with its restart of the quotient at the 2^32 wrap, and the remainder and
+quotient of the link receiver are not part of the proofs. The harness
+computes ownership in place of the receiver. A placement of the other chip
+is checked to push its own chain to the free queue of the assembler, and
+the queue's output is not followed further.
 
 The harnesses see ports and the internal signals named above. A page that
 is held by a chain but never read is checked by the counts and by its head,
