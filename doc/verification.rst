@@ -207,9 +207,9 @@ the harness holds it once. The close records carry an L1ID of their own
 slot, every slot tag that the table does not mark free is an L1ID of its
 slot (``u_tag``) and of this chip, and the pointers of the close queue follow
 its count. For the placements of two chips, the owner, remainder and slot
-carried by every commit in the slot pipeline (``s1_q``, ``s2_q``, ``d_q``), by each link's
-held fragment (``u_seq.hold_q``), parked entry (``u_park``) and L with its
-pending writes (``u_seq.last_q``, ``last_own_q``) agree with its L1ID, and a
+carried by every commit in the slot pipeline (``s1_q``, ``s2_q``, ``d_q``),
+by each link's held fragment (``u_seq.hold_q``), parked entry (``u_park``)
+and L with its pending writes (``u_seq.last_q``, ``last_own_q``) agree with its L1ID, and a
 candidate of the vote (``u_seq.u_vote.cand_q``) is its link's held fragment.
 The assembler's copy of the chip value (``chip_q``) equals the harness's from
 the second cycle after reset, and the multiples of N of the oldest-slot
