@@ -14,9 +14,8 @@ module lrb_link_own
 
     input chip_t chip_i,
 
-    // Link word, before the receiver's input register
+    // Link word from the receiver's input register
     input logic [L1ID_W-1:0] word_i,
-    // The word of the previous cycle is an L1ID
     input logic              take_i,
 
     output logic ready_o,
@@ -28,9 +27,7 @@ module lrb_link_own
   localparam int unsigned ValueW = RemW + DigitW;
   localparam int unsigned SlotIdxW = (CFG.slots > 1) ? $clog2(CFG.slots) : 1;
 
-  // Two digits per stage, from the most significant. The first stage runs on
-  // every link word ahead of the receiver's input register, because a word is
-  // known to be an L1ID only once it is registered.
+  // Two digits per stage, from the most significant
   localparam int unsigned StageDigits = 2;
   localparam int unsigned FirstLow = L1ID_W - StageDigits * DigitW;
   localparam int unsigned MidLow = FirstLow - StageDigits * DigitW;
@@ -100,9 +97,12 @@ module lrb_link_own
   end
 
   // ==========================================================================
-  // First stage, on every link word
+  // First stage, on every registered link word
   // ==========================================================================
 
+  // The stage loads in every cycle, which keeps the word check of take_i off
+  // the digit steps. Only the valid flag follows take_i.
+  logic                first_valid_q;
   logic [    RemW-1:0] first_rem_q;
   logic [FirstLow-1:0] first_low_q;
 
@@ -124,16 +124,18 @@ module lrb_link_own
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mid_valid_q <= 1'b0;
-      low_valid_q <= 1'b0;
+      first_valid_q <= 1'b0;
+      mid_valid_q   <= 1'b0;
+      low_valid_q   <= 1'b0;
     end else begin
-      mid_valid_q <= take_i;
-      low_valid_q <= mid_valid_q;
+      first_valid_q <= take_i;
+      mid_valid_q   <= first_valid_q;
+      low_valid_q   <= mid_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_i) begin
+    if (first_valid_q) begin
       mid_rem_q <= divide_rem(
           first_rem_q, L1ID_W'(first_low_q), FirstLow - 1, StageDigits, chip_q.count
       );
@@ -183,9 +185,9 @@ module lrb_link_own
   own_t own_next;
 
   always_comb begin
-    own_next       = '0;
-    own_next.rem   = last_step[LastDigits-1].rem;
-    own_next.owner = (last_step[LastDigits-1].rem == chip_q.index);
+    own_next                    = '0;
+    own_next.rem                = last_step[LastDigits-1].rem;
+    own_next.owner              = (last_step[LastDigits-1].rem == chip_q.index);
     own_next.slot[SlotIdxW-1:0] = last_quot[SlotIdxW-1:0];
   end
 
@@ -216,22 +218,25 @@ module lrb_link_own
     $error("lrb_link_own: chip count %0d and index %0d out of range", chip_i.count, chip_i.index);
 
   a_take_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !mid_valid_q && !low_valid_q)
-  else $error("lrb_link_own: L1IDs closer than three cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i |-> !first_valid_q && !mid_valid_q && !low_valid_q)
+  else $error("lrb_link_own: L1IDs closer than four cycles");
 
   // The result against the divide of the simulator
   logic [L1ID_W-1:0] taken_q;
-  logic [L1ID_W-1:0] word_q;
+  logic [L1ID_W-1:0] mid_l1id_q;
   logic [L1ID_W-1:0] low_l1id_q;
   logic [L1ID_W-1:0] result_l1id_q;
 
   always_ff @(posedge clk_i) begin
-    word_q <= word_i;
     if (take_i) begin
-      taken_q <= word_q;
+      taken_q <= word_i;
+    end
+    if (first_valid_q) begin
+      mid_l1id_q <= taken_q;
     end
     if (mid_valid_q) begin
-      low_l1id_q <= taken_q;
+      low_l1id_q <= mid_l1id_q;
     end
     if (low_valid_q) begin
       result_l1id_q <= low_l1id_q;

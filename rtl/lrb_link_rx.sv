@@ -271,6 +271,7 @@ module lrb_link_rx
   logic                  frag_short;
   logic                  frag_kept;
   logic                  stage_end_held;
+  logic                  stage_full_held;
   logic     [WORD_W-1:0] trailer_status;
   logic     [WORD_W-1:0] trailer_data;
   logic                  trailer_first;
@@ -289,9 +290,11 @@ module lrb_link_rx
   assign frag_kept = finish && !frag_short;
 
   // Entries after the first carry the ownership of the L1ID, which is ready
-  // three cycles after the L1ID word. A fragment of five or six words ends
-  // before that, so its closing stage entry is held until it is ready.
+  // four cycles after the L1ID word. A fragment of five to seven words ends
+  // before that, so its closing stage entry is held until it is ready. The
+  // full second entry can also come one cycle early and is held likewise.
   assign stage_end_held = frag_kept && kept_flags_q.end_partial && !own_ready;
+  assign stage_full_held = storable && kept_flags_q.lane_full && !own_ready;
 
   // Trailer words are the last three stored words.
   assign trailer_status = history_q[2];
@@ -343,7 +346,7 @@ module lrb_link_rx
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .chip_i (chip_i),
-      .word_i (link_data_i),
+      .word_i (in_data_q),
       .take_i (keep_word && kept_q == WCNT_W'(HDR_POS_L1ID)),
       .ready_o(own_ready),
       .own_o  (own)
@@ -371,6 +374,13 @@ module lrb_link_rx
       stage_hold_q    <= 1'b0;
       tail_reserved_q <= 1'b0;
     end else begin
+      // Held stage entry goes out once the ownership is known. A new stage
+      // entry started in the same cycle takes stage_alloc_q again below.
+      if (stage_hold_q && own_ready) begin
+        stage_hold_q  <= 1'b0;
+        stage_alloc_q <= 1'b0;
+      end
+
       // Stored word
       if (stored_in) begin
         if (drop_over) begin
@@ -396,8 +406,11 @@ module lrb_link_rx
         if (kept_q == WCNT_W'(HDR_POS_BCID)) begin
           first_alloc_q <= 1'b0;
         end
-        if (!in_first && lane == LaneW'(WORDS_PER_BEAT - 1)) begin
+        if (!in_first && lane == LaneW'(WORDS_PER_BEAT - 1) && own_ready) begin
           stage_alloc_q <= 1'b0;
+        end
+        if (stage_full_held) begin
+          stage_hold_q <= 1'b1;
         end
         case (kept_q)
           WCNT_W'(HDR_POS_MARKER):  check_q.marker_err <= !in_marker_ok_q;
@@ -406,12 +419,6 @@ module lrb_link_rx
           WCNT_W'(HDR_POS_SRC_ID):  check_q.src_id_err <= !in_src_id_ok_q;
           default: ;
         endcase
-      end
-
-      // Held stage entry goes out once the ownership is known
-      if (stage_hold_q && own_ready) begin
-        stage_hold_q  <= 1'b0;
-        stage_alloc_q <= 1'b0;
       end
 
       // Fragment end
@@ -449,6 +456,8 @@ module lrb_link_rx
   always_ff @(posedge clk_i) begin
     if (frag_kept) begin
       hold_lane_q <= lane;
+    end else if (stage_full_held) begin
+      hold_lane_q <= '0;
     end
     if (begin_frag) begin
       ttype_q           <= '0;
@@ -507,7 +516,7 @@ module lrb_link_rx
   // reserved by an earlier word. The writes are therefore decided without the
   // space check, which keeps that check off the RAM write and the pointers.
   assign first_write = (storable && kept_flags_q.at_bcid) || first_write_end;
-  assign stage_write_full = storable && kept_flags_q.lane_full;
+  assign stage_write_full = storable && kept_flags_q.lane_full && own_ready;
   assign stage_write_end = frag_kept && kept_flags_q.end_partial && own_ready;
   assign stage_write_held = stage_hold_q && own_ready;
   assign parser_write = first_write || stage_write_full || stage_write_end;
@@ -529,7 +538,8 @@ module lrb_link_rx
       stage_entry.nwords = 3'(WORDS_PER_BEAT);
       stage_entry.payload[BEAT_W-1-:WORD_W] = in_data_q;
     end else if (stage_hold_q) begin
-      stage_entry.nwords = {1'b0, hold_lane_q};
+      // Lane 0 stands for a held full entry
+      stage_entry.nwords = {hold_lane_q == '0, hold_lane_q};
     end else begin
       stage_entry.nwords = {1'b0, lane};
     end
@@ -899,6 +909,11 @@ module lrb_link_rx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_write_full || stage_write_end || stage_write_held || tail_write |-> own_ready)
   else $error("lrb_link_rx: entry of L1ID %h written before its ownership", l1id_q);
+
+  a_hold_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_word && new_entry && !in_first |-> !stage_hold_q || own_ready)
+  else $error("lrb_link_rx: stage entry started over a held entry");
 
   a_own_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

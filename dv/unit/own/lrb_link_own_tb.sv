@@ -11,6 +11,7 @@ module lrb_link_own_tb
 
   localparam int unsigned Watchdog = 2_000_000;
   localparam int unsigned RandomPerChip = 300;
+  localparam int unsigned Latency = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -101,7 +102,7 @@ module lrb_link_own_tb
                 want.rem,
                 want.slot
                 ));
-          check(latency == 3, $sformatf("result %0d cycles after the take", latency));
+          check(latency == Latency, $sformatf("result %0d cycles after the take", latency));
         end
       end
     end
@@ -111,13 +112,10 @@ module lrb_link_own_tb
   // Stimulus
   // ==========================================================================
 
-  // The word is on the link one cycle before take marks it, and other
-  // cycles carry junk.
+  // Take marks the L1ID in its own cycle, and other cycles carry junk. The
+  // gap counts the cycles after the take, at least three.
   task automatic send(input logic [L1ID_W-1:0] l1id, input int gap);
     word <= l1id;
-    take <= 1'b0;
-    @(posedge clk);
-    word <= $urandom();
     take <= 1'b1;
     expect_q.push_back(l1id);
     // The cycle count steps on this edge after the task resumes
@@ -162,14 +160,14 @@ module lrb_link_own_tb
       corners.push_back((L1ID_W'(ecr) << 24) + L1ID_W'(1));
       corners.push_back((L1ID_W'(ecr) << 24) - L1ID_W'(1));
     end
-    foreach (corners[i]) send(corners[i], $urandom_range(4, 1));
+    foreach (corners[i]) send(corners[i], $urandom_range(6, 3));
     for (int i = 0; i < int'(RandomPerChip); i++) begin
       logic [L1ID_W-1:0] l1id = $urandom();
       // Runs of consecutive L1IDs step the remainder through every value
       if (i % 50 == 0) begin
-        for (int j = 0; j < 2 * n + 1; j++) send(l1id + L1ID_W'(j), 1);
+        for (int j = 0; j < 2 * n + 1; j++) send(l1id + L1ID_W'(j), 3);
       end
-      send(l1id, $urandom_range(6, 1));
+      send(l1id, $urandom_range(8, 3));
     end
     repeat (4) @(posedge clk);
     check(expect_q.size() == 0, $sformatf("N %0d k %0d: %0d results missing", n, k, expect_q.size()
