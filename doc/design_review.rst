@@ -759,11 +759,11 @@ it. The status column gives the result of the make target named in it.
        late distance and the page reserve are measured in L1IDs, N times
        their single-chip value. Section 16.6 lists each rule with its
        distance.
-     - ``sys_tout_late_n2``, ``sys_basic_n2``, ``sys_basic_n3``,
+     - ``sys_timed_out_n2``, ``sys_basic_n2``, ``sys_basic_n3``,
        ``sys_basic_n16``, ``top_chip_foreign_n2``, ``top_chip_reserve``;
        ``slots_prove`` and ``slots_cover`` with N a fixed free input of 1 or
        2. The review's case at N = 16 has no directed test of its own
-     - tests being written
+     - passes (``make test``, ``make formal``)
    * - 56
      - N goes from 2 to 3, each chip flushed over its own APB. Chip 2's
        flush ends first and its links run on while chips 0 and 1 still use
@@ -778,7 +778,7 @@ it. The status column gives the result of the make target named in it.
        16.3 and 16.4).
      - ``sys_change_n`` (the chips' flushes ending at different times under
        traffic, one record per L1ID), ``top_chip_barrier``, ``top_chip_reg``
-     - tests being written
+     - passes (``make test``)
    * - 57
      - N = 3 under traffic, chip 1 alone is reset by its pin. Its register
        returned to N = 1 and index 0, so it built every L1ID and, once its
@@ -788,7 +788,7 @@ it. The status column gives the result of the make target named in it.
        ``chip_count_i`` and ``chip_index_i``, and with N above 1 the chip
        leaves reset held until RUN (section 16.3).
      - ``sys_reset_one_n3``, ``top_chip_barrier``, ``top_chip_reg``
-     - tests being written
+     - passes (``make test``)
    * - 58
      - N = 3, L1ID 0x0100_0000, the first event after the first ECR. Its
        L1ID modulo 3 is 1, but the plan split by event count and gave it to
@@ -803,7 +803,7 @@ it. The status column gives the result of the make target named in it.
      - ``sys_ecr_wrap_n3``, ``sys_ecr_wrap_n16`` (every record judged by the
        reference model), ``top_chip_foreign_n3``, ``top_chip_latency_n3``,
        ``sys_latency_n3``
-     - tests being written
+     - passes (``make test``)
    * - 59
      - N = 16 after a flush, links resuming near L1ID 50,000, link 9's first
        fragment damaged to 52,048. In a window of 4,096 L1IDs it counted in
@@ -817,4 +817,4 @@ it. The status column gives the result of the make target named in it.
        beyond the oldest open L1ID, becomes the slot count times N
        (section 16.6).
      - ``sys_damage_first_n16``, ``sys_robust_n3``, ``sys_throughput_n3``
-     - tests being written
+     - passes (``make test``)
