@@ -2039,7 +2039,12 @@ listed in ``dv/mutants/units.txt``, changes the line in the copy and runs the
 row's tests there until the first one fails. A row is killed when a test
 fails on a check, an assertion or the testbench's cycle watchdog. A copy that
 does not build, or a test stopped by the wall-clock limit with no fault in
-its log, kills nothing. Rows are only added. ``scripts/draw_mutants`` picks
+its log, kills nothing. A row whose status reads ``equivalent: <job>``
+names a SymbiYosys job in ``dv/mutants/equiv/`` instead. ``make mutants``
+runs every task of that job in prove mode on each run, and the row passes
+only when each of them ends in PASS. A failed, undecided or timed-out proof,
+or a job with no task in prove mode, fails the row. Rows are only added.
+``scripts/draw_mutants`` picks
 their lines with ``shuf`` and the committed random source from the candidate
 lines of the files given, which exclude the check signals and assertions
 under ```ifndef SYNTHESIS``, ```ifdef LRB_CHECKS`` and ```ifdef FORMAL``.
@@ -2103,8 +2108,8 @@ M67``, two rows at a time).
      - ``lrb_link_rx``
      - The stage allocation is cleared at a fragment end only once the
        ownership is ready
-     - survived, waived
-     - none
+     - proved equivalent
+     - none (``M58.sby``)
    * - M59
      - ``lrb_page_write``
      - The window flag of every valid entry is formed as for a first entry,
@@ -2126,8 +2131,8 @@ M67``, two rows at a time).
      - ``lrb_page_write``
      - The held ownership is also loaded from a first entry at the head with
        no entry behind it, and from an idle or tail head
-     - survived
-     - none
+     - proved equivalent
+     - none (``M62.sby``)
    * - M63
      - ``lrb_link_rx``
      - Parser writes reach the FIFO only together with a held stage entry
@@ -2160,27 +2165,119 @@ M67``, two rows at a time).
 13.2 Survivors
 --------------
 
-M58 is waived as equivalent, with the reason in its row. The changed branch
-differs from the RTL only at a fragment end with the ownership still pending
-and no held stage entry. A fragment that ends within the three cycles of the
-ownership latency has five to seven stored words and takes the hold branch
-instead, so the branch is reached only by a short fragment before the first
-L1ID after reset, when no stage entry is allocated. This was worked out by
-hand and not proved by a tool. An assertion of it, added to a copy of the RTL,
-held in all 21 link receiver tests, and the branch was reached once
-(``link_rx_short``).
+M34 is waived as equivalent, with the reason and its eqy proof in its row.
+M58 and M62 survived every test and are proved equivalent to the RTL by the
+jobs ``dv/mutants/equiv/M58.sby`` and ``dv/mutants/equiv/M62.sby``, which
+``make mutants`` runs again on each run. ``scripts/run_mutants`` copies
+``rtl/`` and ``dv/`` to ``build/mutants/<id>/``, checks that the row's old
+text is still on its line, and writes the changed file to ``mutant/`` beside
+them with its module renamed ``<module>_mutant``. Both jobs start with a
+reset and leave every other input free except where stated below. They run
+at the formal size only (``CFG_FORMAL``, 2 links, 8 pages, 16 FIFO words per
+link).
 
-M62 survives and is not waived, because the table allows two waivers and M34
-holds the other. The held ownership (``own_q``) is read only through the
-window flag of a data entry that opens a page, which is the fifth entry of a
-fragment or later. At least two cycles before that flag is read, the entries
-of the same fragment after the first have loaded the correct ownership in
-both the RTL and the copy, so the fault is believed to be equivalent. This is
-reasoning only. A probe in a copy that shadowed the changed register found
-the window flag equal at all 39 page openings at N above 1 that read it, all
-in ``page_buf_reserve_chips``, the only page store test at N above 1. A
-sequential equivalence proof of ``lrb_page_write`` against the copy is not
-run.
+The tasks of the two jobs are listed in the following table. Only the tasks
+in prove mode decide the row. The others show that the proofs are not
+vacuous and that the assumptions of M62 are needed.
+
+.. list-table:: Equivalence jobs
+   :header-rows: 1
+   :widths: 8 16 14 62
+
+   * - Row
+     - Task
+     - Mode, engine
+     - Checked
+   * - M58
+     - ``prove``
+     - prove, abc pdr
+     - At a fragment end outside the hold branch, with no held entry and the
+       ownership pending, the stage allocation (``stage_alloc_q``) is clear
+   * - M58
+     - ``reach``
+     - cover, smtbmc
+     - That branch is reached, and a fragment end with the allocation set
+   * - M62
+     - ``miter``
+     - prove, abc pdr
+     - The page writer and its mutant copy on the same inputs drive equal
+       outputs in every cycle
+   * - M62
+     - ``stream``
+     - prove, abc pdr
+     - The receiver writes its entries under the two rules that ``miter``
+       assumes
+   * - M62
+     - ``reach``, ``stream_reach``
+     - cover, smtbmc
+     - Page openings after the first entry read the window flag both set and
+       clear, and a tail follows data entries
+   * - M62
+     - ``unconstrained``
+     - bmc, smtbmc
+     - Without the ownership rule the copies differ (fails, as intended)
+
+M58 changes only the branch that clears ``stage_alloc_q`` at a fragment end.
+Both versions load the same value unless the branch is taken with no held
+entry and the ownership still pending, where the RTL clears the flag and the
+mutant keeps it. The proof shows that the flag is already clear in every such
+state, so both versions pass through the same states and drive the same
+outputs. The branch is reached three cycles after reset by a short fragment.
+
+M62 adds loads of the held ownership (``own_q``) from a first entry alone at
+the head and from an empty or tail head. The held ownership forms the window
+flag (``window_q``) of every head that is not a first entry, including the
+cycle in which the second entry reaches the head, but a flag formed there is
+read only by the next page opening of the fragment, its fifth entry. The
+``miter`` task compares every output of the two copies in every cycle. Their
+registers without reset start in the same free state, because two copies with
+separate start values would differ for reasons unrelated to the fault. The
+proof assumes two rules of the link entries:
+
+* a data entry only follows the first entry or another data entry of its
+  fragment, while a tail may also come alone (a short fragment);
+* every later entry of a fragment carries the ownership of the entry before
+  it.
+
+The second rule is needed. Without it the ``unconstrained`` task finds a trace
+of seven cycles in which the later entries of one fragment carry different
+ownership. The mutant then holds the ownership of another entry of the
+fragment than the RTL does, and at the next page opening under the reserve
+the mutant grants a page that the RTL refuses. The receiver cannot send such
+a stream. The ``stream``
+task proves both rules on the entries as ``lrb_link_rx`` writes them into its
+FIFO, for any input words, register values and strap changes. That the FIFO
+keeps their order is not part of the proof. It is checked by the receiver's
+unit tests, which compare every entry, ownership included, with the reference
+model. A proof of the rules at the receiver's output, behind the FIFO, was
+stopped undecided after seven minutes (abc pdr), so it is not used.
+
+The results of ``scripts/run_mutants M58 M62 M34 --jobs 2`` are given in the
+following table. The run passed all three rows. The ``miter`` task took 16
+minutes at a machine load of about ten, and 12 minutes in an earlier run.
+Each proof task is stopped after 30 minutes (``--proof-timeout``), which
+fails the row.
+
+.. list-table:: Results of the equivalence rows
+   :header-rows: 1
+   :widths: 10 20 20 50
+
+   * - Row
+     - Result
+     - Time
+     - Proof tasks
+   * - M34
+     - survived, waived
+     - tests only
+     - none, tests of the row
+   * - M58
+     - equivalent
+     - 2 s
+     - ``prove``
+   * - M62
+     - equivalent
+     - 16 min (``miter``), 11 s (``stream``)
+     - ``miter``, ``stream``
 
 13.3 Rows moved by the chip split
 ---------------------------------
@@ -2198,8 +2295,10 @@ table's owners decide on it.
 ----------------
 
 The table holds 57 rows. Their results in a run of ``make mutants JOBS=2`` on
-this RTL are given in the following table. The run fails on M62 and M17 and
-took about seven minutes.
+this RTL are given in the following table. That run took about seven minutes
+and failed on M62 and M17. M58 and M62 were then marked equivalent and run
+again alone (section 13.2). The whole table has not been run since, so M17
+is the only row known to fail.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -2212,11 +2311,11 @@ took about seven minutes.
      - 53
      - every row not named below
    * - Survived, waived as equivalent
-     - 2
-     - M34, M58
-   * - Survived
      - 1
-     - M62
+     - M34
+   * - Proved equivalent
+     - 2
+     - M58, M62
    * - Not applied, old text gone
      - 1
      - M17
