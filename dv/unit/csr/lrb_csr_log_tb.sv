@@ -717,13 +717,16 @@ module lrb_csr_log_tb
       quiet(4);
       fork
         begin
-          // Presented in the cycle after this edge, cleared by the next draw
+          // Presented in the cycle after this edge, cleared by the next draw.
+          // Every field that makes an entry is set here, because the draw
+          // of this cycle can leave page_refused set, which adds a DOFL entry.
           @(posedge clk);
           #2;
-          asm_rpt_i.valid    = 1'b1;
-          asm_rpt_i.check    = '0;
-          asm_rpt_i.evt      = '0;
-          asm_rpt_i.evt.late = 1'b1;
+          asm_rpt_i.valid        = 1'b1;
+          asm_rpt_i.check        = '0;
+          asm_rpt_i.evt          = '0;
+          asm_rpt_i.evt.late     = 1'b1;
+          asm_rpt_i.page_refused = 1'b0;
         end
         begin
           // Setup in the report's cycle plus lag - 1, sampling at plus lag
@@ -731,6 +734,10 @@ module lrb_csr_log_tb
           read(A_LOG_STATUS, data, waits);
           check(data == ((lag >= 4) ? 32'd1 : 32'd0), $sformatf(
                 "LOG_STATUS %0d cycles after a report reads %0d", lag, data));
+          check(
+              data == 32'(sampled_count), $sformatf(
+              "LOG_STATUS %0d cycles after a report reads %0d, model %0d", lag, data, sampled_count
+              ));
         end
       join
       quiet(4);
