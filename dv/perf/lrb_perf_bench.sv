@@ -71,53 +71,53 @@ module lrb_perf_bench
   // Device under test
   // ==========================================================================
 
-  logic [     LINKS-1:0][WORD_W-1:0] link_data;
-  logic [     LINKS-1:0]             link_ctrl;
-  logic [     LINKS-1:0]             link_valid;
-  logic [     LINKS-1:0]             link_xoff;
+  logic [                LINKS-1:0][WORD_W-1:0] link_data;
+  logic [                LINKS-1:0]             link_ctrl;
+  logic [                LINKS-1:0]             link_valid;
+  logic [                LINKS-1:0]             link_xoff;
 
-  logic                              dec_in_tvalid;
-  logic                              dec_in_tready;
-  logic [DEC_DATA_W-1:0]             dec_in_tdata;
-  logic                              dec_out_tvalid;
-  logic                              dec_out_tready;
-  logic [DEC_DATA_W-1:0]             dec_out_tdata;
+  logic                                         dec_in_tvalid;
+  logic                                         dec_in_tready;
+  logic [           DEC_DATA_W-1:0]             dec_in_tdata;
+  logic                                         dec_out_tvalid;
+  logic                                         dec_out_tready;
+  logic [           DEC_DATA_W-1:0]             dec_out_tdata;
 
-  logic                              rec_tvalid;
-  logic                              rec_tready;
-  logic [    BEAT_W-1:0]             rec_tdata;
-  logic [    KEEP_W-1:0]             rec_tkeep;
-  logic                              rec_tlast;
-  logic [    NODE_W-1:0]             rec_tdest;
+  logic                                         rec_tvalid;
+  logic                                         rec_tready;
+  logic [               BEAT_W-1:0]             rec_tdata;
+  logic [               KEEP_W-1:0]             rec_tkeep;
+  logic                                         rec_tlast;
+  logic [               NODE_W-1:0]             rec_tdest;
 
-  logic                              mon_tvalid;
-  logic                              mon_tready;
-  logic [    BEAT_W-1:0]             mon_tdata;
-  logic [    KEEP_W-1:0]             mon_tkeep;
-  logic                              mon_tlast;
+  logic                                         mon_tvalid;
+  logic                                         mon_tready;
+  logic [               BEAT_W-1:0]             mon_tdata;
+  logic [               KEEP_W-1:0]             mon_tkeep;
+  logic                                         mon_tlast;
 
-  logic                              req_tvalid;
-  logic                              req_tready;
-  logic [    BEAT_W-1:0]             req_tdata;
-  logic                              req_tlast;
-  logic [  SERVER_W-1:0]             req_tdest;
+  logic                                         req_tvalid;
+  logic                                         req_tready;
+  logic [               BEAT_W-1:0]             req_tdata;
+  logic                                         req_tlast;
+  logic [             SERVER_W-1:0]             req_tdest;
 
-  logic                              busy;
+  logic                                         busy;
 
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic [APB_ADDR_W-1:0]             paddr;
-  logic [APB_DATA_W-1:0]             pwdata;
-  logic [           3:0]             pstrb;
-  logic [           2:0]             pprot;
-  logic [APB_DATA_W-1:0]             prdata;
-  logic                              pready;
-  logic                              pslverr;
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic [           APB_ADDR_W-1:0]             paddr;
+  logic [           APB_DATA_W-1:0]             pwdata;
+  logic [                      3:0]             pstrb;
+  logic [                      2:0]             pprot;
+  logic [           APB_DATA_W-1:0]             prdata;
+  logic                                         pready;
+  logic                                         pslverr;
 
   // Chip straps of a single chip unless a test sets them
-  logic [lrb_pkg::CHIP_COUNT_W-1:0] chip_count = lrb_pkg::CHIP_COUNT_W'(1);
-  logic [lrb_pkg::CHIP_INDEX_W-1:0] chip_index = '0;
+  logic [lrb_pkg::CHIP_COUNT_W-1:0]             chip_count = lrb_pkg::CHIP_COUNT_W'(1);
+  logic [lrb_pkg::CHIP_INDEX_W-1:0]             chip_index = '0;
 
   lrb_top #(
       .CFG(CFG)

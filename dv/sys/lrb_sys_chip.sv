@@ -261,11 +261,11 @@ module lrb_sys_chip
           board.chip_disrupted(INDEX, 1'b0);
           if (hook != null) hook.pin_reset(board.now);
         end
-        in_reset   = 1'b1;
+        in_reset = 1'b1;
         flush_active = 1'b0;
         dec_waiting = 1'b0;
         dec_ready_low = 1'b1;
-        in_packet  = 1'b0;
+        in_packet = 1'b0;
         first_seen = 1'b0;
         packet.delete();
         reset_cycles++;

@@ -149,7 +149,11 @@ task automatic check_model_registers();
     logic [31:0] want;
     logic [31:0] slack;
     logic [15:0] quiet_regs[3];
-    quiet_regs = '{lrb_tb_pkg::REG_SLOTS_USED, lrb_tb_pkg::REG_FREE_PAGES, lrb_tb_pkg::REG_DEC_USED};
+    quiet_regs = '{
+        lrb_tb_pkg::REG_SLOTS_USED,
+        lrb_tb_pkg::REG_FREE_PAGES,
+        lrb_tb_pkg::REG_DEC_USED
+    };
     model = chip_model(c);
     if (model == null || !attached[c]) continue;
     model.mon_resolve(1'b1);
@@ -164,7 +168,9 @@ task automatic check_model_registers();
                     "chip %0d link %0d counter %s reads %0d, model %0d to %0d",
                     c,
                     k,
-                    lrb_tb_pkg::link_counter_name(i),
+                    lrb_tb_pkg::link_counter_name(
+                        i
+                    ),
                     value,
                     want,
                     want + slack
@@ -187,7 +193,9 @@ task automatic check_model_registers();
       board.check(value === want, $sformatf(
                   "chip %0d block counter %s reads %0d, model %0d",
                   c,
-                  lrb_tb_pkg::block_counter_name(i),
+                  lrb_tb_pkg::block_counter_name(
+                      i
+                  ),
                   value,
                   want
                   ));

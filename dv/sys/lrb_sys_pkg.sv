@@ -489,7 +489,8 @@ package lrb_sys_pkg;
         if (!sent[k] || is_damaged(l1id, k)) continue;
         if (judge_all) begin
           bit stopped;
-          stopped = after_stop.exists(l1id) && after_stop[l1id].exists(k) && after_stop[l1id][k][chip];
+          stopped = after_stop.exists(l1id) && after_stop[l1id].exists(k) &&
+              after_stop[l1id][k][chip];
           check(summary == 0 || (stopped && summary == 8'(1 << SYS_ES_IDTE)), $sformatf(
                 "L1ID 0x%08h chip %0d link %0d: error summary 0x%02h on a clean fragment",
                 l1id,

@@ -282,7 +282,7 @@ task automatic test_robust();
     flagged[d] = 0;
   end
   fragments = 0;
-  planned   = 0;
+  planned = 0;
 
   // A corrupted L1ID must stay clear of every L1ID of the run
   damage_bit_lo = events <= 1024 ? 10 : $clog2(events) + 1;

@@ -865,7 +865,9 @@ package lrb_tb_pkg;
       if (in_reset && !rdata[STATUS_DP_RESET] && hold_at_release()) begin
         leave_reset(now);
       end else if (flush_pending && rdata[STATUS_FLUSH_DONE] && !rdata[STATUS_DP_RESET] &&
-                   hold_at_release(1'b1)) begin
+                   hold_at_release(
+              1'b1
+          )) begin
         flush_done(now);
       end
       if (in_reset || flush_pending) return;

@@ -442,7 +442,9 @@ module lrb_tb_top;
                  "XOFF fell at the end of a flush with N %0d written", model.written_count));
         ->flush_released;
       end else if (dec_in_tready === 1'b1 && cycle > flush_write_cycle + GRACE &&
-                   !model.hold_at_release(1'b1)) begin
+                   !model.hold_at_release(
+              1'b1
+          )) begin
         model.fail("decision input TREADY high during a flush");
       end
     end

@@ -13,16 +13,16 @@ module lrb_eqv_link_stream
 #(
     parameter cfg_t CFG = CFG_FORMAL
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input chip_t               chip_i,
-    input logic   [WORD_W-1:0] link_data_i,
-    input logic                link_ctrl_i,
-    input logic                link_valid_i,
-    input rx_cfg_t             cfg_i,
-    input logic   [WORD_W-1:0] src_id_i,
-    input logic                link_en_i,
-    input logic                entry_ready_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input chip_t                chip_i,
+    input logic    [WORD_W-1:0] link_data_i,
+    input logic                 link_ctrl_i,
+    input logic                 link_valid_i,
+    input rx_cfg_t              cfg_i,
+    input logic    [WORD_W-1:0] src_id_i,
+    input logic                 link_en_i,
+    input logic                 entry_ready_i
 );
 
   logic      skid_xoff;

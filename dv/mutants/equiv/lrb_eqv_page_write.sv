@@ -13,36 +13,36 @@ module lrb_eqv_page_write
     localparam int unsigned IndexW = (CFG.pages > 1) ? $clog2(CFG.pages) : 1,
     localparam int unsigned ReserveW = SLOT_W + 1 + CHIP_INDEX_W
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 active_i,
-    input chip_t                                chip_i,
-    input logic                 [Links-1:0]     entry_valid_i,
-    input rx_entry_t            [Links-1:0]     entry_i,
-    input logic                                 commit_ready_i,
-    input logic                 [Links-1:0]     commit_block_i,
-    input logic                 [Links-1:0]     hold_due_i,
-    input logic                                 alloc_avail_i,
-    input logic                 [ IndexW-1:0]   alloc_page_i,
-    input logic                                 none_free_i,
-    input logic                                 at_reserve_i,
-    input logic                 [ReserveW-1:0]  reserve_span_i,
-    input logic                                 oldest_valid_i,
-    input logic                 [ L1ID_W-1:0]   oldest_l1id_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     active_i,
+    input chip_t                    chip_i,
+    input logic      [   Links-1:0] entry_valid_i,
+    input rx_entry_t [   Links-1:0] entry_i,
+    input logic                     commit_ready_i,
+    input logic      [   Links-1:0] commit_block_i,
+    input logic      [   Links-1:0] hold_due_i,
+    input logic                     alloc_avail_i,
+    input logic      [  IndexW-1:0] alloc_page_i,
+    input logic                     none_free_i,
+    input logic                     at_reserve_i,
+    input logic      [ReserveW-1:0] reserve_span_i,
+    input logic                     oldest_valid_i,
+    input logic      [  L1ID_W-1:0] oldest_l1id_i
 );
 
   typedef struct packed {
-    logic [Links-1:0]                                  entry_ready;
-    logic                                              commit_valid;
-    frag_commit_t                                      commit;
-    logic [Links-1:0]                                  commit_wait;
-    logic                                              alloc_take;
-    logic [BEATS_PER_PAGE-1:0]                         bank_we;
-    logic [BEATS_PER_PAGE-1:0][IndexW-1:0]             bank_waddr;
-    logic [BEATS_PER_PAGE-1:0][BEAT_W-1:0]             bank_wdata;
-    logic                                              next_we;
-    logic [IndexW-1:0]                                 next_waddr;
-    logic [IndexW-1:0]                                 next_wdata;
+    logic [Links-1:0]                      entry_ready;
+    logic                                  commit_valid;
+    frag_commit_t                          commit;
+    logic [Links-1:0]                      commit_wait;
+    logic                                  alloc_take;
+    logic [BEATS_PER_PAGE-1:0]             bank_we;
+    logic [BEATS_PER_PAGE-1:0][IndexW-1:0] bank_waddr;
+    logic [BEATS_PER_PAGE-1:0][BEAT_W-1:0] bank_wdata;
+    logic                                  next_we;
+    logic [IndexW-1:0]                     next_waddr;
+    logic [IndexW-1:0]                     next_wdata;
   } outputs_t;
 
   outputs_t gold;
