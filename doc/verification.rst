@@ -2335,14 +2335,16 @@ fails the row.
 13.3 Rows moved by the chip split
 ---------------------------------
 
-The chip split moved the lines of twelve earlier rows, whose line numbers
-were updated to the line that holds their text: M01 (``lrb_timeout``), M08,
-M12, M20, M22 and M25 (``lrb_assemble_seq``), M09, M14, M16, M21 and M38
-(``lrb_link_rx``) and M43 (``lrb_assemble_rules``). The text of M17
-(``lrb_assemble_rules``, the LATE event bit) is gone, because the chip split
-changed ``is_place`` to ``is_own`` on that line. The row is kept as drawn and
-cannot be applied, so ``make mutants`` reports it as not applied until the
-table's owners decide on it.
+The chip split moved the lines of earlier rows, whose line numbers were
+updated to the line that holds their text: M01 (``lrb_timeout``), M08, M12,
+M20, M22 and M25 (``lrb_assemble_seq``), M09, M14, M16, M21 and M38
+(``lrb_link_rx``) and M43 (``lrb_assemble_rules``). The later change of the
+ownership unit's first stage moved M54, M58 and M63 again, and Verible
+realigned the line of M55, whose old and new text now carry the new spacing
+with the same fault. The line of M17 (``lrb_assemble_rules``, the LATE event
+bit) was edited by the split, which changed ``is_place`` to ``is_own`` on
+it. The row follows its line with the same fault, ``==`` made ``!=`` in the
+outcome compare, on the edited text.
 
 13.4 Whole table
 ----------------
