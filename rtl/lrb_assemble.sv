@@ -890,6 +890,18 @@ module lrb_assemble
   a_slots_power_of_two :
   assert property (@(posedge clk_i) (Slots & (Slots - 1)) == 0)
   else $error("lrb_assemble: %0d slots is not a power of two", Slots);
+
+  // With several chips the slot is the quotient's, which is not checked here
+  a_oldest_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (oldest_valid_o && (chip_q.count == CHIP_COUNT_W'(1))) |->
+      (slot_t'(oldest_l1id_o) == slot_t'(oldest_slot_o)))
+  else
+    $error(
+        "lrb_assemble: oldest slot %0d is not its L1ID %08h modulo the slots",
+        oldest_slot_o,
+        oldest_l1id_o
+    );
 `endif
 
 endmodule

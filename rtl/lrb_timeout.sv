@@ -9,9 +9,8 @@ module lrb_timeout
     parameter cfg_t CFG = CFG_FULL,
     parameter type tclose_t = lrb_pkg::tclose_t
 ) (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input chip_t chip_i = CHIP_SINGLE,
+    input logic clk_i,
+    input logic rst_ni,
 
     input logic [STAMP_W-1:0] timeout_i,
 
@@ -184,10 +183,10 @@ module lrb_timeout
   assign tclose_valid_o = tclose_valid_q;
   assign tclose_o       = tclose_q;
 
-  // The chip value is read only by the checks
+  // Slot bits above the slot count are zero in the smaller configurations
   /* verilator lint_off UNUSED */
-  logic unused_chip;
-  assign unused_chip = ^chip_i;
+  logic unused_slot_bits;
+  assign unused_slot_bits = ^oldest_slot_i;
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -205,18 +204,6 @@ module lrb_timeout
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_valid_i |-> (32'(open_slot_i) < Slots))
   else $error("lrb_timeout: open slot %0d past %0d slots", open_slot_i, Slots);
-
-  // With several chips the slot is the quotient's, which is not checked here
-  a_oldest_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (oldest_valid_i && (chip_i.count == CHIP_COUNT_W'(1))) |->
-      (slot_t'(oldest_l1id_i) == slot_t'(oldest_slot_i)))
-  else
-    $error(
-        "lrb_timeout: oldest slot %0d is not its L1ID %08h modulo the slots",
-        oldest_slot_i,
-        oldest_l1id_i
-    );
 
   a_timeout_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_i <= MAX_TIMEOUT)

@@ -383,7 +383,6 @@ module lrb_top
   ) u_timeout (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
-      .chip_i        (chip_eff),
       .timeout_i     (timeout),
       .open_valid_i  (open_valid),
       .open_slot_i   (open_slot),

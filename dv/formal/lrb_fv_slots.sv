@@ -297,7 +297,6 @@ module lrb_fv_slots
     ) u_timeout (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .chip_i        (chip_q),
         .timeout_i     (timeout_q),
         .open_valid_i  (open_valid),
         .open_slot_i   (open_slot),

@@ -131,7 +131,6 @@ module lrb_assemble_tb
   ) u_timeout (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .chip_i        (chip),
       .timeout_i     (timeout),
       .open_valid_i  (open_valid),
       .open_slot_i   (open_slot),
