@@ -2505,3 +2505,38 @@ The runs are reduced so that the set takes about six minutes of simulation.
 The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
 events) and ``sys_robust_n3_long`` (10,000 events). The system tests are
 left out of ``make coverage`` (``KNOWN_ISSUES.txt``).
+
+14.4 Results
+------------
+
+Every unit, top-level and system test of the split passes (``make test``).
+The figures of the split are listed below.
+
+.. list-table:: Figures of the split
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Make target
+   * - ``sys_throughput_n3_long``, 20,000 events at 1.003 MHz, three chips
+     - XOFF on 0.0000 % of link cycles at each chip, BUSY never rose,
+       6,666, 6,667 and 6,667 records
+     - ``make test-long``
+   * - ``sys_robust_n3_long``, 10,000 events, 5.00 % of fragments damaged
+     - 100.00 % flagged by the owning chip, no miss
+     - ``make test-long``
+   * - ``top_chip_latency_n3``, full size, N = 3
+     - 18, 19 and 19 cycles isolated (empty, average, maximum), 33, 35 and
+       35 with all sixteen links ending together
+     - ``make test``
+   * - ``sys_latency_n3``, reduced build, three chips
+     - at most 24 cycles, 19.6 on average
+     - ``make test``
+   * - Slot harness with N free of 1 or 2 (``slots_prove``,
+       ``close_assembler``, ``slots_cover``)
+     - pass, the first two unbounded
+     - ``make formal``
+   * - Fault rows M54 to M67
+     - 12 killed, M58 and M62 proved equivalent
+     - ``make mutants``
