@@ -660,8 +660,12 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 -----------
 
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
-over all 298 tests of ``dv/**/tests.txt``, the top-level tests of RoIB-D and
-RoIB-R at full size included, in a clean clone under ``make ci``.
+over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
+of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
+ci``. On the sources with the chip split the same target covered 827 of 833
+line points (99.3 %) and 1,243 of 1,257 branch points (98.9 %) over 323
+tests, with the 18 system tests left out (``KNOWN_ISSUES.txt``), and every
+cover point was hit. The files below 100 % are listed for release 1.0.
 
 .. list-table:: Line and branch coverage of the RTL
    :header-rows: 1
