@@ -592,7 +592,8 @@ sequence, a fragment of that link (L). The reference G is the newest L1ID of
 a placed fragment that was judged in sequence. The window holds every L1ID
 less than the slot count away from G or from the value G had before its last
 ECR step, and the first slot count of L1IDs after the next ECR. A link is
-fresh after reset, after it is enabled, and while L lies outside the window.
+fresh from a reset, a flush or its enable until it sets L, and while L lies
+outside the window.
 The rules are listed below, and the first row that matches applies.
 
 .. list-table:: Sequence rules
@@ -601,7 +602,8 @@ The rules are listed below, and the first row that matches applies.
    * - Incoming L1ID X
      - Placement
    * - L + 1, or the first after an ECR (top byte of L plus one, low 24 bits
-       zero), on a link that is not fresh
+       zero), on a link that has set L since the last reset, flush or
+       enable, also while L lies outside the window
      - In sequence. Placed at X at once
    * - X in the window on a fresh link
      - In sequence. Placed at X at once
@@ -707,7 +709,8 @@ vote afresh.
 
 A fragment judged without a vote is first tested by the first two rows of the
 table, so on a fresh link inside the window it is placed at X in sequence
-without EVMM, and the stale L of a fresh link takes no part. Outside the
+without EVMM, and the stale L of a fresh link takes no part beyond the first
+row. Outside the
 window it is placed at L + 1 with EVMM if L + 1 is inside the window and the
 link is not fresh, and is otherwise dropped and counted in ``WINDOW``. Inside
 the window on a link that is not fresh, such a fragment is
