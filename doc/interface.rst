@@ -861,7 +861,9 @@ word, except LRS, which is bit 1 of the second status word.
 The event BCID is the BCID carried by the most present fragments. A tie goes
 to the BCID of the lowest-numbered link among the tied values. Every present
 link whose BCID differs from the event BCID gets BCMM. The trigger type is
-taken from the lowest-numbered present link that carries the event BCID.
+taken from the lowest-numbered present link that carries the event BCID. A
+fragment placed with zero stored words (section 10.3) takes part with the
+BCID it was received with.
 
 6.4 Reassignment notice
 -----------------------
