@@ -891,8 +891,9 @@ The monitor FIFO holds 512 beats, and a selected record is copied only if the
 FIFO can take the whole record, counting space promised to copies in
 progress. The monitor stream therefore never stalls the record stream. A
 selected record that does not fit is counted in ``MON_SKIPS``, and every copy
-in ``MON_COPIES``. A match passed over by the prescale counter is counted in
-neither. At reset the selector copies nothing.
+in ``MON_COPIES`` when it is selected, also when a flush then discards it. A
+match passed over by the prescale counter is counted in neither. At reset the
+selector copies nothing.
 
 6.6 Latency
 -----------
