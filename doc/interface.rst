@@ -1697,8 +1697,9 @@ Pages are never overwritten.
 
 The reset pin resets the whole block, registers included, and may cut packets
 short on every output. A flush resets the datapath only, so registers and
-counters survive it. Writing 1 to ``CTRL.FLUSH`` starts a flush, which runs
-as below.
+counters survive it. A flush returns ``NODE_STAT`` of every node to its reset
+value (alive, no miss, nothing outstanding). Writing 1 to ``CTRL.FLUSH``
+starts a flush, which runs as below.
 
 1. XOFF is raised on every link, the decision input holds TREADY low, and no
    new record, notice or decision beat is started.
