@@ -366,6 +366,7 @@ of the record (section 6.4). A link's counters are described in section 13.
 The 63-word cap counts the words received, dropped ones included. Header
 positions, the count check and the status positions use the words actually
 stored. The count check also fails when S or D has any bit above bit 5 set.
+The count check runs on every fragment, oversize and truncated ones included.
 Garbage marks the next fragment that starts, even if that fragment is then
 dropped as short. A fragment of at least five but fewer than eleven stored
 words always fails the count check. Missing header words read as zero. For an oversize fragment,
