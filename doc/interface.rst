@@ -1846,7 +1846,9 @@ Counters are 32 bits and wrap. The per-node counters are cleared by a flush
 and every other counter survives it. ``NODE_CFG[n]``, ``NODE_STAT[n]`` and
 the per-node counters exist for n below the node count (256 at full size, 16
 in the reduced builds). For any higher n their addresses are unmapped, so a
-read or write there completes with PSLVERR. The register map is listed below.
+read or write there completes with PSLVERR. ``SRC_ID[k]`` and the link
+counters exist for the configured links only, and their other addresses are
+unmapped. The register map is listed below.
 
 .. list-table:: Register map
    :header-rows: 1
