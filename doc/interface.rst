@@ -2081,7 +2081,9 @@ reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,
 duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 ``IDTE`` and ``DOFL`` count placed fragments whose error summary carries the
 bit, whether the block found the fault or the fragment's first status word
-reported it. ``EVMM`` counts in the same way. ``SHORT`` counts dropped short fragments.
+reported it. ``EVMM`` counts in the same way. ``BCMM`` counts present
+fragments whose BCID differs from the event BCID (section 6.3). A BCMM bit in
+the first status word alone is not counted. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
 ``FOREIGN`` counts placements on the link that were dropped because another
 chip owns their L1ID, one per placement, and stays zero while N is 1.
