@@ -638,7 +638,8 @@ the held fragment at its own L1ID with EVMM, and the next fragment is then
 judged by these rules. There is no fixed hold time-out. A held fragment is
 also released, at its own L1ID without EVMM, when an open slot already holds
 that L1ID and reaches three quarters of its timeout (``TIMEOUT`` minus the
-slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
+slot count when a quarter of ``TIMEOUT`` is less than the slot count, and at
+once when ``TIMEOUT`` is at most the slot count), so a
 skip is never held past the event's own timeout.
 
 A fragment held behind L is resolved by the link's next fragment as well.
