@@ -1953,7 +1953,8 @@ unmapped. The register map is listed below.
      - ``DEC_CTRL``
      - RW
      - OVERDUE 1,464, MAX_REASSIGN 2, DEAD_MISSES 4
-     - 11:0 OVERDUE, 15:12 MAX_REASSIGN (values above 7 act as 7, so the
+     - 11:0 OVERDUE, 15:12 MAX_REASSIGN (values above 7 read back as
+       written and act as 7, so the
        three-bit generation never returns to an old value on one node),
        23:16 DEAD_MISSES
    * - 0x0048
