@@ -2497,7 +2497,10 @@ fragment with a wrong marker and a wrong version gives one ``MARKER`` and one
 
 The units report to the log through twenty sources: links 0 to 15 are sources
 0 to 15, the assembler is source 16, the record builder 17, the decision
-table 18 and the dispatcher 19. Each source reports at most once per cycle,
+table 18 and the dispatcher 19. Codes 0x01 to 0x03 come from the source of
+their link, 0x10 to 0x1E from the assembler, 0x20 and 0x21 from the record
+builder, 0x30 to 0x35 from the decision table and 0x38 from the dispatcher.
+Each source reports at most once per cycle,
 and one report can carry several codes. A report is taken into the holding
 stage of its source in the cycle after the unit presents it, and its entries
 are written in increasing code order, with one time, in consecutive writes.
