@@ -366,6 +366,7 @@ of the record (section 6.4). A link's counters are described in section 13.
 The 63-word cap counts the words received, dropped ones included. Header
 positions, the count check and the status positions use the words actually
 stored. The count check also fails when S or D has any bit above bit 5 set.
+The count check runs on every fragment, oversize and truncated ones included.
 Garbage marks the next fragment that starts, even if that fragment is then
 dropped as short. A fragment of at least five but fewer than eleven stored
 words always fails the count check. Missing header words read as zero. For an oversize fragment,
@@ -592,7 +593,8 @@ sequence, a fragment of that link (L). The reference G is the newest L1ID of
 a placed fragment that was judged in sequence. The window holds every L1ID
 less than the slot count away from G or from the value G had before its last
 ECR step, and the first slot count of L1IDs after the next ECR. A link is
-fresh after reset, after it is enabled, and while L lies outside the window.
+fresh from a reset, a flush or its enable until it sets L, and while L lies
+outside the window.
 The rules are listed below, and the first row that matches applies.
 
 .. list-table:: Sequence rules
@@ -601,7 +603,8 @@ The rules are listed below, and the first row that matches applies.
    * - Incoming L1ID X
      - Placement
    * - L + 1, or the first after an ECR (top byte of L plus one, low 24 bits
-       zero), on a link that is not fresh
+       zero), on a link that has set L since the last reset, flush or
+       enable, also while L lies outside the window
      - In sequence. Placed at X at once
    * - X in the window on a fresh link
      - In sequence. Placed at X at once
@@ -635,7 +638,8 @@ the held fragment at its own L1ID with EVMM, and the next fragment is then
 judged by these rules. There is no fixed hold time-out. A held fragment is
 also released, at its own L1ID without EVMM, when an open slot already holds
 that L1ID and reaches three quarters of its timeout (``TIMEOUT`` minus the
-slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
+slot count when a quarter of ``TIMEOUT`` is less than the slot count, and at
+once when ``TIMEOUT`` is at most the slot count), so a
 skip is never held past the event's own timeout.
 
 A fragment held behind L is resolved by the link's next fragment as well.
@@ -707,7 +711,8 @@ vote afresh.
 
 A fragment judged without a vote is first tested by the first two rows of the
 table, so on a fresh link inside the window it is placed at X in sequence
-without EVMM, and the stale L of a fresh link takes no part. Outside the
+without EVMM, and the stale L of a fresh link takes no part beyond the first
+row. Outside the
 window it is placed at L + 1 with EVMM if L + 1 is inside the window and the
 link is not fresh, and is otherwise dropped and counted in ``WINDOW``. Inside
 the window on a link that is not fresh, such a fragment is
@@ -858,7 +863,9 @@ word, except LRS, which is bit 1 of the second status word.
 The event BCID is the BCID carried by the most present fragments. A tie goes
 to the BCID of the lowest-numbered link among the tied values. Every present
 link whose BCID differs from the event BCID gets BCMM. The trigger type is
-taken from the lowest-numbered present link that carries the event BCID.
+taken from the lowest-numbered present link that carries the event BCID. A
+fragment placed with zero stored words (section 10.3) takes part with the
+BCID it was received with.
 
 6.4 Reassignment notice
 -----------------------
@@ -886,8 +893,9 @@ The monitor FIFO holds 512 beats, and a selected record is copied only if the
 FIFO can take the whole record, counting space promised to copies in
 progress. The monitor stream therefore never stalls the record stream. A
 selected record that does not fit is counted in ``MON_SKIPS``, and every copy
-in ``MON_COPIES``. A match passed over by the prescale counter is counted in
-neither. At reset the selector copies nothing.
+in ``MON_COPIES`` when it is selected, also when a flush then discards it. A
+match passed over by the prescale counter is counted in neither. At reset the
+selector copies nothing.
 
 6.6 Latency
 -----------
@@ -1691,8 +1699,9 @@ Pages are never overwritten.
 
 The reset pin resets the whole block, registers included, and may cut packets
 short on every output. A flush resets the datapath only, so registers and
-counters survive it. Writing 1 to ``CTRL.FLUSH`` starts a flush, which runs
-as below.
+counters survive it. A flush returns ``NODE_STAT`` of every node to its reset
+value (alive, no miss, nothing outstanding). Writing 1 to ``CTRL.FLUSH``
+starts a flush, which runs as below.
 
 1. XOFF is raised on every link, the decision input holds TREADY low, and no
    new record, notice or decision beat is started.
@@ -1838,7 +1847,9 @@ Counters are 32 bits and wrap. The per-node counters are cleared by a flush
 and every other counter survives it. ``NODE_CFG[n]``, ``NODE_STAT[n]`` and
 the per-node counters exist for n below the node count (256 at full size, 16
 in the reduced builds). For any higher n their addresses are unmapped, so a
-read or write there completes with PSLVERR. The register map is listed below.
+read or write there completes with PSLVERR. ``SRC_ID[k]`` and the link
+counters exist for the configured links only, and their other addresses are
+unmapped. The register map is listed below.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1942,7 +1953,8 @@ read or write there completes with PSLVERR. The register map is listed below.
      - ``DEC_CTRL``
      - RW
      - OVERDUE 1,464, MAX_REASSIGN 2, DEAD_MISSES 4
-     - 11:0 OVERDUE, 15:12 MAX_REASSIGN (values above 7 act as 7, so the
+     - 11:0 OVERDUE, 15:12 MAX_REASSIGN (values above 7 read back as
+       written and act as 7, so the
        three-bit generation never returns to an old value on one node),
        23:16 DEAD_MISSES
    * - 0x0048
@@ -2071,7 +2083,9 @@ reset. A link counter counts fragments (``FRAGS``, ``IDTE``, ``DOFL``,
 duplicates and late fragments are counted only in ``DUP`` and ``LATE``.
 ``IDTE`` and ``DOFL`` count placed fragments whose error summary carries the
 bit, whether the block found the fault or the fragment's first status word
-reported it. ``EVMM`` counts in the same way. ``SHORT`` counts dropped short fragments.
+reported it. ``EVMM`` counts in the same way. ``BCMM`` counts present
+fragments whose BCID differs from the event BCID (section 6.3). A BCMM bit in
+the first status word alone is not counted. ``SHORT`` counts dropped short fragments.
 ``MISSING`` counts records that closed with the link in the missing bitmap.
 ``FOREIGN`` counts placements on the link that were dropped because another
 chip owns their L1ID, one per placement, and stays zero while N is 1.
@@ -2483,7 +2497,10 @@ fragment with a wrong marker and a wrong version gives one ``MARKER`` and one
 
 The units report to the log through twenty sources: links 0 to 15 are sources
 0 to 15, the assembler is source 16, the record builder 17, the decision
-table 18 and the dispatcher 19. Each source reports at most once per cycle,
+table 18 and the dispatcher 19. Codes 0x01 to 0x03 come from the source of
+their link, 0x10 to 0x1E from the assembler, 0x20 and 0x21 from the record
+builder, 0x30 to 0x35 from the decision table and 0x38 from the dispatcher.
+Each source reports at most once per cycle,
 and one report can carry several codes. A report is taken into the holding
 stage of its source in the cycle after the unit presents it, and its entries
 are written in increasing code order, with one time, in consecutive writes.
