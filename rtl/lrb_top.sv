@@ -88,9 +88,12 @@ module lrb_top
       .rst_no    (core_rst_n)
   );
 
+  // The datapath chain starts from the synchronized register reset rather
+  // than the pin, so the registers always leave reset first and HELD is
+  // loaded before the datapath runs, whichever edge resolves rst_ni.
   lrb_rst_sync u_dp_rst (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (core_rst_n),
       .soft_rst_i(dp_rst_req),
       .rst_no    (dp_rst_n)
   );
@@ -687,9 +690,10 @@ module lrb_top
   // The rules are those of AMBA AXI4-Stream and AMBA APB4. The datapath is
   // in reset while STATUS bit 1 reads one (dp_active_q low), which covers the
   // pin reset and the datapath reset of a flush. The pin reset is also checked
-  // by its own cycles: the registers and the datapath leave it two cycles after
-  // rst_ni rises. Reset checks start one edge into the reset, because a
-  // simulation from random state sees the reset first at an edge.
+  // by its own cycles: the registers leave it two cycles after rst_ni rises,
+  // and the datapath two cycles later. Reset checks start one edge into the
+  // reset, because a simulation from random state sees the reset first at an
+  // edge.
 `ifndef SYNTHESIS
   logic quiet;
   logic apb_access;
@@ -757,6 +761,10 @@ module lrb_top
   a_dp_reset_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_active_q || quiet)
   else $error("lrb_top: port active while the datapath is in reset");
+
+  a_registers_leave_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !core_rst_n |-> !dp_rst_n && !dp_active_q)
+  else $error("lrb_top: datapath out of reset while the registers are in it");
 
   a_flush_packets_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
