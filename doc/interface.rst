@@ -124,7 +124,7 @@ the full-size builds are listed below. The link buses are arrays of
    * - ``rst_ni``
      - in
      - 1
-     - Asynchronous reset, active low
+     - Asynchronous reset, active low (section 11)
    * - ``chip_count_i``
      - in
      - 5
@@ -1690,9 +1690,15 @@ Pages are never overwritten.
 ==================
 
 The reset pin resets the whole block, registers included, and may cut packets
-short on every output. A flush resets the datapath only, so registers and
-counters survive it. Writing 1 to ``CTRL.FLUSH`` starts a flush, which runs
-as below.
+short on every output. ``rst_ni`` is asserted asynchronously and may rise at
+any time. The registers leave the pin reset two cycles after ``rst_ni``
+rises, and the datapath (``STATUS`` bit 1 reads 0) five cycles after it.
+A rise of ``rst_ni`` close to a rising edge of ``clk_i`` can delay both by
+one cycle, but the datapath always leaves the pin reset three cycles after
+the registers.
+
+A flush resets the datapath only, so registers and counters survive it.
+Writing 1 to ``CTRL.FLUSH`` starts a flush, which runs as below.
 
 1. XOFF is raised on every link, the decision input holds TREADY low, and no
    new record, notice or decision beat is started.
@@ -1832,8 +1838,8 @@ read-only register is ignored. Writes complete in the first access cycle.
 Reads hold PREADY low for one cycle (one wait state), except in the request
 builder window and the per-node counters. The bound of every access is given
 in section 13.2. A transfer that starts while the registers are still in
-reset is held with PREADY low until they leave it (two cycles after
-``rst_ni`` rises) and is then performed.
+the pin reset is held with PREADY low until they leave it (section 11) and
+is then performed.
 Counters are 32 bits and wrap. The per-node counters are cleared by a flush
 and every other counter survives it. ``NODE_CFG[n]``, ``NODE_STAT[n]`` and
 the per-node counters exist for n below the node count (256 at full size, 16
@@ -1869,8 +1875,9 @@ read or write there completes with PSLVERR. The register map is listed below.
      - ``STATUS``
      - RO, bit 0 W1C
      - 0
-     - 0 FLUSH_DONE, 1 datapath in reset, 2 BUSY (reads 0x4 after reset,
-       as BUSY is high while no node is enabled), 3 HELD (section 13.3)
+     - 0 FLUSH_DONE, 1 datapath in reset, 2 BUSY (reads 0x4 after a pin
+       reset of a single chip, as BUSY is high while no node is enabled),
+       3 HELD (section 13.3)
    * - 0x0010
      - ``LINK_EN``
      - RW
@@ -2710,7 +2717,9 @@ value in effect of N = 1 and j = 0.
 
 As the datapath leaves a reset or a flush, ``STATUS.HELD`` (bit 3) is set
 when the written COUNT is above 1 or illegal, or the value in effect has a
-COUNT above 1, and cleared otherwise. While HELD is set:
+COUNT above 1, and cleared otherwise. The datapath leaves the pin reset only
+after the registers (section 11), so HELD is set after every pin reset with
+such straps, whatever the phase of the rise of ``rst_ni``. While HELD is set:
 
 * XOFF is asserted on every link,
 * every link word is discarded ahead of the receivers without being counted,
