@@ -40,7 +40,19 @@ end
 // A metastable first flop that resolves late releases its chain one cycle
 // later than usual. Two-state simulation never shows that, so the first flop
 // of the chosen synchronizer is forced low over the first edge that sees its
-// reset input high, and then left to the chain.
+// reset input high, and then left to the chain. The force sits in a process
+// of its own because Verilator refuses it inside a task kept out of line.
+bit   late_datapath = 1'b0;
+event late_flop;
+
+always @(late_flop) begin
+  if (late_datapath) force u_dut.u_dp_rst.sync_q = 2'b00;
+  else force u_dut.u_core_rst.sync_q = 2'b00;
+  @(negedge clk);
+  if (late_datapath) release u_dut.u_dp_rst.sync_q;
+  else release u_dut.u_core_rst.sync_q;
+end
+
 task automatic late_first_flop(bit datapath);
   logic [1:0] state;
   do begin
@@ -52,11 +64,9 @@ task automatic late_first_flop(bit datapath);
            datapath ? "datapath" : "register",
            state
            ));
-  if (datapath) force u_dut.u_dp_rst.sync_q = 2'b00;
-  else force u_dut.u_core_rst.sync_q = 2'b00;
+  late_datapath = datapath;
+  ->late_flop;
   @(negedge clk);
-  if (datapath) release u_dut.u_dp_rst.sync_q;
-  else release u_dut.u_core_rst.sync_q;
 endtask
 
 typedef enum int {
@@ -96,7 +106,7 @@ task automatic watched_reset(chain_late_e late);
       chain_cycles[1]
       ));
   $display(
-      "tb: %s, register chain %0d cycles, datapath chain %0d, datapath out %0d cycles after rst_n",
+      "tb: %s, register chain %0d cycles, datapath chain %0d, datapath chain out %0d cycles after rst_n",
       late.name(), chain_cycles[0], chain_cycles[1], datapath_cycles);
 endtask
 
