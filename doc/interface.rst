@@ -234,19 +234,46 @@ the full-size builds are listed below. The link buses are arrays of
 
 A link presents at most one 32-bit word per cycle. ``link_valid_i`` marks a
 word and ``link_ctrl_i`` marks it as a control word. There is no ready. Each
-link has a 512-word FIFO. ``link_xoff_o[k]`` is asserted while the free space
-in link k's FIFO is below the skid margin (register ``SKID_MARGIN``, 64 words
-at reset) or while a global water mark is crossed (section 10), and on every link
-while the datapath is in reset or the chip is held (section 16.3). A link source
-must stop within the skid margin of words after it sees XOFF. XOFF reflects
-the words presented up to three cycles earlier, so the margin must cover that
-lag as well as the source's own reaction. The margin must not exceed the FIFO
-size less 12 words (500), or XOFF can be held on an open fragment for ever.
+link has a FIFO of 128 entries of four words (512 words). A fragment takes one
+entry per four stored words, rounded up, plus a tail entry. Its first stored
+word reserves the first entry and the tail entry, and the fifth, ninth and
+every fourth stored word after them reserves one more entry. A fragment
+dropped as short releases its reservations when it ends. An entry is freed
+when the block reads it out of the FIFO. A word that needs an entry when none
+is free is dropped and its fragment is flagged DOFL.
 
-The FIFO holds 128 entries of four words. A fragment takes one entry per four
-stored words, rounded up, plus a tail entry that is reserved when its first
-word is stored. A word that needs an entry when none is free is dropped and
-its fragment is flagged DOFL.
+``link_xoff_o[k]`` is asserted while link k's FIFO lacks room for the skid
+margin, while a global water mark is crossed (section 10), and on every link
+while the datapath is in reset or the chip is held (section 16.3).
+
+The skid margin M is counted in link words (register ``SKID_MARGIN``, 64 at
+reset). Values above 245 act as 245, and with M = 0 the link asserts no XOFF
+of its own. For M of 1 or more the FIFO lacks room when fewer than
+``floor(M / 2) + 3`` entries are free, which is 35 entries at reset and 125 at
+M = 245. Free entries are those neither holding stored words nor reserved.
+XOFF in cycle t is decided on the free entries of cycle t - 2, which count the
+words presented up to cycle t - 4 and the entries read out up to cycle t - 3.
+In the formal build, whose FIFO holds four entries, the threshold is one entry
+for every M of 1 or more.
+
+A link source must stop within the skid margin after it sees XOFF. The words
+of cycles t - 3 to t - 1 are already presented when XOFF is first seen in
+cycle t, so the margin must cover that lag of three words as well as the
+source's own reaction. Besides the word of cycle t, the source may present at
+most M - 3 words until it sees XOFF deasserted, and the count starts again
+when XOFF is next seen asserted. A source that keeps this rule loses no word,
+whatever the sizes of its fragments and however long the FIFO is not read.
+Beyond the words counted by the last decision that deasserted XOFF it
+presents at most M + 2 words, and any n link words (n of 1 or more) take at
+most ``floor(n / 2) + 2`` entries beyond those reserved before them.
+Fragments of five stored words, each ended by the next start word, come
+closest to that bound, and short, truncated and oversize fragments and
+garbage take no more. The threshold is exactly the bound for M + 2 words.
+
+The limit of 245 keeps the threshold at 125 entries or fewer. An open
+fragment whose source has stopped holds at most three entries reserved, so
+the link's own XOFF falls once the FIFO has been read out, and the fragment
+can be finished.
 
 4.2 Fragment format
 -------------------
@@ -1910,7 +1937,8 @@ read or write there completes with PSLVERR. The register map is listed below.
      - ``SKID_MARGIN``
      - RW
      - 64
-     - 9:0 words
+     - 9:0 words. Values above 245 act as 245, and 0 turns off the link's
+       own XOFF (section 4.1)
    * - 0x0030
      - ``TIMEOUT``
      - RW

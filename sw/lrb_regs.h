@@ -153,8 +153,9 @@
 /* EPOCH */
 #define LRB_EPOCH_MASK               0x00000003u
 
-/* SKID_MARGIN */
+/* SKID_MARGIN, larger values act as LRB_SKID_MARGIN_MAX */
 #define LRB_SKID_MARGIN_MASK         0x000003FFu
+#define LRB_SKID_MARGIN_MAX          245u
 
 /* TIMEOUT, larger writes are stored as LRB_TIMEOUT_MAX */
 #define LRB_TIMEOUT_MASK             0x0001FFFFu
