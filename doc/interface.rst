@@ -254,7 +254,7 @@ M = 245. Free entries are those neither holding stored words nor reserved.
 XOFF in cycle t is decided on the free entries of cycle t - 2, which count the
 words presented up to cycle t - 4 and the entries read out up to cycle t - 3.
 In the formal build, whose FIFO holds four entries, the threshold is one entry
-for every M of 1 or more.
+for every M of 1 or more, and the guarantee below does not hold there.
 
 A link source must stop within the skid margin after it sees XOFF. The words
 of cycles t - 3 to t - 1 are already presented when XOFF is first seen in
