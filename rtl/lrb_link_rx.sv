@@ -762,18 +762,36 @@ module lrb_link_rx
   // XOFF and events
   // ==========================================================================
 
-  localparam int unsigned MarginW = 16;
+  // Any n link words take at most n / 2 + 2 entries beyond those already
+  // reserved (fragments of five words, each cut by the next start word), and
+  // a source that keeps the margin presents up to margin + 2 words past the
+  // last decision that let it run. XOFF therefore rises below margin / 2 + 3
+  // free entries. The cap leaves room for the three entries that an open
+  // fragment can hold reserved, so XOFF falls once the FIFO is read out.
+  localparam int unsigned ThresholdW = $bits(cfg_i.skid_margin) + 1;
+  localparam int unsigned OpenReserved = 3;
+  localparam int unsigned ThresholdMax = (Entries > OpenReserved + 1) ? Entries - OpenReserved : 1;
 
-  logic [MarginW-1:0] free_words;
+  logic [ThresholdW-1:0] threshold;
+  logic [     UsedW-1:0] used_limit_q;
 
-  assign free_words = MarginW'({Capacity - used, 2'b00});
+  always_comb begin
+    threshold = ThresholdW'(cfg_i.skid_margin[$bits(cfg_i.skid_margin)-1:1]) + ThresholdW'(3);
+    if (cfg_i.skid_margin == '0) begin
+      threshold = '0;
+    end else if (threshold > ThresholdW'(ThresholdMax)) begin
+      threshold = ThresholdW'(ThresholdMax);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_xoff_o <= 1'b0;
-      evt_o       <= '0;
+      used_limit_q <= Capacity;
+      skid_xoff_o  <= 1'b0;
+      evt_o        <= '0;
     end else begin
-      skid_xoff_o      <= (MarginW'(cfg_i.skid_margin) > free_words);
+      used_limit_q     <= Capacity - UsedW'(threshold);
+      skid_xoff_o      <= (used > used_limit_q);
       evt_o.garbage    <= garbage_word;
       evt_o.short_drop <= finish && frag_short;
       evt_o.fifo_ovf   <= drop_full;
@@ -921,6 +939,13 @@ module lrb_link_rx
       chip_i.count != '0 |-> own.rem == CHIP_INDEX_W'(l1id_q % L1ID_W'(chip_i.count)) &&
       own.slot == SLOT_W'((l1id_q / L1ID_W'(chip_i.count)) % CFG.slots))
   else $error("lrb_link_rx: ownership of L1ID %h is not that of the fragment", l1id_q);
+
+  if (Entries > OpenReserved + 1) begin : g_xoff_falls
+    a_xoff_falls :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) used <= UsedW'(OpenReserved) |=>
+        !skid_xoff_o)
+    else $error("lrb_link_rx: XOFF raised with only an open fragment's entries in use");
+  end
 
   a_received_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -270,6 +270,18 @@ package link_rx_tb_pkg;
       return held;
     endfunction
 
+    // Free entries below which XOFF is raised. Margins above 245 act as 245,
+    // and the threshold never passes the FIFO less three entries (one entry
+    // in the formal build).
+    function int xoff_threshold();
+      int margin = (cfg.skid_margin > 245) ? 245 : int'(cfg.skid_margin);
+      int cap = (entries > 4) ? entries - 3 : 1;
+      if (margin == 0) begin
+        return 0;
+      end
+      return (margin / 2 + 3 > cap) ? cap : margin / 2 + 3;
+    endfunction
+
     function void model_begin();
       m_in_frag       = 1'b1;
       m_received      = 0;
@@ -457,7 +469,7 @@ package link_rx_tb_pkg;
       end
 
       if (drop_mode == DROPS_PREDICT) begin
-        xoff_expect = (4 * (entries - model_held()) < int'(cfg.skid_margin));
+        xoff_expect = (entries - model_held() < xoff_threshold());
         xoff_expect_valid = 1'b1;
       end
     endfunction
