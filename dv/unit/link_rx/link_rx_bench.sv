@@ -76,8 +76,18 @@ module link_rx_bench
   int         ready_percent = 100;
   bit         obey_xoff = 1'b0;
   int         xoff_delay = 0;
-  bit         xoff_history        [$];
+  bit         xoff_history         [$];
   bit         check_xoff = 1'b0;
+
+  // Source that keeps the skid margin rule: besides the word of the first
+  // cycle in which it sees XOFF, at most reaction words until XOFF falls.
+  // XOFF at the link pins is one register after the receiver, so the value
+  // read at the clock edge, before it updates, is the one the pins show in
+  // the cycle being driven.
+  bit         margin_source = 1'b0;
+  int         margin_reaction = 0;
+  int         margin_allowance = 0;
+  int         margin_blocked = 0;
 
   link_rx_env env;
 
@@ -145,8 +155,18 @@ module link_rx_bench
       link_valid <= 1'b0;
     end else begin
       automatic bit stop = obey_xoff && xoff_history.size() > 0 && xoff_history[0];
+      if (margin_source) begin
+        if (!skid_xoff) begin
+          margin_allowance = margin_reaction + 1;
+        end
+        stop = skid_xoff && margin_allowance == 0;
+        margin_blocked += int'(stop && env.send_q.size() > 0);
+      end
       if (env.send_q.size() > 0 && !stop && ($urandom_range(99, 0) >= gap_percent)) begin
         automatic link_word_t w = env.send_q.pop_front();
+        if (margin_source && skid_xoff) begin
+          margin_allowance--;
+        end
         link_valid <= 1'b1;
         link_data  <= w.data;
         link_ctrl  <= w.ctrl;
@@ -538,6 +558,152 @@ module link_rx_bench
     env.check(env.n_drops == 0, "a source obeying XOFF lost words");
   endtask
 
+  // A source that keeps the skid margin rule, with the reader stopped for
+  // long spells and then let go for a few cycles, loses no word. Each spell
+  // catches the fragments at another point when XOFF rises.
+  task automatic margin_spells(input int margin, input int reaction, input int first_hold);
+    int rises = 0;
+    int spells = 0;
+    bit prev = 1'b0;
+    env.n_drops = 0;
+    margin_blocked = 0;
+    cfg.skid_margin = 10'(margin);
+    sync_cfg();
+    gap_percent = 0;
+    ready_percent = 0;
+    margin_reaction = reaction;
+    margin_source = 1'b1;
+    while (env.send_q.size() > 0) begin
+      int hold = (spells == 0) ? first_hold : $urandom_range(400, 20);
+      int held = 0;
+      // Wait for the source to be stopped by XOFF, then hold the reader
+      while (held < hold && env.send_q.size() > 0) begin
+        @(posedge clk);
+        rises += int'(skid_xoff && !prev);
+        prev = skid_xoff;
+        held += int'(skid_xoff && margin_allowance == 0);
+      end
+      spells++;
+
+      // Read until XOFF falls, and a little more
+      ready_percent = 100;
+      held = 0;
+      while (skid_xoff && held < 4 * int'(Entries)) begin
+        @(posedge clk);
+        held++;
+      end
+      repeat ($urandom_range(
+          60, 0
+      )) begin
+        @(posedge clk);
+        rises += int'(skid_xoff && !prev);
+        prev = skid_xoff;
+      end
+      ready_percent = 0;
+    end
+    ready_percent = 100;
+    drain();
+    margin_source = 1'b0;
+    $display("link_rx %s: margin %0d, reaction %0d: %0d spells, %0d XOFF rises, %0d cycles held",
+             LABEL, margin, reaction, spells, rises, margin_blocked);
+    env.check(rises >= spells / 2 && spells >= 2, $sformatf(
+              "margin %0d: XOFF rose %0d times in %0d spells", margin, rises, spells));
+    env.check(margin_blocked >= first_hold, $sformatf(
+              "margin %0d: source held only %0d cycles", margin, margin_blocked));
+    env.check(env.n_drops == 0, $sformatf(
+              "margin %0d, reaction %0d: %0d words dropped", margin, reaction, env.n_drops));
+  endtask
+
+  // Fragments of 11 stored words back to back, 13 link words each
+  function automatic void queue_eleven(input int count);
+    repeat (count) env.send_good(0, 0, 1'b1);
+  endfunction
+
+  // Fragments of 1 to 40 stored words, those that pack the FIFO densest
+  // (five words cut by the next start word, one word), oversize ones and
+  // garbage
+  function automatic void queue_mixed(input int count);
+    logic [WORD_W-1:0] words[$];
+    repeat (count) begin
+      int pick = $urandom_range(9, 0);
+      int stored = $urandom_range(40, 1);
+      if (pick < 3) begin
+        stored = 5;
+      end else if (pick == 3) begin
+        stored = 1;
+      end else if (pick == 4) begin
+        stored = 4 * $urandom_range(3, 1) + 1;
+      end
+      if (stored >= 11) begin
+        int status_count = $urandom_range(stored - 11, 0);
+        env.build_words(words, stored - 11 - status_count, status_count, $urandom_range(1, 0),
+                        env.rnd32());
+      end else begin
+        env.build_words(words, 0, 0, 1'b0, env.rnd32());
+        words = words[0:stored-1];
+      end
+      if (pick == 5 && $urandom_range(3, 0) == 0) begin
+        while (words.size() < 64) words.push_back(env.rnd32());
+      end
+      if (pick == 6 && $urandom_range(1, 0) == 0) begin
+        repeat ($urandom_range(3, 1)) env.push_word(env.rnd32(), 1'b0);
+      end
+      env.send_words(words, pick < 2 ? 1'b0 : ($urandom_range(3, 0) != 0));
+    end
+    env.send_good(0, 0, 1'b1);
+  endfunction
+
+  // The densest packing on purpose: the FIFO is filled to a few entries
+  // around the XOFF threshold of the specification, then fragments of five
+  // stored words follow, each cut by the next start word. At odd margins
+  // such as 245, 65 and 7 the words that a source keeping the rule sends
+  // after the last decision that let it run fill the FIFO to the last entry.
+  task automatic test_margin_worst();
+    int margins[4] = '{245, 65, 7, 64};
+    logic [WORD_W-1:0] words[$];
+    foreach (margins[i]) begin
+      cfg.skid_margin = 10'(margins[i]);
+      sync_cfg();
+      for (int level = -2; level <= 1; level++) begin
+        env.send_entries(int'(Entries) - env.xoff_threshold() + level);
+        repeat (int'(Entries)) begin
+          env.build_words(words, 0, 0, 1'b0, env.rnd32());
+          words = words[0:4];
+          env.send_words(words, 1'b0);
+        end
+        env.send_good(0, 0, 1'b1);
+        margin_spells(margins[i], margins[i] - 3, (level == 0) ? 3000 : 200);
+      end
+    end
+  endtask
+
+  task automatic test_margin_eleven();
+    // The source of the interface specification's example, 60 words after
+    // the first XOFF cycle, then the most the rule allows
+    queue_eleven(456);
+    margin_spells(64, 59, 3000);
+    queue_eleven(300);
+    margin_spells(64, 61, 3000);
+    queue_eleven(600);
+    margin_spells(245, 242, 3000);
+    queue_eleven(300);
+    margin_spells(8, 5, 3000);
+  endtask
+
+  task automatic test_margin_mixed();
+    queue_mixed(400);
+    margin_spells(64, 61, 3000);
+    queue_mixed(600);
+    margin_spells(245, 242, 3000);
+    queue_mixed(300);
+    margin_spells(8, 5, 3000);
+    queue_mixed(200);
+    margin_spells(3, 0, 3000);
+    // Values above the limit act as the limit.
+    queue_mixed(600);
+    margin_spells(1023, 242, 3000);
+  endtask
+
   task automatic test_disable();
     logic [WORD_W-1:0] words[$];
     for (int i = 0; i < 12; i++) begin
@@ -781,6 +947,9 @@ module link_rx_bench
         "link_rx_empty_max": test_empty_max();
         "link_rx_overflow", "link_rx_overflow_formal": test_overflow();
         "link_rx_xoff", "link_rx_xoff_formal": test_xoff();
+        "link_rx_margin_eleven": test_margin_eleven();
+        "link_rx_margin_mixed": test_margin_mixed();
+        "link_rx_margin_worst": test_margin_worst();
         "link_rx_disable": test_disable();
         "link_rx_random", "link_rx_random2", "link_rx_random3": test_random(1'b0);
         "link_rx_random_formal": test_random(1'b1);
