@@ -162,6 +162,11 @@ package lrb_tb_pkg;
   localparam longint unsigned RELEASE_MARGIN = 0;
   localparam longint unsigned ORDER_MARGIN = 96;
 
+  // The block opens a slot at most this long after the model sees the end
+  // word, and starts a record at most this long after its slot closes with
+  // the stream idle, as the latency bound covers both together.
+  localparam longint unsigned TOUT_SLACK = 48;
+
   // A fragment that the model places this close to the end of a flush may
   // have been placed before the datapath reset or lost in it, so its link
   // counters are predicted as a range.
@@ -522,6 +527,13 @@ package lrb_tb_pkg;
     longint unsigned opened = 0;
     longint unsigned emitted = 0;
     bit xoff_seen = 1'b0;
+
+    // Order and closure of timed-out records, judged when a test sets
+    // tout_order
+    bit tout_order = 1'b0;
+    longint unsigned timeout_written = 0;
+    longint unsigned last_record_end = 0;
+    longint unsigned tout_judged = 0;
     longint unsigned last_xoff = 0;
 
     // Counters
@@ -1053,6 +1065,7 @@ package lrb_tb_pkg;
         ));
       end
       if (addr == REG_TIMEOUT && value > 32'(MAX_TIMEOUT)) value = 32'(MAX_TIMEOUT);
+      if (addr == REG_TIMEOUT) timeout_written = now;
       if (addr == REG_LINK_EN) follow_link_en(now);
       if (addr == REG_MON_PRESCALE) mon_count = 0;
       if (addr == REG_CTRL) run_written(wdata, strb, now);
@@ -2066,6 +2079,7 @@ package lrb_tb_pkg;
       info.completed = (ev.closed && !ev.tout) ? ev.t_close : 0;
       records.push_back(info);
       if (record_hook != null) record_hook.record_out(ev, present, beats, now);
+      if (tout_order) tout_record(ev, tout, beats, now);
       events.delete(ev.l1id);
       emitted++;
       note($sformatf(
@@ -3387,6 +3401,79 @@ package lrb_tb_pkg;
     // ------------------------------------------------------------------------
     // End of test
     // ------------------------------------------------------------------------
+
+    // ------------------------------------------------------------------------
+    // Timed-out records, interface specification section 5.4
+    // ------------------------------------------------------------------------
+
+    // A write of TIMEOUT applies from the next round, so a slot open across
+    // it falls due no earlier than the write
+    function longint unsigned due_earliest(tb_event ev);
+      longint unsigned due;
+      due = ev.t_open + timeout();
+      if (timeout_written > ev.t_open && due <= timeout_written) due = timeout_written + 1;
+      return due;
+    endfunction
+
+    function longint unsigned due_latest(tb_event ev);
+      longint unsigned due;
+      due = ev.t_open + TOUT_SLACK + timeout();
+      if (timeout_written > ev.t_open && due <= timeout_written) due = timeout_written + 1;
+      return due;
+    endfunction
+
+    // Latest closure. The stated bound holds for a slot whose TIMEOUT was not
+    // written since it opened. For one open across a write the same terms
+    // are taken from the write, which the next round applies.
+    function longint unsigned close_bound(tb_event ev);
+      longint unsigned start;
+      start = ev.t_open + TOUT_SLACK + timeout();
+      if (timeout_written > ev.t_open && start < timeout_written) start = timeout_written;
+      return start + 2 * slots + 5;
+    endfunction
+
+    // A round closes, in L1ID order, every slot overdue at its reference
+    // time, which is no earlier than the closed slot fell due. An older
+    // event still waiting for its record when it was overdue by then has
+    // been passed.
+    function void tout_record(tb_event ev, bit tout, beat_q_t beats, longint unsigned now);
+      longint unsigned allowed;
+      if (tout) begin
+        tb_event passed;
+        int unsigned count;
+        passed = null;
+        count  = 0;
+        foreach (events[y]) begin
+          tb_event other;
+          other = events[y];
+          if (other == ev || !serial_newer(ev.l1id, other.l1id)) continue;
+          if (other.closed && !other.tout) continue;
+          if (due_latest(other) > due_earliest(ev)) continue;
+          count++;
+          if (passed == null || serial_newer(passed.l1id, other.l1id)) passed = other;
+        end
+        check(passed == null, $sformatf(
+              "TOUT record 0x%08h left at %0d before %0d older events overdue by then, the oldest 0x%08h",
+              ev.l1id,
+              beats[0].cycle,
+              count,
+              (passed == null) ? '0 : passed.l1id
+              ));
+        allowed = close_bound(ev);
+        if (last_record_end + 1 > allowed) allowed = last_record_end + 1;
+        allowed += TOUT_SLACK;
+        check(beats[0].cycle <= allowed, $sformatf(
+              "TOUT record 0x%08h started at %0d, opened at %0d, closure bound %0d, latest start %0d",
+              ev.l1id,
+              beats[0].cycle,
+              ev.t_open,
+              close_bound(ev),
+              allowed
+              ));
+        tout_judged++;
+      end
+      last_record_end = now;
+    endfunction
 
     function bit idle();
       foreach (events[x]) if (!(loose_mode && has_loose(events[x]))) return 1'b0;
