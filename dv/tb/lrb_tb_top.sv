@@ -1134,6 +1134,8 @@ module lrb_tb_top;
   `include "lrb_tb_decide_tests.svh"
   `include "lrb_tb_dispatch_tests.svh"
   `include "lrb_tb_chip_tests.svh"
+  `include "lrb_tb_xoff_tests.svh"
+  `include "lrb_tb_order_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1150,7 +1152,9 @@ module lrb_tb_top;
 `ifdef LRB_ROIB_R
     req_model = new(model, CFG);
     model.record_hook = req_model;
-    if (is_req_test(test_name)) run_req_test(test_name);
+    if (is_xoff_test(test_name)) run_xoff_test(test_name);
+    else if (is_order_test(test_name)) run_order_test(test_name);
+    else if (is_req_test(test_name)) run_req_test(test_name);
     else if (is_regbound_test(test_name)) run_regbound_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
     else if (is_corner_test(test_name)) run_corner_test(test_name);
@@ -1159,7 +1163,9 @@ module lrb_tb_top;
     else if (is_chip_test(test_name)) run_chip_test(test_name);
     else run_test(test_name);
 `else
-    if (is_sweep_test(test_name)) run_sweep_test(test_name);
+    if (is_xoff_test(test_name)) run_xoff_test(test_name);
+    else if (is_order_test(test_name)) run_order_test(test_name);
+    else if (is_sweep_test(test_name)) run_sweep_test(test_name);
     else if (is_decide_test(test_name)) run_decide_test(test_name);
     else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
     else if (is_csr_test(test_name)) run_csr_test(test_name);
