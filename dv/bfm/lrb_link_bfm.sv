@@ -42,12 +42,14 @@ module lrb_link_bfm
 
   logic [HISTORY-1:0] xoff_history = '0;
 
-  // Budget of the current XOFF run: XOFF at the last edge and the words
-  // presented since the first cycle of the run, that cycle's word excluded
+  // Budget of the current XOFF run: XOFF in the last cycle, the words
+  // presented since the first cycle of the run with that cycle's word
+  // excluded, and whether the budget is spent
   logic xoff_last = 1'b0;
   int unsigned run_words = 0;
   int unsigned xoff_runs = 0;
   int unsigned run_words_max = 0;
+  bit budget_spent = 1'b0;
 
   initial begin
     data_o  = '0;
@@ -64,28 +66,42 @@ module lrb_link_bfm
       cycles <= cycles + 1;
       if (xoff_i === 1'b1) xoff_cycles <= xoff_cycles + 1;
       xoff_history <= {xoff_history[HISTORY-2:0], xoff_i === 1'b1};
-      xoff_last <= xoff_i === 1'b1;
-      run_words <= words_in_run();
-      if (xoff_i === 1'b1 && !xoff_last) xoff_runs <= xoff_runs + 1;
-      if (words_in_run() > run_words_max) run_words_max <= words_in_run();
     end else begin
       xoff_history <= '0;
-      xoff_last <= 1'b0;
-      run_words <= 0;
     end
   end
 
-  // Words presented after the first cycle of the XOFF run that holds the
-  // cycle ending at this edge, up to that cycle
-  function automatic int unsigned words_in_run();
-    if (xoff_i !== 1'b1 || !xoff_last) return 0;
-    return run_words + int'(valid_o === 1'b1);
-  endfunction
+  // Counted mid-cycle, where XOFF and the word of the cycle are stable, so
+  // the edge that drives the next word reads a settled budget
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      xoff_last    = 1'b0;
+      run_words    = 0;
+      budget_spent = 1'b0;
+    end else begin
+      if (xoff_i !== 1'b1) begin
+        run_words = 0;
+      end else if (!xoff_last) begin
+        run_words = 0;
+        xoff_runs++;
+      end else begin
+        run_words += int'(valid_o === 1'b1);
+      end
+      xoff_last = xoff_i === 1'b1;
+      if (run_words > run_words_max) run_words_max = run_words;
+      budget_spent = xoff_last && xoff_words >= 0 && run_words >= xoff_words;
+      if (xoff_words >= 0) begin
+        no_word_past_budget_a :
+        assert (run_words <= xoff_words)
+        else $error("lrb_link_bfm[%0d] word sent past the XOFF word budget", LINK);
+      end
+    end
+  end
 
   // Called right after an edge: the word driven now is sampled at the next
   // edge, which must come no more than xoff_delay edges after XOFF was seen.
   function automatic bit paused();
-    if (xoff_words >= 0) return xoff_i === 1'b1 && words_in_run() >= xoff_words;
+    if (xoff_words >= 0) return budget_spent;
     if (xoff_delay == 0) return xoff_i === 1'b1;
     if (xoff_delay >= HISTORY) return xoff_history[HISTORY-2];
     return xoff_history[xoff_delay-1];
@@ -257,15 +273,6 @@ module lrb_link_bfm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(valid_o && xoff_words < 0 && xoff_delay < HISTORY - 1 && xoff_history[xoff_delay]))
   else $error("lrb_link_bfm[%0d] word sent past the XOFF reaction delay", LINK);
-
-  // Immediate, because the budget is read before the edge's updates
-  always @(posedge clk_i) begin
-    if (rst_ni && xoff_words >= 0) begin
-      no_word_past_budget_a :
-      assert (words_in_run() <= xoff_words)
-      else $error("lrb_link_bfm[%0d] word sent past the XOFF word budget", LINK);
-    end
-  end
 
   no_x_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_o));
