@@ -24,6 +24,10 @@ module lrb_link_bfm
   // ==========================================================================
 
   int unsigned xoff_delay = 4;
+
+  // Words the source may still present after the first cycle of each XOFF
+  // run, or -1 to react by xoff_delay instead
+  int xoff_words = -1;
   logic [WORD_W-1:0] start_word = RST_START_WORD;
   logic [WORD_W-1:0] end_word = RST_END_WORD;
 
@@ -37,6 +41,15 @@ module lrb_link_bfm
   bit sending = 1'b0;
 
   logic [HISTORY-1:0] xoff_history = '0;
+
+  // Budget of the current XOFF run: XOFF in the last cycle, the words
+  // presented since the first cycle of the run with that cycle's word
+  // excluded, and whether the budget is spent
+  logic xoff_last = 1'b0;
+  int unsigned run_words = 0;
+  int unsigned xoff_runs = 0;
+  int unsigned run_words_max = 0;
+  bit budget_spent = 1'b0;
 
   initial begin
     data_o  = '0;
@@ -58,9 +71,37 @@ module lrb_link_bfm
     end
   end
 
+  // Counted mid-cycle, where XOFF and the word of the cycle are stable, so
+  // the edge that drives the next word reads a settled budget
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      xoff_last    = 1'b0;
+      run_words    = 0;
+      budget_spent = 1'b0;
+    end else begin
+      if (xoff_i !== 1'b1) begin
+        run_words = 0;
+      end else if (!xoff_last) begin
+        run_words = 0;
+        xoff_runs++;
+      end else begin
+        run_words += int'(valid_o === 1'b1);
+      end
+      xoff_last = xoff_i === 1'b1;
+      if (run_words > run_words_max) run_words_max = run_words;
+      budget_spent = xoff_last && xoff_words >= 0 && run_words >= xoff_words;
+      if (xoff_words >= 0) begin
+        no_word_past_budget_a :
+        assert (run_words <= xoff_words)
+        else $error("lrb_link_bfm[%0d] word sent past the XOFF word budget", LINK);
+      end
+    end
+  end
+
   // Called right after an edge: the word driven now is sampled at the next
   // edge, which must come no more than xoff_delay edges after XOFF was seen.
   function automatic bit paused();
+    if (xoff_words >= 0) return budget_spent;
     if (xoff_delay == 0) return xoff_i === 1'b1;
     if (xoff_delay >= HISTORY) return xoff_history[HISTORY-2];
     return xoff_history[xoff_delay-1];
@@ -223,14 +264,14 @@ module lrb_link_bfm
 `ifndef SYNTHESIS
   // A word taken at edge t needs XOFF low at edge t - xoff_delay - 1
   always @(posedge clk_i) begin
-    if (rst_ni && valid_o && xoff_delay < HISTORY - 1) begin
+    if (rst_ni && valid_o && xoff_words < 0 && xoff_delay < HISTORY - 1) begin
       if (xoff_history[xoff_delay]) late_words <= late_words + 1;
     end
   end
 
   no_late_word_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(valid_o && xoff_delay < HISTORY - 1 && xoff_history[xoff_delay]))
+    !(valid_o && xoff_words < 0 && xoff_delay < HISTORY - 1 && xoff_history[xoff_delay]))
   else $error("lrb_link_bfm[%0d] word sent past the XOFF reaction delay", LINK);
 
   no_x_valid_a :
