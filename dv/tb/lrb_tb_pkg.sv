@@ -508,6 +508,9 @@ package lrb_tb_pkg;
     hold_e hold_kind[MAX_LINKS];
     tb_frag held[MAX_LINKS];
     longint unsigned cand_since[MAX_LINKS];
+    longint unsigned ref_moves;
+    bit hold_may_lapse[MAX_LINKS];
+    longint unsigned hold_moves[MAX_LINKS];
     tb_frag waiting[MAX_LINKS][$];
     bit head_waits[MAX_LINKS];
 
@@ -681,11 +684,14 @@ package lrb_tb_pkg;
         hold_kind[k]   = HOLD_NONE;
         held[k]        = null;
         cand_since[k]  = 0;
+        hold_may_lapse[k] = 1'b0;
+        hold_moves[k] = 0;
         waiting[k].delete();
         head_waits[k] = 1'b0;
       end
       ref_valid      = 1'b0;
       ref_l1id       = '0;
+      ref_moves      = 0;
       ref_prev_valid = 1'b0;
       ref_prev       = '0;
       foreach (slot_used[s]) begin
@@ -1284,12 +1290,14 @@ package lrb_tb_pkg;
     // window counts as free.
     function void set_reference(logic [L1ID_W-1:0] l1id, bit by_vote);
       if (by_vote || !ref_valid) begin
+        if (!ref_valid || l1id != ref_l1id) ref_moves++;
         ref_valid      = 1'b1;
         ref_l1id       = l1id;
         ref_prev_valid = 1'b0;
         return;
       end
       if (!serial_newer(l1id, ref_l1id)) return;
+      ref_moves++;
       if (l1id[31:24] != ref_l1id[31:24]) begin
         ref_prev       = ref_l1id;
         ref_prev_valid = 1'b1;
@@ -1319,13 +1327,19 @@ package lrb_tb_pkg;
       place(frag, frag.l1id, 1'b0, now);
     endfunction
 
-    // Placed at L + 1 with EVMM if that is in the window, otherwise dropped
-    function void place_next(tb_frag frag, longint unsigned now, bit from_hold);
+    // Placed at L + 1 with EVMM if that is in the window, otherwise dropped.
+    // A next fragment that follows the first L1ID after an ECR from L moves
+    // the placement there.
+    function void place_next(tb_frag frag, longint unsigned now, bit from_hold,
+                             bit by_next = 1'b0, logic [L1ID_W-1:0] next_l1id = '0);
       int k;
+      logic [L1ID_W-1:0] x;
       k = frag.link;
-      if (last_valid[k] && in_window(last_l1id[k] + 1)) begin
-        set_last(k, last_l1id[k] + 1, 1'b0);
-        place(frag, last_l1id[k], 1'b1, now, from_hold);
+      x = last_l1id[k] + 1;
+      if (by_next && next_l1id == after_ecr(last_l1id[k]) + 1) x = after_ecr(last_l1id[k]);
+      if (last_valid[k] && in_window(x)) begin
+        set_last(k, x, 1'b0);
+        place(frag, x, 1'b1, now, from_hold);
       end else begin
         drop_window(frag, now);
       end
@@ -1334,6 +1348,7 @@ package lrb_tb_pkg;
     // Held fragment of link k, resolved by the next fragment at l1id
     function void resolve_ahead(int k, logic [L1ID_W-1:0] next_l1id, longint unsigned now);
       tb_frag h;
+      logic [L1ID_W-1:0] ecr;
       h = held[k];
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
@@ -1343,6 +1358,10 @@ package lrb_tb_pkg;
       end else if (next_l1id == last_l1id[k] + 2) begin
         set_last(k, last_l1id[k] + 1, 1'b0);
         place(h, last_l1id[k], 1'b1, now, 1'b1);
+      end else if (next_l1id == after_ecr(last_l1id[k]) + 1) begin
+        ecr = after_ecr(last_l1id[k]);
+        set_last(k, ecr, 1'b0);
+        place(h, ecr, 1'b1, now, 1'b1);
       end else begin
         set_last(k, h.l1id, 1'b1);
         place(h, h.l1id, 1'b1, now, 1'b1);
@@ -1355,13 +1374,15 @@ package lrb_tb_pkg;
       h = held[k];
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
-      if (serial_newer(next_l1id, last_l1id[k] + 1)) place_next(h, now, 1'b1);
+      if (serial_newer(next_l1id, last_l1id[k] + 1)) place_next(h, now, 1'b1, 1'b1, next_l1id);
       else drop_window(h, now);
     endfunction
 
     // The rules in table order. Without a vote, a fragment outside the
-    // window goes to L + 1 and one ahead of L + 1 is placed at once.
-    function void judge_rules(tb_frag frag, bit vote, longint unsigned now, bit lapsed = 1'b0);
+    // window goes to L + 1 and one ahead of L + 1 is placed at once. A
+    // candidate judged again at its link's next fragment gets that L1ID.
+    function void judge_rules(tb_frag frag, bit vote, longint unsigned now, bit lapsed = 1'b0,
+                              bit by_next = 1'b0, logic [L1ID_W-1:0] next_l1id = '0);
       int k;
       logic [L1ID_W-1:0] x;
       logic [L1ID_W-1:0] last;
@@ -1386,13 +1407,16 @@ package lrb_tb_pkg;
         end else begin
           note($sformatf("link %0d 0x%08h outside the window, judged without a vote", k, x));
           if (lapsed) drop_window(frag, now);
-          else place_next(frag, now, !vote);
+          else place_next(frag, now, !vote, by_next, next_l1id);
         end
       end else if (serial_newer(x, last + 1)) begin
         if (vote) begin
           note($sformatf("link %0d holds 0x%08h after 0x%08h", k, x, last));
-          hold_kind[k] = HOLD_AHEAD;
-          held[k] = frag;
+          hold_kind[k]      = HOLD_AHEAD;
+          held[k]           = frag;
+          cand_since[k]     = now;
+          hold_may_lapse[k] = !serial_newer(ref_l1id, last);
+          hold_moves[k]     = ref_moves;
         end else begin
           set_last(k, x, 1'b1);
           place(frag, x, 1'b1, now, 1'b1);
@@ -1411,7 +1435,7 @@ package lrb_tb_pkg;
         end else if (lapsed) begin
           drop_window(frag, now);
         end else begin
-          place_next(frag, now, !vote);
+          place_next(frag, now, !vote, by_next, next_l1id);
         end
       end else begin
         place(frag, x, 1'b0, now, !vote);
@@ -1430,12 +1454,13 @@ package lrb_tb_pkg;
 
     // A candidate that no vote took, judged again. A lapsed one never takes
     // L + 1.
-    function void rejudge_candidate(int k, longint unsigned now, bit lapsed = 1'b1);
+    function void rejudge_candidate(int k, longint unsigned now, bit lapsed = 1'b1,
+                                    bit by_next = 1'b0, logic [L1ID_W-1:0] next_l1id = '0);
       tb_frag h;
       h = held[k];
       hold_kind[k] = HOLD_NONE;
       held[k] = null;
-      judge_rules(h, 1'b0, now, lapsed);
+      judge_rules(h, 1'b0, now, lapsed, by_next, next_l1id);
     endfunction
 
     function void drop_candidate(int k, longint unsigned now);
@@ -1532,7 +1557,7 @@ package lrb_tb_pkg;
           // Stale candidate, because the next fragment does not skip L + 1
           drop_candidate(k, now);
         end else begin
-          rejudge_candidate(k, now, 1'b0);
+          rejudge_candidate(k, now, 1'b0, 1'b1, frag.l1id);
         end
       end else if (hold_kind[k] == HOLD_AHEAD) begin
         resolve_ahead(k, frag.l1id, now);
@@ -1709,8 +1734,26 @@ package lrb_tb_pkg;
       foreach (events[x]) completion_test(events[x], now);
     endfunction
 
-    // Held fragments released at three quarters of the slot's timeout, and
-    // slots closed on their timeout
+    // A hold that no next fragment resolved within TIMEOUT, taken while G
+    // was not ahead of L and with G unmoved since, is placed at its own
+    // L1ID, and every other link that holds the same L1ID ahead follows it
+    function void hold_timeout(int k, longint unsigned now);
+      logic [L1ID_W-1:0] x;
+      x = held[k].l1id;
+      note($sformatf("link %0d hold of 0x%08h timed out at %0d", k, x, now));
+      for (int j = 0; j < links; j++) begin
+        tb_frag h;
+        if (hold_kind[j] != HOLD_AHEAD || held[j].l1id != x) continue;
+        h = held[j];
+        hold_kind[j] = HOLD_NONE;
+        held[j] = null;
+        set_last(j, x, 1'b0);
+        place(h, x, 1'b0, now, 1'b1);
+      end
+    endfunction
+
+    // Held fragments released at three quarters of the slot's timeout or on
+    // their hold time-out, and slots closed on their timeout
     function void tick(longint unsigned now);
       int unsigned lapsed[$];
       follow_link_en(now);
@@ -1737,6 +1780,9 @@ package lrb_tb_pkg;
             set_last(k, x, 1'b0);
             note($sformatf("link %0d hold of 0x%08h released at %0d", k, x, now));
             place(h, x, 1'b0, now, 1'b1);
+          end else if (hold_may_lapse[k] && hold_moves[k] == ref_moves &&
+                       now >= cand_since[k] + timeout()) begin
+            hold_timeout(k, now);
           end
         end else if (hold_kind[k] == HOLD_BACK) begin
           logic [L1ID_W-1:0] x;
