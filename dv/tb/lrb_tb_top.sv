@@ -1134,6 +1134,7 @@ module lrb_tb_top;
   `include "lrb_tb_decide_tests.svh"
   `include "lrb_tb_dispatch_tests.svh"
   `include "lrb_tb_chip_tests.svh"
+  `include "lrb_tb_seqfix_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1157,6 +1158,7 @@ module lrb_tb_top;
     else if (is_hold_test(test_name)) run_hold_test(test_name);
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else if (is_chip_test(test_name)) run_chip_test(test_name);
+    else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else run_test(test_name);
 `else
     if (is_sweep_test(test_name)) run_sweep_test(test_name);
@@ -1170,6 +1172,7 @@ module lrb_tb_top;
     else if (is_logcode_test(test_name)) run_logcode_test(test_name);
     else if (is_logorder_test(test_name)) run_logorder_test(test_name);
     else if (is_chip_test(test_name)) run_chip_test(test_name);
+    else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
