@@ -1137,6 +1137,7 @@ module lrb_tb_top;
   `include "lrb_tb_reset_tests.svh"
   `include "lrb_tb_xoff_tests.svh"
   `include "lrb_tb_order_tests.svh"
+  `include "lrb_tb_seqfix_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1163,6 +1164,7 @@ module lrb_tb_top;
     else if (is_fwd_test(test_name)) run_fwd_test(test_name);
     else if (is_chip_test(test_name)) run_chip_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
+    else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else run_test(test_name);
 `else
     if (is_xoff_test(test_name)) run_xoff_test(test_name);
@@ -1179,6 +1181,7 @@ module lrb_tb_top;
     else if (is_logorder_test(test_name)) run_logorder_test(test_name);
     else if (is_chip_test(test_name)) run_chip_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
+    else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
