@@ -1404,7 +1404,7 @@ package lrb_tb_pkg;
       x     = frag.l1id;
       last  = last_l1id[k];
       fresh = is_fresh(k);
-      if (!fresh && (x == last + 1 || x == after_ecr(last))) begin
+      if (last_valid[k] && (x == last + 1 || x == after_ecr(last))) begin
         place_in_sequence(frag, now);
       end else if (fresh && in_window(x)) begin
         place_in_sequence(frag, now);
