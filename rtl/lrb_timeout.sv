@@ -70,39 +70,28 @@ module lrb_timeout
   // Rounds
   // ==========================================================================
 
-  // A round visits every slot once, one per cycle. The next round starts at
-  // the oldest open slot unless that slot lies behind the current start, so
-  // an open slot is never visited later in a round than in the round before.
-  slot_t              round_pos_q;
-  logic               start_valid_q;
-  logic  [L1ID_W-1:0] start_l1id_q;
-  logic  [L1ID_W-1:0] start_ahead;
-  logic               round_end;
-  logic               take_oldest;
+  // A round visits every slot once, one per cycle, and the next round starts
+  // at the oldest open slot. TIMEOUT is taken in the first cycle of a round.
+  slot_t               round_pos_q;
+  logic                round_end;
+  logic  [STAMP_W-1:0] round_timeout_q;
 
-  assign round_end   = (round_pos_q == slot_t'(Slots - 1));
-  assign start_ahead = oldest_l1id_i - start_l1id_q;
-  assign take_oldest = oldest_valid_i && (!start_valid_q || !start_ahead[L1ID_W-1]);
+  assign round_end = (round_pos_q == slot_t'(Slots - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_pos_q   <= '0;
-      visit_q       <= '0;
-      start_valid_q <= 1'b0;
-      start_l1id_q  <= '0;
+      round_pos_q     <= '0;
+      visit_q         <= '0;
+      round_timeout_q <= '0;
     end else begin
       round_pos_q <= round_pos_q + 1'b1;
-      if (round_end && take_oldest) begin
-        visit_q       <= slot_t'(oldest_slot_i);
-        start_valid_q <= 1'b1;
-        start_l1id_q  <= oldest_l1id_i;
+      if (round_end && oldest_valid_i) begin
+        visit_q <= slot_t'(oldest_slot_i);
       end else begin
         visit_q <= visit_q + 1'b1;
       end
-      // Slots open after a moment with none open have no earlier visit to
-      // keep in order, so the next round may start anywhere
-      if (!oldest_valid_i) begin
-        start_valid_q <= 1'b0;
+      if (round_pos_q == '0) begin
+        round_timeout_q <= timeout_i;
       end
     end
   end
@@ -113,6 +102,12 @@ module lrb_timeout
 
   // A slot opened while its visit is in flight has a stamp that the read
   // missed. Such a visit is taken as fresh and closes nothing on time.
+  //
+  // A slot is overdue in a round when its age in the round's first cycle
+  // reaches the round's TIMEOUT, so that slots falling due during a round
+  // wait for the next one and every round closes in visit order. The check
+  // of the visit at offset o sees the age o + 1 cycles after that first
+  // cycle, and its limit grows by one a cycle to match.
   slot_t               age_slot_q;
   logic                age_fresh_q;
   slot_t               check_slot_q;
@@ -124,6 +119,7 @@ module lrb_timeout
   logic                overdue;
   logic                aged;
   logic  [STAMP_W-1:0] aged_limit_q;
+  logic  [STAMP_W-1:0] due_limit_q;
   logic                close_open;
   logic                close_cover;
 
@@ -143,22 +139,33 @@ module lrb_timeout
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_limit_q <= '0;
+    end else if (round_pos_q == slot_t'(1)) begin
+      due_limit_q <= round_timeout_q + 1'b1;
+    end else begin
+      due_limit_q <= due_limit_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    aged_limit_q  <= ((timeout_i >> 2) > STAMP_W'(Slots)) ? timeout_i - (timeout_i >> 2) :
-        (timeout_i > STAMP_W'(Slots)) ? timeout_i - STAMP_W'(Slots) : '0;
+    aged_limit_q  <= ((round_timeout_q >> 2) > STAMP_W'(Slots)) ?
+        round_timeout_q - (round_timeout_q >> 2) :
+        (round_timeout_q > STAMP_W'(Slots)) ? round_timeout_q - STAMP_W'(Slots) : '0;
     age_fresh_q <= fresh_read;
     check_fresh_q <= fresh_age;
     check_age_q <= now_q - stamp;
   end
 
-  assign overdue     = !fresh_check && (check_age_q >= timeout_i);
+  assign overdue     = !fresh_check && (check_age_q >= due_limit_q);
   assign aged        = !fresh_check && (check_age_q >= aged_limit_q);
   assign close_open  = slot_open_i[check_slot_q];
   assign close_cover = slot_cover_i[check_slot_q];
 
   // Close request. A slot is aged from three quarters of its timeout, or a
-  // round before it for short timeouts, so that at least one visit finds it
-  // aged before it is overdue.
+  // round before it for short timeouts, so that the visit of the round
+  // before its close finds it aged.
   tclose_t tclose_q;
   logic    tclose_valid_q;
 
@@ -167,7 +174,7 @@ module lrb_timeout
       tclose_valid_q <= 1'b0;
       tclose_q       <= '0;
     end else begin
-      tclose_valid_q <= close_open && (close_cover || aged);
+      tclose_valid_q <= close_open && (close_cover || aged || overdue);
       tclose_q.slot  <= SLOT_W'(check_slot_q);
       if (close_cover) begin
         tclose_q.kind <= CLOSE_COMPLETE;
@@ -183,10 +190,11 @@ module lrb_timeout
   assign tclose_valid_o = tclose_valid_q;
   assign tclose_o       = tclose_q;
 
-  // Slot bits above the slot count are zero in the smaller configurations
+  // Slot bits above the slot count are zero in the smaller configurations,
+  // and the rounds need the oldest slot only
   /* verilator lint_off UNUSED */
   logic unused_slot_bits;
-  assign unused_slot_bits = ^oldest_slot_i;
+  assign unused_slot_bits = ^{oldest_slot_i, oldest_l1id_i};
   /* verilator lint_on UNUSED */
 
   // ==========================================================================

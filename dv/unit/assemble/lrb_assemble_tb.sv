@@ -14,7 +14,7 @@ module lrb_assemble_tb
   localparam int GroupSize = (Slots < 16) ? Slots : 16;
   localparam int LagCycles = Slots / GroupSize + 16;
   localparam int IssueToResult = 4;
-  // A slot closes on time between TIMEOUT + 10 and TIMEOUT + slots + 10
+  // A slot closes on time between TIMEOUT + 10 and TIMEOUT + 2 x slots + 10
   // cycles after its opening commit is taken, which the model sees four
   // cycles after the take.
   localparam int CloseEarliest = 10 - IssueToResult;
@@ -1275,7 +1275,7 @@ module lrb_assemble_tb
           longint due;
           due = m_open_at[s] + longint'(timeout);
           if (due < timeout_set_at) due = timeout_set_at;
-          check(cycle - due < Slots + CloseLatest, $sformatf(
+          check(cycle - due < 2 * Slots + CloseLatest, $sformatf(
                 "slot %0d still open %0d cycles after opening", s, cycle - m_open_at[s]));
           if (m_cover_since[s] >= 0) begin
             check(cycle - m_cover_since[s] <= 2 * Slots + 16, $sformatf(

@@ -1853,8 +1853,8 @@ task automatic t_timeout_exact();
     check(v2 - v1 == Slots, "rounds do not start at the oldest slot");
     visit = v2 + 2 * Slots;
     if (pass == 0) begin
-      // Overdue exactly at that visit
-      timeout = STAMP_W'(visit + 1 - opened);
+      // Overdue exactly at the start of that round
+      timeout = STAMP_W'(visit - opened);
       wait_closed(id, 4 * Slots);
       check(m_closed_at.exists(id) && m_closed_at[id] == visit + 7, $sformatf(
             "close on time at %0d, expected %0d",
@@ -1864,17 +1864,17 @@ task automatic t_timeout_exact();
             visit + 7
             ));
     end else begin
-      // One cycle short at that visit, while an older event opens: the
-      // next round must still start at this slot
-      timeout = STAMP_W'(visit + 2 - opened);
+      // One cycle short at that round's start, while an older event opens:
+      // the next round starts at the older event, three slots earlier
+      timeout = STAMP_W'(visit + 1 - opened);
       send(1, id - 3, visit + 1);
       wait_closed(id, 4 * Slots);
-      check(m_closed_at.exists(id) && m_closed_at[id] == visit + Slots + 7, $sformatf(
+      check(m_closed_at.exists(id) && m_closed_at[id] == visit + Slots + 10, $sformatf(
             "close on time at %0d, expected %0d",
             m_closed_at.exists(
                 id
             ) ? m_closed_at[id] : -1,
-            visit + Slots + 7
+            visit + Slots + 10
             ));
     end
     timeout = MAX_TIMEOUT;
