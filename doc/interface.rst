@@ -732,17 +732,28 @@ A slot closes as complete when its present bitmap covers its expected mask
 AND the currently enabled mask. The test is made on every placement and again
 by the sweep when the enabled mask changes, so a link masked under traffic
 cannot hold events open. The enabled mask of this section and of sections 5.1
-and 5.3 is the assembler's copy of ``LINK_EN`` (section 5.5). A slot opened
-at cycle t0 that is not complete is closed with TOUT once
-``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000
-cycles, 150 us, at reset; at most 130,048). The sweep visits one slot per
-cycle and starts each round at the oldest open slot, so overdue slots close
-in L1ID order. A slot opened at t0 is closed, and enters the close queue, no
-later than ``t0 + TIMEOUT + slots + 16`` cycles, provided that ``TIMEOUT`` is
-at least the slot count. The missing bitmap of a
-closed slot holds the links of its expected mask that are still enabled and
-not present. With several chips the sweep, its order and the bound are the
-same, taken over the slots of this chip (section 16.6).
+and 5.3 is the assembler's copy of ``LINK_EN`` (section 5.5).
+
+A slot opened at cycle t0 that is not complete is overdue once
+``(now - t0) mod 2^17`` reaches ``TIMEOUT`` (72,000 cycles, 150 us, at reset;
+at most 130,048). The sweep runs in rounds of the slot count of cycles and
+visits one slot per cycle. Each round starts at the oldest open slot, so it
+visits the open slots in L1ID order. ``TIMEOUT`` and the cycle count are
+taken in the first cycle of each round, which is the round's reference time.
+A round closes with TOUT exactly the slots that were open and overdue at its
+reference time and are still open and not complete when it visits them.
+Slots that are overdue at the same reference time therefore close in L1ID
+order, whether they fell due through the running count or through a write of
+``TIMEOUT``, and a slot that falls due during a round is closed by the next
+round. A write of ``TIMEOUT`` applies from the next round.
+
+A slot opened at t0 is closed, and enters the close queue, no later than
+``t0 + TIMEOUT + 2 x slots + 5`` cycles, provided that ``TIMEOUT`` is at
+least the slot count and has not been written since t0. The first reference
+time at which the slot is overdue lies at most ``slots - 1`` cycles after it
+falls due, and that round may visit it last. The missing bitmap of a closed slot holds the links of its expected mask that
+are still enabled and not present. With several chips the sweep, its order
+and the bound are the same, taken over the slots of this chip (section 16.6).
 
 Closed slots leave as records in the order they closed. A slot is released
 once the record builder has read its descriptors.
@@ -2864,10 +2875,15 @@ the link's undamaged fragments behind L.
      - Present bitmap against the expected and enabled masks
      - Unchanged. Foreign fragments never set a present bit
    * - Timeout, sweep order and closure bound (section 5.4)
-     - ``TIMEOUT`` cycles. The sweep visits one slot per cycle from the
-       oldest open slot, in L1ID order. A slot opened at t0 is closed by
-       ``t0 + TIMEOUT + slots + 16``
-     - A round still covers the slot count in cycles
+     - ``TIMEOUT`` cycles. Each round starts at the oldest open slot of this
+       chip and closes the slots overdue at its reference time in L1ID
+       order. A slot opened at t0 is closed by ``t0 + TIMEOUT + 2 x slots +
+       5``
+     - Consecutive slots hold this chip's events in L1ID order, and a round
+       still takes the slot count in cycles. Across the 2^32 wrap with N
+       not a power of two (section 16.8) the visit order is the slot order,
+       so events on both sides of the wrap that are overdue together close
+       in slot order
    * - Page reserve (section 10.3)
      - ``RESERVE_EVENTS`` times N L1IDs from the oldest open L1ID, for
        fragments of this chip only
