@@ -1,6 +1,6 @@
 // =============================================================================
 // lrb_fv_close.sv
-// Slot closure bound of the timeout sweep
+// Closure bound and close order of the timeout sweep
 // =============================================================================
 
 // The sweep runs against a model of the assembler that keeps its guarantees:
@@ -23,7 +23,7 @@ module lrb_fv_close
 
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned SlotBits = $clog2(Slots);
-  localparam int unsigned Margin = 16;
+  localparam int unsigned Margin = 5;
   localparam int unsigned CloseLatency = 4;
 
   typedef logic [SlotBits-1:0] slot_t;
@@ -48,7 +48,7 @@ module lrb_fv_close
     end
   end
 
-  assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(Slots) + (STAMP_W + 2)'(Margin);
+  assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(2 * Slots) + (STAMP_W + 2)'(Margin);
 
   // ===========================================================================
   // Assembler model
@@ -138,6 +138,7 @@ module lrb_fv_close
   logic [Slots-1:0]              stamped_q;
   logic [Slots-1:0][STAMP_W-1:0] open_age_q;
   logic [Slots-1:0]              stamp_agrees;
+  logic [Slots-1:0]              reopen;
   logic                          within_bound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,10 +156,11 @@ module lrb_fv_close
     end
   end
 
-  // A slot opened at t0 is no longer open at t0 + TIMEOUT + slots + 16
+  // A slot opened at t0 is no longer open at t0 + TIMEOUT + 2 x slots + 5
   always_comb begin
     within_bound = 1'b1;
     for (int s = 0; s < int'(Slots); s++) begin
+      reopen[s] = open_valid && (open_slot == slot_t'(s));
       stamp_agrees[s] = !stamped_q[s] ||
           (STAMP_W'(u_timeout.now_q - u_timeout.u_stamp.g_flops.mem_q[s]) ==
            open_age_q[s] + 1'b1);
@@ -169,111 +171,190 @@ module lrb_fv_close
   end
 
   // ===========================================================================
-  // Sweep visits
+  // Rounds
   // ===========================================================================
 
-  // A round visits every slot once, one per cycle from its start slot, so a
-  // slot visited at offset o of the round was visited round_pos - o cycles
-  // ago, and one not yet visited in this round less than a round before
-  // this round began. The check of a visit comes two cycles later, and the
-  // checks follow the same rounds two cycles behind once the pipeline has
-  // filled after reset. An open slot keeps its age within TIMEOUT plus the
-  // cycles since a check last found it not overdue. A check that finds it
-  // overdue dooms it: its close request leaves in the next cycle and closes
-  // it CloseLatency cycles later.
-  logic  [Slots-1:0][4:0] since_visit_q;
-  logic  [Slots-1:0][4:0] since_check_q;
-  logic  [Slots-1:0][4:0] since_ok_q;
-  logic  [Slots-1:0]      doomed_q;
-  logic  [      1:0]      warm_q;
-  logic  [Slots-1:0][2:0] doom_age_q;
-  logic  [Slots-1:0]      visit_regular;
-  logic  [Slots-1:0]      age_follows;
-  slot_t                  round_start;
-  slot_t                  round_pos;
-  slot_t                  check_slot;
-  slot_t                  check_pos;
-  slot_t                  check_start;
-  logic                   check_overdue;
+  // The harness keeps its own rounds of the slot count of cycles from reset.
+  // A round's reference time is its first cycle, and its start slot is the
+  // oldest slot offered in the cycle before, or the last start when none is
+  // offered. The close requests of a round leave three cycles behind its
+  // visits, so request offset o leaves o + 3 cycles after the reference time.
+  localparam int unsigned RequestLag = 3;
 
-  assign round_pos     = slot_t'(u_timeout.round_pos_q);
-  assign round_start   = slot_t'(u_timeout.visit_q) - round_pos;
-  assign check_slot    = slot_t'(u_timeout.check_slot_q);
-  assign check_pos     = round_pos - slot_t'(2);
-  assign check_start   = check_slot - check_pos;
-  assign check_overdue = u_timeout.overdue && u_timeout.close_open;
+  slot_t       position_q;
+  slot_t       start_q;
+  slot_t       request_start_q;
+  logic  [2:0] warm_q;
+  slot_t       request_pos;
+  logic        request_round;
+
+  assign request_pos   = position_q - slot_t'(RequestLag);
+  assign request_round = (position_q == slot_t'(RequestLag));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_visit_q <= '0;
-      since_check_q <= '0;
-      since_ok_q    <= '0;
-      doomed_q      <= '0;
-      doom_age_q    <= '0;
-      warm_q        <= '0;
+      position_q      <= '0;
+      start_q         <= '0;
+      request_start_q <= '0;
+      warm_q          <= '0;
     end else begin
-      if (warm_q != 2'd3) begin
+      position_q <= position_q + 1'b1;
+      if (warm_q != 3'd7) begin
         warm_q <= warm_q + 1'b1;
       end
+      if ((position_q == slot_t'(Slots - 1)) && stim_i[12]) begin
+        start_q <= slot_t'(oldest_l1id);
+      end
+      if (position_q == slot_t'(RequestLag - 1)) begin
+        request_start_q <= start_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slots due at the reference time
+  // ===========================================================================
+
+  // A slot is due in a round when it is open, with the same opening, at the
+  // round's reference time and its age then has reached TIMEOUT. The age at
+  // the reference time is the age now less the request offset less the lag.
+  // Due slots are kept from the round's first request until a close request
+  // other than an aged one names them or their opening ends.
+  logic  [Slots-1:0]              due_q;
+  logic  [Slots-1:0]              due_now;
+  logic  [Slots-1:0]              asked_q;
+  logic  [Slots-1:0][        1:0] asked_age_q;
+  logic  [Slots-1:0][STAMP_W+1:0] ref_age;
+  logic  [Slots-1:0]              ahead;
+  logic                           tout_request;
+  slot_t                          request_offset;
+
+  assign tout_request   = tclose_valid && (tclose.kind == CLOSE_TIMEOUT);
+  assign request_offset = close_slot - request_start_q;
+
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      ref_age[s] = (STAMP_W + 2)'(open_age_q[s]) + 1'b1 - (STAMP_W + 2)'(request_pos) -
+          (STAMP_W + 2)'(RequestLag);
+      ahead[s] = (slot_t'(s) - request_start_q) >= request_pos;
+      if (request_round) begin
+        due_now[s] = slot_open[s] && !reopen[s] && stamped_q[s] &&
+            !ref_age[s][STAMP_W+1] && (ref_age[s] >= (STAMP_W + 2)'(timeout_q));
+      end else begin
+        due_now[s] = due_q[s] && slot_open[s] && !reopen[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q       <= '0;
+      asked_q     <= '0;
+      asked_age_q <= '0;
+    end else begin
+      due_q <= due_now;
       for (int s = 0; s < int'(Slots); s++) begin
-        if (slot_t'(u_timeout.visit_q) == slot_t'(s)) begin
-          since_visit_q[s] <= '0;
-        end else if (since_visit_q[s] != '1) begin
-          since_visit_q[s] <= since_visit_q[s] + 1'b1;
+        if (asked_q[s] && (asked_age_q[s] != 2'd3)) begin
+          asked_age_q[s] <= asked_age_q[s] + 1'b1;
         end
-        if (check_slot == slot_t'(s)) begin
-          since_check_q[s] <= '0;
-        end else if (since_check_q[s] != '1) begin
-          since_check_q[s] <= since_check_q[s] + 1'b1;
+        if (!slot_open[s] || reopen[s]) begin
+          asked_q[s] <= 1'b0;
         end
-        // Doomed from the first check that found the slot overdue
-        if (!slot_open[s] || (open_valid && (open_slot == slot_t'(s)))) begin
-          doomed_q[s] <= 1'b0;
-        end else if ((check_slot == slot_t'(s)) && check_overdue && !doomed_q[s]) begin
-          doomed_q[s]   <= 1'b1;
-          doom_age_q[s] <= '0;
-        end else if (doomed_q[s] && (doom_age_q[s] != '1)) begin
-          doom_age_q[s] <= doom_age_q[s] + 1'b1;
-        end
-        if (!slot_open[s] || (open_valid && (open_slot == slot_t'(s))) ||
-            ((check_slot == slot_t'(s)) && !check_overdue)) begin
-          since_ok_q[s] <= '0;
-        end else if (since_ok_q[s] != '1) begin
-          since_ok_q[s] <= since_ok_q[s] + 1'b1;
+      end
+      if (close_request && slot_open[close_slot] && !reopen[close_slot]) begin
+        due_q[close_slot] <= 1'b0;
+        if (!asked_q[close_slot]) begin
+          asked_q[close_slot]     <= 1'b1;
+          asked_age_q[close_slot] <= '0;
         end
       end
     end
   end
 
+  // ===========================================================================
+  // Properties and invariants
+  // ===========================================================================
+
+  // Order: a close request with TOUT names a slot due in its round, and no
+  // slot that lies before it in the round's visit order is still due.
+  // Completion: every slot due in a round has had its close request when
+  // the next round's requests begin. With the round started at the oldest
+  // open slot, visit order is L1ID order.
+  logic order_kept;
+  logic due_met;
+  logic rounds_agree;
+  logic [Slots-1:0] age_follows;
+
+  always_comb begin
+    order_kept = 1'b1;
+    if (tout_request) begin
+      if (slot_open[close_slot] && !reopen[close_slot] && !due_now[close_slot]) begin
+        order_kept = 1'b0;
+      end
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (due_now[s] && ((slot_t'(s) - request_start_q) < request_offset)) begin
+          order_kept = 1'b0;
+        end
+      end
+    end
+    due_met = 1'b1;
+    if (request_round) begin
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (due_q[s] && slot_open[s] && !reopen[s]) begin
+          due_met = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The sweep's rounds and pipeline follow the harness rounds, and its
+  // limits follow TIMEOUT
+  slot_t age_visit_q;
+  slot_t check_visit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_visit_q   <= '0;
+      check_visit_q <= '0;
+    end else begin
+      age_visit_q   <= start_q + position_q;
+      check_visit_q <= age_visit_q;
+    end
+  end
+
+  assign rounds_agree = (slot_t'(u_timeout.round_pos_q) == position_q) &&
+      (slot_t'(u_timeout.visit_q) == start_q + position_q) &&
+      (slot_t'(u_timeout.age_slot_q) == age_visit_q) &&
+      (slot_t'(u_timeout.check_slot_q) == check_visit_q) &&
+      ((warm_q < 3'd1) || (u_timeout.round_timeout_q == timeout_q)) &&
+      ((warm_q < 3'd2) ||
+       ((u_timeout.due_limit_q == timeout_q + STAMP_W'(slot_t'(position_q - slot_t'(2))) + 1'b1) &&
+        (u_timeout.age_fresh_q || !stamped_q[u_timeout.age_slot_q] ||
+         (u_timeout.stamp == u_timeout.u_stamp.g_flops.mem_q[u_timeout.age_slot_q])) &&
+        (u_timeout.check_fresh_q || !stamped_q[u_timeout.check_slot_q] ||
+         (u_timeout.check_age_q == STAMP_W'(u_timeout.now_q - 1'b1 -
+                                            u_timeout.u_stamp.g_flops.mem_q[u_timeout.check_slot_q]))))) &&
+      ((warm_q < 3'd3) || !tclose_valid || (close_slot == request_start_q + request_pos)) &&
+      ((position_q < slot_t'(RequestLag)) || (request_start_q == start_q));
+
+  // An open slot without a close request is not due, or due and not yet
+  // passed by the requests, and was not due in the round before. A slot
+  // with a close request closes at most four cycles after it.
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      slot_t offset;
-      slot_t check_offset;
-      offset = slot_t'(s) - round_start;
-      check_offset = slot_t'(s) - check_start;
-      visit_regular[s] = ((offset < round_pos) ?
-          (32'(since_visit_q[s]) == 32'(round_pos) - 32'(offset) - 1) :
-          (32'(since_visit_q[s]) <= 32'(round_pos) + Slots - 1)) &&
-          ((warm_q != 2'd3) ? (32'(since_check_q[s]) <= 32'(warm_q)) :
-          (check_offset < check_pos) ?
-          (32'(since_check_q[s]) <= 32'(check_pos) - 32'(check_offset) - 1) :
-          (32'(since_check_q[s]) <= 32'(check_pos) + Slots - 1));
-      age_follows[s] = !open_q[s] || !stamped_q[s] ||
-          (((STAMP_W + 2)'(open_age_q[s]) <= (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(since_ok_q[s])) &&
-           (!doomed_q[s] ? (since_ok_q[s] <= since_check_q[s]) :
-            ((32'(since_ok_q[s]) <= 32'(doom_age_q[s]) + 2 * Slots + 3) &&
-             ((doom_age_q[s] == '0) ?
-              (close_request && (close_slot == slot_t'(s))) :
-              ((close_wait_q[s] != '0) &&
-               (32'(close_wait_q[s]) + 32'(doom_age_q[s]) <= CloseLatency))))));
+      age_follows[s] = !open_q[s] || !stamped_q[s] || (warm_q < 3'd3) ||
+          (asked_q[s] ?
+           ((asked_age_q[s] != 2'd3) && (close_wait_q[s] != '0) &&
+            (close_wait_q[s] + 3'(asked_age_q[s]) <= 3'(CloseLatency - 1)) &&
+            ((STAMP_W + 2)'(open_age_q[s]) <= (STAMP_W + 2)'(timeout_q) +
+             (STAMP_W + 2)'(2 * Slots + 1) + (STAMP_W + 2)'(asked_age_q[s]))) :
+           ((ref_age[s][STAMP_W+1] || (ref_age[s] < (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(Slots))) &&
+            (due_now[s] == (!ref_age[s][STAMP_W+1] && (ref_age[s] >= (STAMP_W + 2)'(timeout_q)))) &&
+            (!due_now[s] || ahead[s])));
     end
   end
 
   assign check_o = rst_ni && (|open_q);
-
-  // ===========================================================================
-  // Properties
-  // ===========================================================================
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -289,28 +370,41 @@ module lrb_fv_close
 
   f_stamp_agrees :
   assert property (@(posedge clk_i) init_q || !rst_ni || (&stamp_agrees));
-  f_within_bound :
-  assert property (@(posedge clk_i) init_q || !rst_ni || within_bound);
-  f_visit_regular :
-  assert property (@(posedge clk_i) init_q || !rst_ni || (&visit_regular));
+  f_rounds_agree :
+  assert property (@(posedge clk_i) init_q || !rst_ni || rounds_agree);
   f_age_follows :
   assert property (@(posedge clk_i) init_q || !rst_ni || (&age_follows));
+  f_within_bound :
+  assert property (@(posedge clk_i) init_q || !rst_ni || within_bound);
+  f_order_kept :
+  assert property (@(posedge clk_i) init_q || !rst_ni || order_kept);
+  f_due_met :
+  assert property (@(posedge clk_i) init_q || !rst_ni || due_met);
 `else
   a_stamp_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &stamp_agrees)
   else $error("lrb_fv_close: open time of the sweep disagrees with the slot age");
 
-  a_within_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) within_bound)
-  else $error("lrb_fv_close: slot open past TIMEOUT + slots + 16 cycles, TIMEOUT %0d", timeout_q);
-
-  a_visit_regular :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &visit_regular)
-  else $error("lrb_fv_close: a slot missed its visit in a round");
+  a_rounds_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rounds_agree)
+  else $error("lrb_fv_close: sweep rounds disagree with the harness rounds");
 
   a_age_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &age_follows)
-  else $error("lrb_fv_close: a slot stayed open after a check found it overdue");
+  else $error("lrb_fv_close: slot age disagrees with its round, slots %b", ~age_follows);
+
+  a_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) within_bound)
+  else
+    $error("lrb_fv_close: slot open past TIMEOUT + 2 x slots + 5 cycles, TIMEOUT %0d", timeout_q);
+
+  a_order_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_kept)
+  else $error("lrb_fv_close: TOUT for slot %0d ahead of a due slot or not due", close_slot);
+
+  a_due_met :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_met)
+  else $error("lrb_fv_close: a slot due in a round had no close request in it");
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ module lrb_fv_slots
   localparam int unsigned Links = CFG.links;
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned SlotBits = $clog2(Slots);
-  localparam int unsigned Margin = 16;
+  localparam int unsigned Margin = 5;
 
   typedef logic [SlotBits-1:0] slot_t;
 
@@ -62,7 +62,7 @@ module lrb_fv_slots
     end
   end
 
-  assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(Slots) + (STAMP_W + 2)'(Margin);
+  assign bound = (STAMP_W + 2)'(timeout_q) + (STAMP_W + 2)'(2 * Slots) + (STAMP_W + 2)'(Margin);
 
   // ===========================================================================
   // Chip count and index
@@ -822,7 +822,7 @@ module lrb_fv_slots
   assign release_closed = (life_q[released] == S_CLOSED);
 
   // A slot shown open is open in the port view, and is closed within
-  // TIMEOUT + slots + 16 cycles of the cycle it opened in. The slot shows
+  // TIMEOUT + 2 x slots + 5 cycles of the cycle it opened in. The slot shows
   // open from the cycle of open_valid_o.
   always_comb begin
     open_state_known = 1'b1;
@@ -1059,7 +1059,8 @@ module lrb_fv_slots
 
     a_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) within_bound)
-    else $error("lrb_fv_slots: slot open past TIMEOUT + slots + 16 cycles, TIMEOUT %0d", timeout_q);
+    else
+      $error("lrb_fv_slots: slot open past TIMEOUT + 2 x slots + 5 cycles, TIMEOUT %0d", timeout_q);
   end
 `endif
 
