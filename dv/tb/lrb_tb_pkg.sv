@@ -1773,7 +1773,7 @@ package lrb_tb_pkg;
       foreach (events[x]) begin
         tb_event ev;
         ev = events[x];
-        if (!ev.closed && now > ev.t_open + timeout() + slots + 16 + LATE_MARGIN) begin
+        if (!ev.closed && now > ev.t_open + timeout() + 2 * slots + 5 + LATE_MARGIN) begin
           ev.closed  = 1'b1;
           ev.tout    = 1'b1;
           ev.t_close = now;

@@ -1614,6 +1614,7 @@ module lrb_assemble_tb
   endfunction
 
   `include "lrb_assemble_tb_tests.svh"
+  `include "lrb_assemble_tb_sweep_tests.svh"
 
   initial begin
     if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "assemble";
