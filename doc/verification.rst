@@ -125,9 +125,13 @@ is not. The results of the last run are given in section 1.5.
      - unbounded
    * - ``close_sweep``
      - Slot closure: a slot opened at cycle t0 is no longer open at
-       t0 + ``TIMEOUT`` + slots + 16 (section 5.4 of the interface
+       t0 + ``TIMEOUT`` + 2 x slots + 5 (section 5.4 of the interface
        specification), for any ``TIMEOUT`` from the slot count to 130,048
-       and any t0
+       and any t0. Close order: a close request with TOUT names a slot that
+       was open and overdue at its round's reference time, and no slot due
+       at that time lies before it in the round's visit order from the
+       oldest slot offered. Every slot due at a round's reference time has
+       its close request in that round
      - ``lrb_timeout``
      - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 10)
@@ -287,18 +291,29 @@ therefore not in the default job list, and ``make formal`` runs the harness
 in BMC mode to depth 14 (``decide_bmc``). Depth 14 holds both planted faults
 of section 1.7, which show at cycles 8 and 9.
 
-Closure is proven in two parts. ``close_sweep`` runs the sweep against a
-model of the assembler that keeps exactly the guarantees proven by
-``close_assembler``. In the model a slot opens and closes at any time, and a
-close request has closed its slot 4 cycles later unless the slot opened
-again in the last two of those cycles. The
+Closure and close order are proven in two parts. ``close_sweep`` runs the
+sweep against a model of the assembler that keeps exactly the guarantees
+proven by ``close_assembler``. In the model a slot opens and closes at any
+time, and a close request has closed its slot 4 cycles later unless the slot
+opened again in the last two of those cycles. The harness keeps its own
+rounds of the slot count of cycles from reset. A round's reference time is
+its first cycle, its start slot is the oldest slot offered in the cycle
+before (or the last start when none is offered), and its close requests
+leave 3 cycles behind its visits. A slot is due in a round when it is open
+at the reference time and its age then has reached ``TIMEOUT``. The
 invariants tie the sweep's stored open time to the cycles since the slot
-opened (``u_timeout.now_q`` and the open-time array), state that a round
-visits every slot once from its start slot (``round_pos_q``, ``visit_q``,
-``check_slot_q``), and that an open slot's age is at most ``TIMEOUT`` plus
-the cycles since a check last found it not overdue, while a check that finds
-it overdue is followed by its close request and its close. Together the two
-jobs prove the bound of section 5.4 for slots opened at any time.
+opened (``u_timeout.now_q`` and the open-time array), the sweep's round
+position, visit, pipeline slots, limits and read-back ages to the harness
+rounds (``round_pos_q``, ``visit_q``, ``due_limit_q``, ``check_age_q``),
+and state that an open slot without a close request is due exactly when its
+age at the reference time has reached ``TIMEOUT``, lies ahead of the
+requests when it is due, and was not due in the round before, while a slot
+with a request closes within 4 cycles of it. Together the two jobs prove the
+bound of section 5.4 for slots opened at any time. The order property is
+stated against the oldest slot offered. Visit order from that slot is L1ID
+order when the assembler's pointer lies at or behind every open slot of
+this chip and within the slot count of them, which the assembler's wait
+rule and the unit tests check and no proof covers.
 ``close_assembler`` also states that the pointer's L1ID (``u_oldest.l1id_q``)
 lies N times its slot offset beyond the L1ID of its group's first slot
 (``base_q``), which belongs to this chip once the pointer has been set, as it
@@ -365,7 +380,9 @@ jobs of the slot harness. These were run again after the harness took the
 chip count (``scripts/formal slots:prove close:assembler`` and then
 ``scripts/formal slots:cover``, at most two jobs at once, at a load average
 of about 17 from other work on the machine), and their rows give those
-runs. The full target was not run again with them. The cover job takes
+runs. The ``close_sweep`` row is from ``scripts/formal close:sweep`` run
+alone after the sweep's close order was added. The full target was not run
+again with them. The cover job takes
 about 300 s of CPU time with two chips, against 181 s with one, so on a
 loaded machine it can now set the wall time of the target.
 
@@ -403,8 +420,8 @@ loaded machine it can now set the wall time of the target.
      - 94 s
    * - ``close_sweep``
      - unbounded
-     - 15 s
-     - 18 s
+     - 484 s
+     - 487 s
    * - ``pages_counts``
      - unbounded (k = 11)
      - 9 s
@@ -516,7 +533,8 @@ counterexample. The rows of ``decide_bmc`` were run in BMC mode to depth
    * - ``close_sweep``
      - ``lrb_timeout.sv``
      - A slot is taken as overdue 24 cycles late
-     - ``f_age_follows`` fails, cycle 8
+     - The induction step fails at ``f_age_follows`` and ``f_due_met``. The
+       base case holds to depth 10, where no slot is yet overdue
    * - ``close_assembler``
      - ``lrb_assemble_rules.sv``
      - A closing slot is written back as open
