@@ -627,20 +627,47 @@ undamaged fragments behind it onto L + 1, because those are placed at their
 own L1IDs until one of them follows L. Such a placement, a duplicate and a
 drop leave L and its mark unchanged.
 
+A damaged fragment that these rules place at the link's next L1ID is placed
+at L + 1, or at E, the first L1ID after the next ECR from L (top byte of L
+plus one, low 24 bits zero). E is taken when the link's next fragment carries
+E + 1, which shows that the link crossed that ECR, and L + 1 otherwise.
+
 A held fragment is resolved by the link's next fragment. If that carries the
 held L1ID plus one, the link skipped events and the held fragment is placed at
-its own L1ID without EVMM. If it carries L + 2, the held L1ID was damaged and
-the held fragment is placed at L + 1 with EVMM. Any other next L1ID places
-the held fragment at its own L1ID with EVMM, and the next fragment is then
-judged by these rules. There is no fixed hold time-out. A held fragment is
-also released, at its own L1ID without EVMM, when an open slot already holds
-that L1ID and reaches three quarters of its timeout (``TIMEOUT`` minus the
-slot count when a quarter of ``TIMEOUT`` is less than the slot count), so a
-skip is never held past the event's own timeout.
+its own L1ID without EVMM. If it carries L + 2 or E + 1, the held L1ID was
+damaged and the held fragment is placed at the link's next L1ID (L + 1 or E)
+with EVMM. Any other next L1ID places the held fragment at its own L1ID with
+EVMM, and the next fragment is then judged by these rules.
+
+A fragment held ahead of L + 1 is also placed at its own L1ID without EVMM,
+with no next fragment, in two cases:
+
+* An open slot already holds that L1ID and reaches three quarters of its
+  timeout (``TIMEOUT`` minus the slot count when a quarter of ``TIMEOUT`` is
+  less than the slot count), so a skip is never held past the event's own
+  timeout.
+* ``TIMEOUT`` cycles have passed since the decision that held it, G was not
+  newer than L at that decision, and no placement has moved G since. This is
+  the hold time-out. It places an event that every enabled link lost, or that
+  the one enabled link lost, without waiting for the links' next fragments.
+
+The hold time-out sends the fragment back into the slot pipeline
+``TIMEOUT`` + 2 cycles after the decision that held it, or as soon after as
+its link has no fragment in the pipeline. Every other link that holds the
+same L1ID ahead of its own L + 1 when that fragment is sent has its fragment
+placed at that L1ID too, without EVMM, right after it. When every enabled
+link holds the L1ID at that moment, the event closes as complete within
+``TIMEOUT`` + slots + 16 cycles of the commit of its first fragment. A G
+newer than L shows that other links have sent the link's next event, so the
+held L1ID is then more likely damaged, and the hold waits for the next
+fragment or an open slot instead. Placed in the future, a damaged L1ID would
+open an event that times out before its real fragments arrive, and those
+would all be late.
 
 A fragment held behind L is resolved by the link's next fragment as well.
-If that is newer than L + 1, the held fragment is placed at L + 1 with EVMM
-before the next fragment is judged. Any other next L1ID shows that the link
+If that is newer than L + 1, the held fragment is placed at the link's next
+L1ID (L + 1 or E) with EVMM before the next fragment is judged. Any other
+next L1ID shows that the link
 replayed or restarted behind L, and the held fragment is then dropped and
 counted in ``WINDOW`` with L left unchanged. The held fragment is also placed
 at L + 1 with EVMM when an open slot holding L + 1 reaches three quarters of
@@ -708,16 +735,19 @@ vote afresh.
 A fragment judged without a vote is first tested by the first two rows of the
 table, so on a fresh link inside the window it is placed at X in sequence
 without EVMM, and the stale L of a fresh link takes no part. Outside the
-window it is placed at L + 1 with EVMM if L + 1 is inside the window and the
-link is not fresh, and is otherwise dropped and counted in ``WINDOW``. Inside
-the window on a link that is not fresh, such a fragment is
-placed at its own L1ID with EVMM if it is ahead of L + 1, and at L + 1 with
-EVMM at once if it is behind an L that is not marked. While G is unset it is
-placed at its own L1ID and sets G.
+window it is placed at the link's next L1ID with EVMM if that L1ID is
+inside the window and the link is not fresh, and is otherwise dropped and
+counted in ``WINDOW``. Inside the window on a link that is not fresh, such a
+fragment is placed at its own L1ID with EVMM if it is ahead of L + 1, and at
+the link's next L1ID with EVMM at once if it is behind an L that is not
+marked. While G is unset it is placed at its own L1ID and sets G. The link's
+next L1ID is E only for a candidate judged again because its link's next
+fragment carries E + 1, and L + 1 for every other fragment judged without a
+vote.
 A candidate that lapsed, or that was left when another candidate took G, is
-never placed at L + 1. Where these rules would place it there, it is dropped
-and counted in ``WINDOW``, because nothing shows that its link lost L + 1 and
-it would otherwise open that slot alone.
+never placed at the link's next L1ID. Where these rules would place it there,
+it is dropped and counted in ``WINDOW``, because nothing shows that its link
+lost that L1ID and it would otherwise open that slot alone.
 
 After reset and after a flush the first fragments wait for the vote, so one
 damaged first fragment cannot lock the other links out as long as more than
@@ -2855,11 +2885,20 @@ the link's undamaged fragments behind L.
        (section 5.3)
      - An open slot of this chip that holds the L1ID (or L + 1)
      - Only the owner has the slot. On any other chip the held fragment is
-       resolved by the link's next fragment, or dropped after ``TIMEOUT``
-       cycles when it is held behind L
-   * - Lapse of a candidate, drop of a fragment held behind L (section 5.3)
+       resolved by the link's next fragment or by the hold time-out, or
+       dropped after ``TIMEOUT`` cycles when it is held behind L
+   * - Lapse of a candidate, hold time-out, drop of a fragment held behind L
+       (section 5.3)
      - ``TIMEOUT`` cycles
-     - Unchanged
+     - Unchanged. G moves on every chip alike, so every chip applies the
+       hold time-out to the same held fragments
+   * - Owner and slot of a placement at E, the first L1ID after an ECR
+       (section 5.3)
+     - Those of the link's next fragment (E + 1) stepped back once. The
+       remainder steps back by one, and below 0 it returns to N - 1 and the
+       slot steps back by one modulo the slot count
+     - E + 1 is at least 1, so the step back never crosses the 2^32 wrap
+       and gives the receiver's own remainder and quotient of E
    * - Completion (section 5.4)
      - Present bitmap against the expected and enabled masks
      - Unchanged. Foreign fragments never set a present bit
