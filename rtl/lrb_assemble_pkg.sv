@@ -75,7 +75,17 @@ package lrb_assemble_pkg;
     logic tag_ecr_start;
     logic tag_ecr_start_prev;
     logic tag_window_voted;
+    logic ecr_next;
+    logic held_ecr_next;
+    logic ecr_window;
+    logic ecr_window_prev;
+    logic ecr_window_old;
+    logic ecr_ecr_start;
+    logic ecr_ecr_start_prev;
+    logic ref_past;
+    logic ref_past_prev;
     logic [lrb_pkg::L1ID_W-1:0] step;
+    logic [lrb_pkg::L1ID_W-1:0] ecr_first;
   } seq_rel_t;
 
   // Relations of a commit's L1ID to the slot pipeline, found one stage ahead
@@ -122,6 +132,25 @@ package lrb_assemble_pkg;
     end
     next.owner = (next.rem == chip.index);
     return next;
+  endfunction
+
+  // Owner and slot of the L1ID before one whose ownership is known. Used only
+  // for the first L1ID after an ECR, one before a nonzero L1ID, so the step
+  // back never crosses the 2^32 wrap.
+  function automatic lrb_pkg::own_t own_prev(lrb_pkg::own_t own, lrb_pkg::chip_t chip,
+                                             int unsigned slot_bits);
+    lrb_pkg::own_t                       prev;
+    logic          [lrb_pkg::SLOT_W-1:0] slot_mask;
+
+    slot_mask = lrb_pkg::SLOT_W'((1 << slot_bits) - 1);
+    prev      = own;
+    prev.rem  = own.rem - 1'b1;
+    if (own.rem == '0) begin
+      prev.rem  = lrb_pkg::CHIP_INDEX_W'(chip.count - 1'b1);
+      prev.slot = (own.slot - 1'b1) & slot_mask;
+    end
+    prev.owner = (prev.rem == chip.index);
+    return prev;
   endfunction
 
   // A forward L1ID distance of at least slots x N, found without the product:

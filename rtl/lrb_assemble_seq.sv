@@ -239,6 +239,14 @@ module lrb_assemble_seq
   // decision's L1ID, which the compare stage saw as the previous entry.
   logic       in_win;
   logic       step_win;
+  logic       ecr_win;
+  logic       next_win;
+  logic       crossed;
+  logic       ref_past;
+  own_t       ecr_own_next;
+  own_t       ecr_own_held;
+  l1id_t      next_l1id;
+  own_t       next_own;
   logic       last_win;
   logic       ref_newer;
   logic       fresh;
@@ -301,6 +309,7 @@ module lrb_assemble_seq
   logic old_step_win;
   logic old_last_win;
   logic old_tag_win;
+  logic old_ecr_win;
   logic tag_win;
 
   always_comb begin
@@ -309,11 +318,13 @@ module lrb_assemble_seq
       old_step_win = rel_q.step_window;
       old_last_win = rel_q.last_window;
       old_tag_win  = rel_q.tag_window;
+      old_ecr_win  = rel_q.ecr_window;
     end else begin
       old_win      = ref_old_valid_q && rel_q.in_window_old;
       old_step_win = ref_old_valid_q && rel_q.step_window_old;
       old_last_win = ref_old_valid_q && rel_q.last_window_old;
       old_tag_win  = ref_old_valid_q && rel_q.tag_window_old;
+      old_ecr_win  = ref_old_valid_q && rel_q.ecr_window_old;
     end
   end
 
@@ -322,6 +333,22 @@ module lrb_assemble_seq
   assign step_win = (ref_set_q ? rel_q.step_window_prev : rel_q.step_window) || old_step_win;
   assign last_win = (ref_set_q ? rel_q.last_window_prev : rel_q.last_window) || old_last_win;
   assign ref_newer = ref_set_q ? rel_q.ref_newer_prev : rel_q.ref_newer;
+  assign ecr_win = (ref_set_q ? rel_q.ecr_window_prev : rel_q.ecr_window) || old_ecr_win ||
+      (ref_set_q ? rel_q.ecr_ecr_start_prev : rel_q.ecr_ecr_start);
+  assign ref_past = ref_set_q ? rel_q.ref_past_prev : rel_q.ref_past;
+
+  // The first L1ID after the link's ECR is one before the next fragment's,
+  // so its owner and slot are those of the next fragment stepped back. A
+  // candidate judged again has its link's next fragment in the hold
+  // register.
+  assign ecr_own_next = own_prev(op.place, chip_i, SlotBits);
+  assign ecr_own_held = own_prev(held.place, chip_i, SlotBits);
+
+  // Next L1ID of the link for a fragment judged without a vote
+  assign crossed = (kind == HOLD_NEXT) && rel_q.held_ecr_next;
+  assign next_l1id = crossed ? rel_q.ecr_first : rel_q.step;
+  assign next_own = crossed ? ecr_own_held : step_own_q;
+  assign next_win = crossed ? ecr_win : step_win;
   assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
       (ref_set_q ? rel_q.tag_ecr_start_prev : rel_q.tag_ecr_start);
   assign fresh = link_first || !ref_valid_q || !last_win;
@@ -363,9 +390,13 @@ module lrb_assemble_seq
           // restarted behind L, and placing it would shift the link.
           act_o = ACT_RESOLVE;
           if (rel_q.ahead) begin
+            if (rel_q.ecr_next) begin
+              target.l1id  = rel_q.ecr_first;
+              target.place = ecr_own_next;
+            end
             set_last     = 1'b1;
-            new_last     = held.l1id;
-            new_last_own = held.place;
+            new_last     = target.l1id;
+            new_last_own = target.place;
           end else begin
             target.drop = 1'b1;
           end
@@ -383,6 +414,10 @@ module lrb_assemble_seq
           end else if (rel_q.skip2) begin
             target.l1id = rel_q.step;
             target.place = step_own_q;
+            target.desc.err.evmm = 1'b1;
+          end else if (rel_q.ecr_next) begin
+            target.l1id = rel_q.ecr_first;
+            target.place = ecr_own_next;
             target.desc.err.evmm = 1'b1;
           end else begin
             target.desc.err.evmm = 1'b1;
@@ -430,19 +465,19 @@ module lrb_assemble_seq
               end else begin
                 act_o = ACT_VOTE;
               end
-            end else if (step_win && !fresh && !op.lapsed) begin
+            end else if (next_win && !fresh && !op.lapsed) begin
               // The L of a fresh link is stale and is never stepped. A lapsed
               // candidate is never stepped either, because nothing shows
               // that the link lost L + 1.
               act_o    = ACT_STEP;
               target   = op;
               target.seq = 1'b0;
-              target.l1id = rel_q.step;
-              target.place = step_own_q;
+              target.l1id = next_l1id;
+              target.place = next_own;
               target.desc.err.evmm = 1'b1;
               set_last = 1'b1;
-              new_last = rel_q.step;
-              new_last_own = step_own_q;
+              new_last = next_l1id;
+              new_last_own = next_own;
             end else begin
               act_o = ACT_DROP;
             end
@@ -459,18 +494,18 @@ module lrb_assemble_seq
           end else if (!mark_q[link]) begin
             // A link never steps back, so an L1ID behind L is damage. It is
             // held with L + 1 as its place.
-            if (!step_win || op.lapsed) begin
+            if (!next_win || op.lapsed) begin
               act_o = ACT_DROP;
             end else if (op.novote || (kind != HOLD_NONE)) begin
               act_o    = ACT_STEP;
               target   = op;
               target.seq = 1'b0;
-              target.l1id = rel_q.step;
-              target.place = step_own_q;
+              target.l1id = next_l1id;
+              target.place = next_own;
               target.desc.err.evmm = 1'b1;
               set_last = 1'b1;
-              new_last = rel_q.step;
-              new_last_own = step_own_q;
+              new_last = next_l1id;
+              new_last_own = next_own;
             end else begin
               act_o                    = ACT_HOLD;
               hold_back                = 1'b1;
@@ -566,6 +601,9 @@ module lrb_assemble_seq
   // that fragment go at its own L1ID. Taken and lapsed candidates of idle
   // links go the same way.
   mask_t aged_match;
+  mask_t joint_match;
+  logic  joint_q;
+  l1id_t joint_l1id_q;
   mask_t ready;
   mask_t offer_mask;
   logic  rel_found;
@@ -577,6 +615,8 @@ module lrb_assemble_seq
     for (int k = 0; k < int'(Links); k++) begin
       aged_match[k] = aged_valid_i && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK}) &&
           (hold_q[k].l1id == aged_tag_i);
+      joint_match[k] = joint_q && (hold_kind_q[k] == HOLD_AHEAD) &&
+          (hold_q[k].l1id == joint_l1id_q);
       ready[k] = (release_q[k] && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK})) ||
           (hold_kind_q[k] inside {HOLD_TAKEN, HOLD_LAPSED});
     end
@@ -613,14 +653,22 @@ module lrb_assemble_seq
   mask_t wake;
   mask_t enabled_rise;
   mask_t held_ahead;
+  mask_t hold_aged;
   mask_t back_due;
   mask_t back_due_q;
+  mask_t ahead_due;
+  mask_t ahead_due_q;
+  mask_t timed_q;
+  mask_t moved_q;
 
   // A fragment held behind L is dropped after the timeout if nothing follows
-  // it, unless an open slot holding L + 1 has aged first.
+  // it, unless an open slot holding L + 1 has aged first. One held ahead of
+  // L + 1 is placed at its own L1ID after the timeout, unless G has passed L.
   always_comb begin
     for (int k = 0; k < int'(Links); k++) begin
-      back_due[k] = (hold_kind_q[k] == HOLD_BACK) && age_due(hold_age_q[k], timeout_i);
+      hold_aged[k] = age_due(hold_age_q[k], timeout_i);
+      back_due[k]  = (hold_kind_q[k] == HOLD_BACK) && hold_aged[k];
+      ahead_due[k] = (hold_kind_q[k] == HOLD_AHEAD) && hold_aged[k] && !moved_q[k];
     end
   end
 
@@ -655,10 +703,28 @@ module lrb_assemble_seq
       voted_down_q    <= '1;
       acquired_q      <= 1'b0;
       back_due_q      <= '0;
+      ahead_due_q     <= '0;
+      timed_q         <= '0;
+      moved_q         <= '0;
+      joint_q         <= 1'b0;
+      joint_l1id_q    <= '0;
       wake            <= '0;
     end else begin
-      link_en_q <= link_en_i;
-      back_due_q <= back_due & ~(write_hold ? (mask_t'(1) << link) : '0);
+      link_en_q   <= link_en_i;
+      back_due_q  <= back_due & ~(write_hold ? (mask_t'(1) << link) : '0);
+      ahead_due_q <= ahead_due & ~(write_hold ? (mask_t'(1) << link) : '0);
+
+      // A hold starts with G against L. Any later move of G, seen a cycle
+      // after its decision, stops the hold time-out of every link.
+      for (int k = 0; k < int'(Links); k++) begin
+        if (write_hold && link_hot_q[k]) moved_q[k] <= ref_past;
+        else if (ref_set_q) moved_q[k] <= 1'b1;
+      end
+
+      // A held fragment sent at its hold time-out takes every other link's
+      // fragment held at the same L1ID with it
+      joint_q <= rel_take_i && (hold_kind_q[rel_link] == HOLD_AHEAD) && timed_q[rel_link];
+      joint_l1id_q <= hold_q[rel_link].l1id;
       ref_set_q <= set_ref || acquire;
       acquired_q <= acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
@@ -704,8 +770,10 @@ module lrb_assemble_seq
       for (int k = 0; k < int'(Links); k++) begin
         if (link_hot_q[k] && (write_hold || (new_kind != kind))) hold_kind_q[k] <= new_kind;
       end
-      release_q <= (release_q | aged_match | back_due_q) & held_ahead &
+      release_q <= (release_q | aged_match | back_due_q | ahead_due_q | joint_match) & held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
+      timed_q <= (timed_q | ahead_due_q) & held_ahead &
+          ~({Links{rel_take_i}} & (mask_t'(1) << rel_link));
       release_drop_q <= (release_drop_q | (back_due_q & ~release_q)) & ~aged_match & held_ahead &
           ~({Links{rel_take_i}} & (mask_t'(1) << rel_link));
 
@@ -910,6 +978,12 @@ module lrb_assemble_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_valid_i && dec_seq_i && op.lapsed |-> (act_o != ACT_STEP))
   else $error("lrb_assemble_seq: lapsed candidate of link %0d stepped to L + 1", link);
+
+  a_timed_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_take_i && timed_q[rel_link] |-> (hold_kind_q[rel_link] == HOLD_AHEAD) &&
+      hold_aged[rel_link])
+  else $error("lrb_assemble_seq: link %0d sent at its hold time-out too early", rel_link);
 
   a_back_drop_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

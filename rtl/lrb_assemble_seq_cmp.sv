@@ -64,10 +64,16 @@ module lrb_assemble_seq_cmp
   l1id_t dist_last;
   l1id_t dist_ref;
   l1id_t dist_prev;
+  l1id_t past_ref;
+  l1id_t past_prev;
+  l1id_t ecr_next;
 
   assign dist_last = l1id_sub(l1id_i, last_i);
   assign dist_ref  = l1id_sub(l1id_i, ref_i);
   assign dist_prev = l1id_sub(l1id_i, prev_i);
+  assign past_ref  = l1id_sub(ref_i, last_i);
+  assign past_prev = l1id_sub(prev_i, last_i);
+  assign ecr_next  = {ecr_i[L1ID_W-1-:8], 24'd1};
 
   always_comb begin
     rel_o.next = (dist_last == l1id_t'(1));
@@ -100,7 +106,19 @@ module lrb_assemble_seq_cmp
     rel_o.tag_ecr_start_prev =
         ecr_start(tag_i[L1ID_W-1-:8], tag_i[L1ID_W-9:SlotBits], prev_i[L1ID_W-1-:8]);
     rel_o.tag_window_voted = in_window(tag_i, voted_i, voted_up_i, voted_down_i);
+    rel_o.ecr_next = (l1id_i == ecr_next);
+    rel_o.held_ecr_next = (held_i == ecr_next);
+    rel_o.ecr_window = in_window(ecr_i, ref_i, ref_up_i, ref_down_i);
+    rel_o.ecr_window_prev = in_window(ecr_i, prev_i, prev_up_i, prev_down_i);
+    rel_o.ecr_window_old = in_window(ecr_i, old_i, old_up_i, old_down_i);
+    rel_o.ecr_ecr_start =
+        ecr_start(ecr_i[L1ID_W-1-:8], ecr_i[L1ID_W-9:SlotBits], ref_i[L1ID_W-1-:8]);
+    rel_o.ecr_ecr_start_prev =
+        ecr_start(ecr_i[L1ID_W-1-:8], ecr_i[L1ID_W-9:SlotBits], prev_i[L1ID_W-1-:8]);
+    rel_o.ref_past = !past_ref[L1ID_W-1] && (past_ref != '0);
+    rel_o.ref_past_prev = !past_prev[L1ID_W-1] && (past_prev != '0);
     rel_o.step = step_i;
+    rel_o.ecr_first = ecr_i;
   end
 
   // ==========================================================================
@@ -144,6 +162,8 @@ module lrb_assemble_seq_cmp
   logic       ok_window;
   logic       ok_window_prev;
   logic       ok_ecr_start;
+  logic       ok_past;
+  logic       ok_ecr_next;
 
   assign known = !$isunknown(
       {l1id_i, tag_i, last_i, step_i, held_next_i, held_i, ref_i, ref_up_i, ref_down_i, prev_i}
@@ -172,6 +192,17 @@ module lrb_assemble_seq_cmp
   assign ok_window = !known || !ref_blocks_ok || (got_window == want_window);
   assign ok_window_prev = !known || !prev_blocks_ok || (got_window_prev == want_window_prev);
   assign ok_ecr_start = !known || (rel_o.ecr_start == want_ecr_start);
+  assign ok_past = !known || ((rel_o.ref_past == newer(
+      ref_i, last_i
+  )) && (rel_o.ref_past_prev == newer(
+      prev_i, last_i
+  )));
+  assign ok_ecr_next = !known || (ecr_i != {last_i[L1ID_W-1-:8] + 8'd1, 24'd0}) ||
+      ((rel_o.ecr_next == (l1id_i == ecr_i + 1'b1)) &&
+       (rel_o.held_ecr_next == (held_i == ecr_i + 1'b1)) &&
+       (!ref_blocks_ok || (rel_o.ecr_window == near(
+      ecr_i, ref_i
+  ))));
 
   a_cmp_one_distance :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_one_distance)
@@ -204,6 +235,14 @@ module lrb_assemble_seq_cmp
   a_cmp_ecr_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_ecr_start)
   else $error("lrb_assemble_seq_cmp: start after an ECR misjudged");
+
+  a_cmp_past :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_past)
+  else $error("lrb_assemble_seq_cmp: reference ordered wrongly against L");
+
+  a_cmp_ecr_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_ecr_next)
+  else $error("lrb_assemble_seq_cmp: first L1ID after the link's ECR misjudged");
 `endif
 
 endmodule
