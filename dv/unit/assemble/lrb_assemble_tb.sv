@@ -285,6 +285,10 @@ module lrb_assemble_tb
   bit                     m_first         [Links];
   bit                     m_mark          [Links];
   longint                 m_hold_at       [Links];
+  longint                 m_moved_at      [Links];
+  bit                     m_timed         [Links];
+  logic       [     31:0] m_joint_l1id;
+  longint                 m_joint_at;
   bit                     m_voted;
   bit                     m_vflag         [Slots];
   logic       [     31:0] m_vote;
@@ -401,7 +405,11 @@ module lrb_assemble_tb
       m_hold_kind[k] = H_NONE;
       m_aged[k]      = 1'b0;
       m_back_drop[k] = 1'b0;
+      m_timed[k]     = 1'b0;
+      m_moved_at[k]  = -1;
     end
+    m_joint_l1id    = '0;
+    m_joint_at      = -1000;
     m_ref           = '0;
     m_ref_valid     = 1'b0;
     m_ref_old       = '0;
@@ -528,7 +536,15 @@ module lrb_assemble_tb
 
   // The vote is won at V. Candidates near V are taken, the others are judged
   // again, and every released slot is judged against V from now on.
+  // Every move of G stops the hold time-out of the fragments held ahead
+  function automatic void m_ref_moves();
+    for (int j = 0; j < Links; j++) begin
+      if (m_moved_at[j] < 0) m_moved_at[j] = m_edge - 1;
+    end
+  endfunction
+
   function automatic void m_win(logic [31:0] v);
+    m_ref_moves();
     m_ref           = v;
     m_ref_valid     = 1'b1;
     m_ref_old_valid = 1'b0;
@@ -555,6 +571,9 @@ module lrb_assemble_tb
     logic [31:0] x;
     logic [31:0] last;
     logic [31:0] step;
+    logic [31:0] ecr;
+    logic [31:0] next;
+    bit          next_win;
     mop_t        held;
     bit          fresh;
     bit          in_seq;
@@ -579,6 +598,7 @@ module lrb_assemble_tb
           m_ref_old_valid
       );
     step    = last + 1;
+    ecr     = {last[31:24] + 8'd1, 24'd0};
     held    = m_hold[k];
     other_before = n_seq.exists("other") ? n_seq["other"] : 0;
     park_op = op;
@@ -599,7 +619,12 @@ module lrb_assemble_tb
           park_op.drop = 1'b1;
         end else begin
           m_count("back");
-          m_last[k]  = held.l1id;
+          if (x == ecr + 1) begin
+            m_count("back ecr");
+            park_op.l1id = ecr;
+            park_op.slot = slot_of(ecr);
+          end
+          m_last[k]  = park_op.l1id;
           m_first[k] = 1'b0;
           m_mark[k]  = 1'b0;
         end
@@ -623,6 +648,10 @@ module lrb_assemble_tb
         end else if (x == last + 2) begin
           m_count("damaged");
           park_op.l1id          = step;
+          park_op.desc.err.evmm = 1'b1;
+        end else if (x == ecr + 1) begin
+          m_count("damaged ecr");
+          park_op.l1id          = ecr;
           park_op.desc.err.evmm = 1'b1;
         end else begin
           m_count("other");
@@ -670,6 +699,15 @@ module lrb_assemble_tb
       default: ;
     endcase
 
+    // A candidate judged again has its link's next fragment in the hold
+    // register; E + 1 there shows that the link crossed the ECR.
+    if (m_hold_kind[k] == H_NEXT && m_hold[k].l1id == ecr + 1) begin
+      next     = ecr;
+      next_win = m_in_window_x(ecr);
+    end else begin
+      next     = step;
+      next_win = m_in_window(step);
+    end
     fresh = m_first[k] || !m_ref_valid || !m_in_window(last);
     in_seq = (!m_first[k] && (x == step || x == {last[31:24] + 8'd1, 24'd0})) ||
         (fresh && m_ref_valid && m_in_window_x(x)) || (op.novote && !m_ref_valid);
@@ -699,13 +737,13 @@ module lrb_assemble_tb
         m_cand_since[k] = m_edge - 1;
         return A_VOTE;
       end
-      if (m_in_window(step) && !fresh && !op.lapsed) begin
-        m_count("step");
+      if (next_win && !fresh && !op.lapsed) begin
+        m_count(next == step ? "step" : "step ecr");
         park_op.seq           = 1'b0;
-        park_op.l1id          = step;
-        park_op.slot          = slot_of(step);
+        park_op.l1id          = next;
+        park_op.slot          = slot_of(next);
         park_op.desc.err.evmm = 1'b1;
-        m_last[k]             = step;
+        m_last[k]             = next;
         m_first[k]            = 1'b0;
         m_mark[k]             = 1'b0;
         return A_PARK;
@@ -719,6 +757,9 @@ module lrb_assemble_tb
       m_hold_kind[k] = H_AHEAD;
       m_aged[k]      = 1'b0;
       m_back_drop[k] = 1'b0;
+      m_timed[k]     = 1'b0;
+      m_hold_at[k]   = m_edge - 1;
+      m_moved_at[k]  = (m_ref_valid && newer(m_ref, last)) ? m_edge - 1 : -1;
       return A_HOLD;
     end
     if (newer(x, step)) begin
@@ -738,7 +779,7 @@ module lrb_assemble_tb
       m_count("behind marked");
       return A_SLOT;
     end
-    if (!m_in_window(step) || op.lapsed) begin
+    if (!next_win || op.lapsed) begin
       m_count("behind drop");
       return A_DROP;
     end
@@ -754,12 +795,12 @@ module lrb_assemble_tb
       m_hold_at[k]            = m_edge - 1;
       return A_HOLD;
     end
-    m_count("behind");
+    m_count(next == step ? "behind" : "behind ecr");
     park_op.seq           = 1'b0;
-    park_op.l1id          = step;
-    park_op.slot          = slot_of(step);
+    park_op.l1id          = next;
+    park_op.slot          = slot_of(next);
     park_op.desc.err.evmm = 1'b1;
-    m_last[k]             = step;
+    m_last[k]             = next;
     m_first[k]            = 1'b0;
     m_mark[k]             = 1'b0;
     return A_PARK;
@@ -775,6 +816,14 @@ module lrb_assemble_tb
           m_back_drop[k] = 1'b1;
         end
         m_aged[k] = 1'b1;
+      end
+      // The design sees a move of G two cycles after its decision, so a move
+      // in the last two cycles before the time-out may not stop it
+      if (m_hold_kind[k] == H_AHEAD && (m_edge - 1) - m_hold_at[k] >= longint'(timeout) &&
+          (m_moved_at[k] < 0 || m_moved_at[k] - m_hold_at[k] >= longint'(timeout) - 2)) begin
+        if (!m_timed[k]) m_count("hold due");
+        m_aged[k]  = 1'b1;
+        m_timed[k] = 1'b1;
       end
     end
   endfunction
@@ -889,6 +938,7 @@ module lrb_assemble_tb
           m_ref_old       = m_ref;
           m_ref_old_valid = 1'b1;
         end
+        m_ref_moves();
         m_ref = op.l1id;
       end
       if (op.refcand) m_ref_valid = 1'b1;
@@ -965,6 +1015,7 @@ module lrb_assemble_tb
           m_ref_old       = m_ref;
           m_ref_old_valid = 1'b1;
         end
+        m_ref_moves();
         m_ref = op.l1id;
       end
       if (op.refcand) m_ref_valid = 1'b1;
@@ -1325,6 +1376,11 @@ module lrb_assemble_tb
       if (u_assemble.take_held) begin
         int k;
         k = int'(u_assemble.held_link);
+        if (m_hold_kind[k] == H_AHEAD && !m_aged[k] && m_hold[k].l1id == m_joint_l1id &&
+            cycle - m_joint_at <= 4) begin
+          m_count("joint release");
+          m_aged[k] = 1'b1;
+        end
         check(
             !m_busy[k] && ((m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_aged[k]) ||
                              m_hold_kind[k] inside {H_TAKEN, H_LAPSED}),
@@ -1341,6 +1397,16 @@ module lrb_assemble_tb
             $sformatf(
             "held fragment of link %0d is %08h, model %08h", k, u_assemble.held_entry.l1id, op.l1id
             ));
+        if (m_hold_kind[k] == H_AHEAD && m_timed[k]) begin
+          m_joint_l1id = op.l1id;
+          m_joint_at   = cycle;
+          for (int j = 0; j < Links; j++) begin
+            if (j != k && m_hold_kind[j] == H_AHEAD && m_hold[j].l1id == op.l1id && !m_aged[j]) begin
+              m_count("joint release");
+              m_aged[j] = 1'b1;
+            end
+          end
+        end
         if (op.drop) begin
           m_count("back drop");
         end else if (m_hold_kind[k] != H_LAPSED) begin
@@ -1348,12 +1414,14 @@ module lrb_assemble_tb
           m_first[k] = 1'b0;
           m_mark[k]  = 1'b0;
           m_count(
-              m_hold_kind[k] == H_AHEAD ? "aged release" :
+              (m_hold_kind[k] == H_AHEAD && m_timed[k]) ? "timeout release" :
+                  m_hold_kind[k] == H_AHEAD ? "aged release" :
                   m_hold_kind[k] == H_BACK ? "aged back release" : "taken release");
         end
         m_hold_kind[k] = H_NONE;
         m_aged[k]      = 1'b0;
         m_back_drop[k] = 1'b0;
+        m_timed[k]     = 1'b0;
         m_busy[k]      = 1'b1;
         pending.push_back(op);
       end
@@ -1614,6 +1682,7 @@ module lrb_assemble_tb
   endfunction
 
   `include "lrb_assemble_tb_tests.svh"
+  `include "lrb_assemble_tb_seq_tests.svh"
 
   initial begin
     if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "assemble";
@@ -1642,7 +1711,8 @@ module lrb_assemble_tb
     m_reset();
     link_en_prev = link_en;
     reset_dut();
-    run_scenario(scenario);
+    if (seq_scenario_known(scenario)) run_seq_scenario(scenario);
+    else run_scenario(scenario);
     if (errors == 0 && checks > 0) begin
       $display("LRB-TEST PASS %s checks=%0d", test_name, checks);
     end else begin
