@@ -17,7 +17,8 @@ entries and leaves their actions to a queue, made on its specification.
 Rows 50 to 54 come from the review of the dispatcher's node scan (sixteen
 nodes a cycle), made on its specification before its RTL. Rows 55 to 59 come
 from the review of several chips splitting the events by L1ID modulo N, made
-on the architecture before its RTL. Each fault that
+on the architecture before its RTL. Rows 60 and 61 are faults found in the
+assembler's sequence rules after that work. Each fault that
 was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
@@ -212,10 +213,12 @@ it. The status column gives the result of the make target named in it.
        opens a slot in the future, which times out before event 0x1021
        arrives, so every real fragment of that event is dropped as late.
      - high
-     - There is no fixed hold time-out. A held fragment waits for its link's
-       next fragment, or is placed when an open slot with the held L1ID
-       nears its own timeout.
-     - ``assemble_seq_aged``, ``top_seq_hold_lowrate``
+     - A held fragment waits for its link's next fragment, or is placed
+       when an open slot with the held L1ID nears its own timeout. The hold
+       time-out of row 60 acts only while G has not passed the link's L,
+       which it has in this case.
+     - ``assemble_seq_aged``, ``assemble_seq_hold_kept``,
+       ``top_seq_hold_lowrate``
      - passed (``make test``)
    * - 15
      - After a flush and a run restart, a decision from the old run can
@@ -817,4 +820,42 @@ it. The status column gives the result of the make target named in it.
        beyond the oldest open L1ID, becomes the slot count times N
        (section 16.6).
      - ``sys_damage_first_n16``, ``sys_robust_n3``, ``sys_throughput_n3``
+     - passes (``make test``)
+   * - 60
+     - ``TIMEOUT`` 3,000, links 0 to 3 send events 1 to 4 together, none
+       sends event 5, and all send event 6. Every link holds 6 ahead of
+       L + 1 and no slot of 6 is open, so nothing releases it. Event 6 is
+       held until each link's next fragment and, at the end of a run, until
+       the flush discards it. One enabled link that loses a fragment does
+       the same.
+     - high
+     - A fragment held ahead of L + 1 is placed at its own L1ID without
+       EVMM ``TIMEOUT`` cycles after the decision that held it, if G was not
+       newer than L then and has not moved since, and every other link
+       holding the same L1ID is placed with it. The event closes within
+       ``TIMEOUT`` + slots + 16 cycles of its first commit (section 5.3). A
+       next fragment within ``TIMEOUT`` resolves the hold as before, and a
+       G that has passed L keeps row 14's outcome.
+     - ``assemble_seq_lost_all``, ``assemble_seq_lost_all16``,
+       ``assemble_seq_lost_all_formal``, ``assemble_seq_lost_one``,
+       ``assemble_seq_hold_kept``
+     - passes (``make test``)
+   * - 61
+     - Every link sends 0x0100_0000 to 0x0100_0008. Link 5's copy of
+       0x0200_0000 carries 0x1200_0000, outside the window, and is placed
+       at L + 1 = 0x0100_0009 and dropped as late, so 0x0200_0000 times out
+       without link 5. A copy of 0x0300_0000 damaged to 0x0300_0003 is held,
+       resolved by 0x0300_0001 at its own L1ID with EVMM, and the link's real
+       0x0300_0003 is then a duplicate.
+     - high
+     - A damaged fragment is placed at the link's next L1ID, which is E, the
+       first L1ID after the next ECR from L, when the link's next fragment
+       carries E + 1, and L + 1 otherwise. This applies to a held fragment
+       ahead of or behind L and to a candidate judged again by the next
+       fragment. The owner and slot of E are those of E + 1 stepped back
+       once (section 16.6).
+     - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``,
+       ``assemble_seq_ecr_held``, ``assemble_seq_ecr_held16``,
+       ``assemble_seq_ecr_behind``, ``assemble_seq_ecr_chips3``,
+       ``assemble_seq_ecr_foreign3``
      - passes (``make test``)
