@@ -583,6 +583,7 @@ module lrb_assemble
       .cmp_link_i(s2_q.link),
       .cmp_l1id_i(s2_q.l1id),
       .cmp_tag_i(s2_tag),
+      .cmp_place_i(s2_q.place),
       .dec_valid_i(is_commit),
       .dec_seq_i(d_q.seq),
       .dec_link_i(d_q.link),

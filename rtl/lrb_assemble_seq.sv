@@ -27,6 +27,7 @@ module lrb_assemble_seq
     input logic [LinkBits-1:0] cmp_link_i,
     input logic [  L1ID_W-1:0] cmp_l1id_i,
     input logic [  L1ID_W-1:0] cmp_tag_i,
+    input own_t                cmp_place_i,
 
     // Decision stage
     input  logic                  dec_valid_i,
@@ -127,6 +128,9 @@ module lrb_assemble_seq
   l1id_t                    sel_held_next_q;
   l1id_t                    sel_held_q;
   l1id_t                    sel_held_ecr_q;
+  own_t                     sel_held_own_q;
+  own_t                     ecr_own_held_q;
+  own_t                     ecr_own_next_q;
   logic                     sel_voting_q;
   block_t                   sel_held_up_q;
   block_t                   sel_held_down_q;
@@ -175,6 +179,7 @@ module lrb_assemble_seq
     sel_held_next_q <= held_next_all[pre_link_i];
     sel_held_q      <= hold_q[pre_link_i].l1id;
     sel_held_ecr_q  <= {hold_q[pre_link_i].l1id[L1ID_W-1-:8] + 8'd1, 24'd0};
+    sel_held_own_q  <= own_prev(hold_q[pre_link_i].place, chip_i, SlotBits);
     sel_voting_q    <= (hold_kind_q[pre_link_i] == HOLD_VOTE);
     sel_held_up_q   <= held_up_all[pre_link_i];
     sel_held_down_q <= held_down_all[pre_link_i];
@@ -224,11 +229,16 @@ module lrb_assemble_seq
 
   // The compare stage's L1ID is the decision stage's one cycle later
   always_ff @(posedge clk_i) begin
-    rel_q       <= rel_d;
-    step_own_q  <= sel_step_own_q;
-    dec_key_q   <= cmp_key;
-    prev_up_q   <= sel_voting_q ? sel_held_up_q : sel_in_up_q;
-    prev_down_q <= sel_voting_q ? sel_held_down_q : sel_in_down_q;
+    rel_q          <= rel_d;
+    step_own_q     <= sel_step_own_q;
+    // Owner and slot of E are those of E + 1 stepped back. E + 1 is the
+    // incoming fragment when it resolves a hold, and the held one when a
+    // candidate is judged again.
+    ecr_own_held_q <= sel_held_own_q;
+    ecr_own_next_q <= own_prev(cmp_place_i, chip_i, SlotBits);
+    dec_key_q      <= cmp_key;
+    prev_up_q      <= sel_voting_q ? sel_held_up_q : sel_in_up_q;
+    prev_down_q    <= sel_voting_q ? sel_held_down_q : sel_in_down_q;
   end
 
   // ==========================================================================
@@ -243,8 +253,6 @@ module lrb_assemble_seq
   logic       next_win;
   logic       crossed;
   logic       ref_past;
-  own_t       ecr_own_next;
-  own_t       ecr_own_held;
   l1id_t      next_l1id;
   own_t       next_own;
   logic       last_win;
@@ -337,17 +345,10 @@ module lrb_assemble_seq
       (ref_set_q ? rel_q.ecr_ecr_start_prev : rel_q.ecr_ecr_start);
   assign ref_past = ref_set_q ? rel_q.ref_past_prev : rel_q.ref_past;
 
-  // The first L1ID after the link's ECR is one before the next fragment's,
-  // so its owner and slot are those of the next fragment stepped back. A
-  // candidate judged again has its link's next fragment in the hold
-  // register.
-  assign ecr_own_next = own_prev(op.place, chip_i, SlotBits);
-  assign ecr_own_held = own_prev(held.place, chip_i, SlotBits);
-
   // Next L1ID of the link for a fragment judged without a vote
   assign crossed = (kind == HOLD_NEXT) && rel_q.held_ecr_next;
   assign next_l1id = crossed ? rel_q.ecr_first : rel_q.step;
-  assign next_own = crossed ? ecr_own_held : step_own_q;
+  assign next_own = crossed ? ecr_own_held_q : step_own_q;
   assign next_win = crossed ? ecr_win : step_win;
   assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
       (ref_set_q ? rel_q.tag_ecr_start_prev : rel_q.tag_ecr_start);
@@ -392,7 +393,7 @@ module lrb_assemble_seq
           if (rel_q.ahead) begin
             if (rel_q.ecr_next) begin
               target.l1id  = rel_q.ecr_first;
-              target.place = ecr_own_next;
+              target.place = ecr_own_next_q;
             end
             set_last     = 1'b1;
             new_last     = target.l1id;
@@ -417,7 +418,7 @@ module lrb_assemble_seq
             target.desc.err.evmm = 1'b1;
           end else if (rel_q.ecr_next) begin
             target.l1id = rel_q.ecr_first;
-            target.place = ecr_own_next;
+            target.place = ecr_own_next_q;
             target.desc.err.evmm = 1'b1;
           end else begin
             target.desc.err.evmm = 1'b1;
