@@ -128,8 +128,6 @@ module lrb_assemble_seq
   l1id_t                    sel_held_next_q;
   l1id_t                    sel_held_q;
   l1id_t                    sel_held_ecr_q;
-  own_t                     sel_held_own_q;
-  own_t                     ecr_own_held_q;
   own_t                     ecr_own_next_q;
   logic                     sel_voting_q;
   block_t                   sel_held_up_q;
@@ -179,7 +177,6 @@ module lrb_assemble_seq
     sel_held_next_q <= held_next_all[pre_link_i];
     sel_held_q      <= hold_q[pre_link_i].l1id;
     sel_held_ecr_q  <= {hold_q[pre_link_i].l1id[L1ID_W-1-:8] + 8'd1, 24'd0};
-    sel_held_own_q  <= own_prev(hold_q[pre_link_i].place, chip_i, SlotBits);
     sel_voting_q    <= (hold_kind_q[pre_link_i] == HOLD_VOTE);
     sel_held_up_q   <= held_up_all[pre_link_i];
     sel_held_down_q <= held_down_all[pre_link_i];
@@ -231,10 +228,8 @@ module lrb_assemble_seq
   always_ff @(posedge clk_i) begin
     rel_q          <= rel_d;
     step_own_q     <= sel_step_own_q;
-    // Owner and slot of E are those of E + 1 stepped back. E + 1 is the
-    // incoming fragment when it resolves a hold, and the held one when a
-    // candidate is judged again.
-    ecr_own_held_q <= sel_held_own_q;
+    // Owner and slot of E are those of E + 1 stepped back, here for an
+    // incoming E + 1 that resolves a hold
     ecr_own_next_q <= own_prev(cmp_place_i, chip_i, SlotBits);
     dec_key_q      <= cmp_key;
     prev_up_q      <= sel_voting_q ? sel_held_up_q : sel_in_up_q;
@@ -295,17 +290,26 @@ module lrb_assemble_seq
   logic  [$bits(hold_kind_e)-1:0] kind_bits;
   logic                           link_first;
   logic                           link_enabled;
+  own_t                           held_place;
+  own_t                           ecr_own_held;
 
   always_ff @(posedge clk_i) begin
     link_hot_q <= mask_t'(1) << cmp_link_i;
   end
 
   always_comb begin
-    kind_bits = '0;
+    kind_bits  = '0;
+    held_place = '0;
     for (int k = 0; k < int'(Links); k++) begin
-      kind_bits = kind_bits | ({$bits(hold_kind_e) {link_hot_q[k]}} & hold_kind_q[k]);
+      kind_bits  = kind_bits | ({$bits(hold_kind_e) {link_hot_q[k]}} & hold_kind_q[k]);
+      held_place = held_place | ({$bits(own_t) {link_hot_q[k]}} & hold_q[k].place);
     end
   end
+
+  // A candidate judged again has E + 1, its link's next fragment, in the hold
+  // register. The step back is made from that register as the decision sees
+  // it, because the link's previous decision wrote it only a few cycles ago.
+  assign ecr_own_held = own_prev(held_place, chip_i, SlotBits);
 
   assign kind         = hold_kind_e'(kind_bits);
   assign link_first   = |(first_q & link_hot_q);
@@ -348,7 +352,7 @@ module lrb_assemble_seq
   // Next L1ID of the link for a fragment judged without a vote
   assign crossed = (kind == HOLD_NEXT) && rel_q.held_ecr_next;
   assign next_l1id = crossed ? rel_q.ecr_first : rel_q.step;
-  assign next_own = crossed ? ecr_own_held_q : step_own_q;
+  assign next_own = crossed ? ecr_own_held : step_own_q;
   assign next_win = crossed ? ecr_win : step_win;
   assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
       (ref_set_q ? rel_q.tag_ecr_start_prev : rel_q.tag_ecr_start);
