@@ -651,18 +651,19 @@ with no next fragment, in two cases:
   the hold time-out. It places an event that every enabled link lost, or that
   the one enabled link lost, without waiting for the links' next fragments.
 
-The hold time-out sends the fragment back into the slot pipeline
-``TIMEOUT`` + 2 cycles after the decision that held it, or as soon after as
-its link has no fragment in the pipeline. Every other link that holds the
-same L1ID ahead of its own L + 1 when that fragment is sent has its fragment
-placed at that L1ID too, without EVMM, right after it. When every enabled
-link holds the L1ID at that moment, the event closes as complete within
-``TIMEOUT`` + slots + 16 cycles of the commit of its first fragment. A G
-newer than L shows that other links have sent the link's next event, so the
-held L1ID is then more likely damaged, and the hold waits for the next
-fragment or an open slot instead. Placed in the future, a damaged L1ID would
-open an event that times out before its real fragments arrive, and those
-would all be late.
+The hold time-out sends the fragment back into the slot pipeline no earlier
+than ``TIMEOUT`` + 2 cycles after the decision that held it, and exactly then
+when the pipeline is idle and no other fragment of its link is in flight. A
+move of G decided in the last two cycles before that may not stop it. Every
+other link that holds the same L1ID ahead of its own L + 1 when that fragment
+is sent has its fragment placed at that L1ID too, without EVMM, right after
+it. When every enabled link holds the L1ID at that moment, the event closes
+as complete within ``TIMEOUT`` + slots + 16 cycles of the commit of its first
+fragment. A G newer than L shows that other links have sent the link's next
+event, so the held L1ID is then more likely damaged, and the hold waits for
+the next fragment or an open slot instead. Placed in the future, a damaged
+L1ID would open an event that times out before its real fragments arrive,
+and those would all be late.
 
 A fragment held behind L is resolved by the link's next fragment as well.
 If that is newer than L + 1, the held fragment is placed at the link's next
