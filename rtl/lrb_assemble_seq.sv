@@ -290,7 +290,9 @@ module lrb_assemble_seq
   logic  [$bits(hold_kind_e)-1:0] kind_bits;
   logic                           link_first;
   logic                           link_enabled;
+  l1id_t                          held_l1id;
   own_t                           held_place;
+  l1id_t                          ecr_held;
   own_t                           ecr_own_held;
 
   always_ff @(posedge clk_i) begin
@@ -299,16 +301,20 @@ module lrb_assemble_seq
 
   always_comb begin
     kind_bits  = '0;
+    held_l1id  = '0;
     held_place = '0;
     for (int k = 0; k < int'(Links); k++) begin
       kind_bits  = kind_bits | ({$bits(hold_kind_e) {link_hot_q[k]}} & hold_kind_q[k]);
+      held_l1id  = held_l1id | ({L1ID_W{link_hot_q[k]}} & hold_q[k].l1id);
       held_place = held_place | ({$bits(own_t) {link_hot_q[k]}} & hold_q[k].place);
     end
   end
 
   // A candidate judged again has E + 1, its link's next fragment, in the hold
-  // register. The step back is made from that register as the decision sees
-  // it, because the link's previous decision wrote it only a few cycles ago.
+  // register. E and its owner and slot are stepped back from that register
+  // as the decision sees it, because the link's previous decision wrote it
+  // only a few cycles ago.
+  assign ecr_held     = l1id_sub(held_l1id, l1id_t'(1));
   assign ecr_own_held = own_prev(held_place, chip_i, SlotBits);
 
   assign kind         = hold_kind_e'(kind_bits);
@@ -351,7 +357,7 @@ module lrb_assemble_seq
 
   // Next L1ID of the link for a fragment judged without a vote
   assign crossed = (kind == HOLD_NEXT) && rel_q.held_ecr_next;
-  assign next_l1id = crossed ? rel_q.ecr_first : rel_q.step;
+  assign next_l1id = crossed ? ecr_held : rel_q.step;
   assign next_own = crossed ? ecr_own_held : step_own_q;
   assign next_win = crossed ? ecr_win : step_win;
   assign tag_win = (ref_set_q ? rel_q.tag_window_prev : rel_q.tag_window) || old_tag_win ||
