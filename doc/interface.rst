@@ -1900,8 +1900,8 @@ below.
      - A write completed before the last cycle of the reset is in effect when
        the datapath leaves it. A write completed in that cycle or later takes
        effect at the next reset or flush (section 16.3)
-   * - A fragment placed at L + 1 whose L1ID another chip owns and the
-       slot rules of this chip
+   * - A fragment placed at L + 1 or E whose L1ID another chip owns and
+       the slot rules of this chip
      - The fragment is dropped as foreign before the slot rules and touches
        no slot (section 16.5)
 
@@ -2867,8 +2867,8 @@ garbage and marks the link's next fragment IDTE there (section 4.3). Its assembl
 
 The sequence rules of section 5.3 run over every fragment of every link,
 whoever owns it, because a damaged L1ID is found by its link's sequence
-whichever chip owns it. They place each fragment at its own L1ID or at
-L + 1, or drop it. A drop made by these rules (``WINDOW``, a duplicate of L,
+whichever chip owns it. They place each fragment at its own L1ID, at L + 1
+or at E, the first L1ID after an ECR from L, or drop it. A drop made by these rules (``WINDOW``, a duplicate of L,
 a stale candidate) comes before the owner is looked at, so it is made,
 counted and logged on every chip. The owner and slot of a placement are taken
 as below.
@@ -2880,6 +2880,8 @@ as below.
   reaches N it returns to 0 and the slot steps by one modulo the slot count.
   The owner is set when the new remainder equals j. At the 2^32 wrap
   (L = 0xFFFF_FFFF, L + 1 = 0) the remainder and the quotient restart at 0.
+* A placement at E takes them from the link's next fragment (E + 1),
+  stepped back once (section 16.6).
 
 A placement at an L1ID that another chip owns is a foreign fragment. It is
 dropped at once: its pages are freed and it is counted in the link's
