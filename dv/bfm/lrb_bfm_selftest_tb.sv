@@ -131,6 +131,36 @@ module lrb_bfm_selftest_tb;
     end
     checks++;
 
+    // Second send one edge after the first ends. The two ways of waiting
+    // wake the second sender on either side of the link model's release of
+    // the end word, since the order of processes at one edge is free.
+    for (int order = 0; order < 2; order++) begin
+      bit first_done;
+      first_done = 1'b0;
+      seen_q.delete();
+      seen_cycle_q.delete();
+      fork
+        begin
+          link_bfm.send(words);
+          first_done = 1'b1;
+        end
+        begin
+          if (order == 0) begin
+            repeat (words.size() + 1) @(posedge clk);
+          end else begin
+            wait (first_done);
+            @(posedge clk);
+          end
+          link_bfm.send(words);
+        end
+      join
+      wait_link_idle();
+      check(same_words(seen_q, {words, words}), $sformatf(
+            "late second fragment, no word twice, order %0d", order));
+      check(seen_cycle_q[words.size()] - seen_cycle_q[words.size()-1] == 2, $sformatf(
+            "one idle cycle before a late send, order %0d", order));
+    end
+
     // XOFF reaction, at several delays
     for (int delay = 0; delay <= 6; delay += 2) begin
       link_bfm.xoff_delay = delay;

@@ -38,7 +38,13 @@ module lrb_link_bfm
   longint unsigned frags_silenced = 0;
   longint unsigned late_words = 0;
   longint unsigned silent_until = 0;
-  bit sending = 1'b0;
+
+  // Claims on the next edge by put_word, compared by time stamp so the
+  // release of a finished send does not depend on the order in which
+  // processes wake at one edge
+  bit      word_waiting = 1'b0;
+  realtime wait_since   = 0.0;
+  realtime driven_at    = -1.0;
 
   logic [HISTORY-1:0] xoff_history = '0;
 
@@ -122,17 +128,27 @@ module lrb_link_bfm
   endtask
 
   task automatic put_word(input link_word_t word);
+    word_waiting = 1'b1;
+    wait_since   = $realtime;
     @(posedge clk_i);
     while (paused()) begin
       valid_o <= 1'b0;
       ctrl_o  <= 1'b0;
       @(posedge clk_i);
     end
-    data_o     <= word[WORD_W-1:0];
-    ctrl_o     <= word[CTRL_BIT];
-    valid_o    <= 1'b1;
-    words_sent <= words_sent + 1;
+    data_o       <= word[WORD_W-1:0];
+    ctrl_o       <= word[CTRL_BIT];
+    valid_o      <= 1'b1;
+    words_sent   <= words_sent + 1;
+    driven_at    = $realtime;
+    word_waiting = 1'b0;
   endtask
+
+  // A put_word owns the current edge if it drove at it, or if it was
+  // already waiting before the edge came
+  function automatic bit edge_claimed();
+    return driven_at == $realtime || (word_waiting && wait_since < $realtime);
+  endfunction
 
   task automatic put_words(input link_word_t words[$]);
     if (silent()) begin
@@ -144,13 +160,15 @@ module lrb_link_bfm
     frags_sent++;
   endtask
 
-  // Drops valid after the last word without spending a cycle, so fragments
-  // sent back to back keep the full word rate.
+  // Drops valid at the edge after the last word without holding up the
+  // caller, so fragments sent back to back keep the full word rate. A send
+  // that starts at that edge drives its first word one edge later, so the
+  // end word is released then and is never presented twice.
   task automatic idle_release();
     fork
       begin
         @(posedge clk_i);
-        if (!sending) begin
+        if (!edge_claimed()) begin
           valid_o <= 1'b0;
           ctrl_o  <= 1'b0;
         end
@@ -163,9 +181,7 @@ module lrb_link_bfm
   // ==========================================================================
 
   task automatic send(input link_word_t words[$]);
-    sending = 1'b1;
     put_words(words);
-    sending = 1'b0;
   endtask
 
   task automatic gap(input int unsigned n);
