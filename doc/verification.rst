@@ -381,8 +381,8 @@ chip count (``scripts/formal slots:prove close:assembler`` and then
 ``scripts/formal slots:cover``, at most two jobs at once, at a load average
 of about 17 from other work on the machine), and their rows give those
 runs. The ``close_sweep`` row is from ``scripts/formal close:sweep`` run
-alone after the sweep's close order was added. The full target was not run
-again with them. The cover job takes
+alone on the harness with the close order properties. The full target was
+not run again with them. The cover job takes
 about 300 s of CPU time with two chips, against 181 s with one, so on a
 loaded machine it can now set the wall time of the target.
 
@@ -411,7 +411,7 @@ loaded machine it can now set the wall time of the target.
      - 57 s
      - 56 s
    * - ``close_assembler``
-     - unbounded
+     - unbounded (k = 8)
      - 167 s
      - 170 s
    * - ``slots_prove``
@@ -419,7 +419,7 @@ loaded machine it can now set the wall time of the target.
      - 76 s
      - 94 s
    * - ``close_sweep``
-     - unbounded
+     - unbounded (k = 10)
      - 484 s
      - 487 s
    * - ``pages_counts``
@@ -558,6 +558,11 @@ the next-pointer chains.
 The decision properties of ``decide_bmc`` are proven to depth 14 only,
 because the induction step of ``decide_prove`` is undecided on the decision
 sweep with its overdue queue (section 1.3).
+
+Close order is proven against the oldest slot that the assembler offers.
+That this visit order is L1ID order rests on the assembler's oldest-open
+pointer, which no proof covers, and is checked in simulation by the tests of
+section 17.
 
 The page harness leaves ``hold_due_i`` of the page buffer at its default of
 zero and ``commit_wait_o`` open, so the wait of a tail behind a held fragment
@@ -799,7 +804,8 @@ seen in that test are listed below (``dv/coverage/cover_points.txt``,
      - ``cover_reassign_last_credit``
      - ``top_hold_dispatch``
      - 8
-   * - A fragment held behind L is dropped at its hold time-out (row 21)
+   * - A fragment held behind L is dropped ``TIMEOUT`` cycles after it was
+       held (row 21)
      - ``cover_fragment_behind_last``
      - ``top_seq_behind_last``
      - 1
@@ -1063,8 +1069,8 @@ and the worst figures seen are listed below (``make test``).
      - Counter read in the first active cycle after a pin reset and after a
        flush, with every node reported twice in a row during the pass.
        ``TABLE_DATA`` in the table clear pass after a pin reset
-     - Read ended 506 cycles after the first active cycle. Map read 4,090,
-       server write 4,092
+     - Read ended 505 cycles after the first active cycle. Map read 4,088,
+       server write 4,090
      - 776 cycles, 4,100
    * - ``top_regbound_held`` (RoIB-D)
      - Record, monitor and decision streams held with records in flight,
@@ -1186,6 +1192,10 @@ known outputs can see an unknown value. The assertions are listed below.
        every link and BUSY is high
    * - ``a_dp_reset_quiet``
      - The same while the datapath is in reset, after a flush included
+   * - ``a_registers_leave_first``
+     - While the register block is in reset, the datapath reset is asserted
+       and ``STATUS`` bit 1 reads one, so the datapath never leaves the pin
+       reset before the registers
    * - ``a_flush_packets_closed``
      - The datapath enters the reset of a flush with no record, copy or
        request packet open
@@ -1243,7 +1253,12 @@ below.
    * - ``lrb_assemble_seq_cmp``
      - At most one of same, next and ahead holds against L. The window tests
        agree with plain subtraction in both directions, so each is
-       symmetric, and newer is an order that never holds both ways
+       symmetric, and newer is an order that never holds both ways. G, and
+       the value G had before its last ECR step, are newer than L exactly
+       when serial subtraction says so (``a_cmp_past``). When E is the first
+       L1ID after the ECR from L, the flags of an incoming and a held
+       L1ID equal to E + 1, and of E inside the window around G, agree with
+       direct compares (``a_cmp_ecr_next``)
 
 6.3 Error log codes
 -------------------
@@ -2562,3 +2577,609 @@ The figures of the split are listed below.
    * - Fault rows M54 to M67
      - 12 killed, M58 and M62 proved equivalent
      - ``make mutants``
+
+15 Skid margin
+==============
+
+15.1 Unit tests
+---------------
+
+The XOFF rule of interface specification section 4.1 is tested with link
+sources that keep the word budget of the skid margin and spend all of it.
+Besides the word of the first cycle in which it sees XOFF, such a source
+presents at most M - 3 words until it sees XOFF deasserted, and its count
+starts again at the next XOFF run. The reader of the FIFO is held, so that
+XOFF comes from the FIFO alone, and no word may be lost.
+
+The link receiver bench (``dv/unit/link_rx``) runs such a source with its
+budget set per run. The reader is held until the source has been stopped by
+XOFF for 3,000 cycles (200 in some runs of ``link_rx_margin_worst``) in the
+first spell and for 20 to 400 cycles in each later one, and then reads until
+XOFF falls and for up to 60 cycles more. The bench's model predicts every
+entry, report and dropped word of the receiver. A run fails on a dropped
+word, on fewer than two spells, on fewer XOFF rises than half the spells, or
+when the source was stopped for fewer cycles in all than the first spell
+asks for. The unit tests are listed below.
+
+.. list-table:: Unit tests of the skid margin
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``link_rx_margin_eleven``
+     - Fragments of 11 stored words (13 link words) back to back, at M = 64
+       with budgets of 59 and 61 words, at M = 245 with 242 and at M = 8
+       with 5
+   * - ``link_rx_margin_mixed``
+     - Fragments of 1 to 40 stored words, with a larger share of five-word
+       fragments (most of them cut by the next start word), one-word
+       and 4n + 1-word fragments, oversize fragments and garbage between
+       fragments, at M = 64, 245, 8 and 3 with budgets of M - 3, and at
+       M = 1,023, which acts as 245, with a budget of 242
+   * - ``link_rx_margin_worst``
+     - At M = 245, 65, 7 and 64, the FIFO filled so that from two entries
+       more to one entry fewer than the threshold of floor(M / 2) + 3 are
+       free, four runs at each margin, then fragments of five stored words
+       each cut by the next start word, the densest packing of section 4.1.
+       The bench computes the threshold from the specification
+
+The receiver also asserts that its own XOFF is low in the cycle after the
+FIFO holds no more than the three entries of an open fragment (``a_xoff_falls`` in
+``lrb_link_rx``, at every FIFO size above four entries). The assertion runs
+in every unit and top-level test that contains the receiver.
+
+15.2 Top-level tests
+--------------------
+
+The top-level tests (``dv/tb/lrb_tb_xoff_tests.svh``) enable link 0 alone
+and send back to back while the record stream is held, so that the slots
+fill, the link's fragments wait and its FIFO fills. The record stream is
+released once XOFF of link 0 has been high for 3,000 cycles in a row, and
+the test fails if it never is. The
+slot water mark is set out of reach and the nodes answer at once, so XOFF
+comes from the FIFO only. The link bus-functional model
+(``dv/bfm/lrb_link_bfm.sv``) keeps the word budget. It counts the words
+presented after the first cycle of each XOFF run, and its assertion
+``no_word_past_budget_a`` fails on a word beyond the budget. The tests are
+listed below.
+
+.. list-table:: Top-level tests of the skid margin
+   :header-rows: 1
+   :widths: 26 14 10 10 40
+
+   * - Test
+     - Build
+     - M
+     - Budget
+     - Fragments
+   * - ``top_xoff_well_formed``
+     - RoIB-D
+     - 64
+     - 60
+     - 456 of 11 stored words
+   * - ``top_xoff_mixed``
+     - RoIB-D
+     - 64
+     - 61
+     - 456 of 1 to 40 stored words. One below 11 words is an empty fragment
+       cut short, which fails the count check, and one below five is
+       dropped as short
+   * - ``top_xoff_smallest``
+     - RoIB-D
+     - 64
+     - 61
+     - 456 of five stored words, each ended by the next start word, and one
+       of 11 words
+   * - ``top_xoff_wide_margin``
+     - RoIB-D
+     - 245
+     - 242
+     - As ``top_xoff_mixed``
+   * - ``top_xoff_narrow_margin``
+     - RoIB-D
+     - 16
+     - 13
+     - As ``top_xoff_mixed``
+   * - ``top_xoff_reduced_r``
+     - Reduced RoIB-R
+     - 64
+     - 61
+     - 264 as in ``top_xoff_mixed``
+
+Each test requires that ``FIFO_OVF`` of link 0 reads zero, polled every 128
+cycles and at the end, that no record carries DOFL, and that the records
+are exactly the fragments placed, each checked by the reference model. Every
+error-log entry popped must be one that the reference model predicts, none
+may be ``FIFO_FULL`` or ``FIFO_OVF``, and the predictions never popped must
+equal ``LOG_LOST``. The longest run of words after the first cycle of an XOFF
+run must equal the budget, so that the source spends all of it at least
+once.
+
+15.3 Results
+------------
+
+Every test of this section passes (``make test``). The figures below were
+measured by ``make test JOBS=3`` on the simulator.
+
+.. list-table:: Results of the unit tests of the skid margin
+   :header-rows: 1
+   :widths: 26 44 15 15
+
+   * - Test
+     - Spells and XOFF rises per run (M, budget)
+     - Words dropped
+     - Checks
+   * - ``link_rx_margin_eleven``
+     - 31 and 30 (64, 59), 22 and 22 (64, 61), 28 and 28 (245, 242),
+       33 and 33 (8, 5), 1,656 fragments
+     - 0
+     - 142,903
+   * - ``link_rx_margin_mixed``
+     - 41 and 44 (64, 61), 35 and 52 (245, 242), 38 and 40 (8, 5),
+       26 and 27 (3, 0), 37 and 62 (1,023, 242), 1,799 fragments, 306 of
+       them short
+     - 0
+     - 209,810
+   * - ``link_rx_margin_worst``
+     - 3 to 13 spells in each of the 16 runs, 2,374 fragments
+     - 0
+     - 121,211
+
+.. list-table:: Results of the top-level tests of the skid margin
+   :header-rows: 1
+   :widths: 26 14 12 12 16 10 10
+
+   * - Test
+     - Fragments placed, records
+     - XOFF runs
+     - ``FIFO_OVF``
+     - Log entries popped, lost
+     - Records with DOFL
+     - Checks
+   * - ``top_xoff_well_formed``
+     - 456
+     - 36
+     - 0
+     - 0, 0
+     - 0
+     - 23,057
+   * - ``top_xoff_mixed``
+     - 394
+     - 2
+     - 0
+     - 121, 0
+     - 0
+     - 29,764
+   * - ``top_xoff_smallest``
+     - 457
+     - 16
+     - 0
+     - 256, 656
+     - 0
+     - 19,747
+   * - ``top_xoff_wide_margin``
+     - 413
+     - 47
+     - 0
+     - 124, 0
+     - 0
+     - 29,752
+   * - ``top_xoff_narrow_margin``
+     - 410
+     - 2
+     - 0
+     - 102, 0
+     - 0
+     - 30,984
+   * - ``top_xoff_reduced_r``
+     - 238
+     - 2
+     - 0
+     - 66, 0
+     - 0
+     - 16,272
+
+In ``top_xoff_smallest`` the entries logged for the five-word fragments fill
+the log of 256 entries, and the 656 entries lost equal the predictions never
+popped.
+
+16 Hold time-out and placement after an ECR
+===========================================
+
+16.1 Unit tests
+---------------
+
+The assembler bench judges every decision against its own model of the
+sequence and slot rules (section 7.1). The model marks a fragment held ahead
+of L + 1 as due once ``TIMEOUT`` cycles have passed since the decision that
+held it, if G was not newer than L then and has not moved since, allowing a
+move of G decided in the last two cycles (interface specification section
+5.3). The bench fails a held fragment that the assembler sends back before
+the model marks it due, or with another L1ID. The model also places a
+damaged fragment at E, the first L1ID after the next ECR from L, when the
+link's next fragment carries E + 1. The scenarios below run at ``TIMEOUT``
+3,000, at the reduced size unless a name ends in 16 (full size) or
+``_formal`` (formal size). Each also states its own expected placements and
+records.
+
+.. list-table:: Unit tests of the hold time-out and of placement at E
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``assemble_seq_lost_all``, ``assemble_seq_lost_all16``,
+       ``assemble_seq_lost_all_formal``
+     - Events 1 to 4 on every enabled link 200 cycles apart, none of event
+       5, then event 6 and silence. Event 6 is held on every link and placed
+       at its own L1ID without EVMM on every link, at least once by a link's
+       own hold time-out and otherwise together with another link's. The
+       event leaves once, complete, within ``TIMEOUT`` + slots + 16 cycles of
+       its first commit, and event 5 never opens
+   * - ``assemble_seq_lost_one``
+     - The same with one enabled link, then two lost events in a row and
+       the next event 4,000 cycles later. Both holds end in a hold time-out
+       and nothing is placed as damaged
+   * - ``assemble_seq_hold_kept``
+     - One enabled link: a forward-damaged copy resolved by the next fragment
+       200 cycles before the time-out goes to L + 1 with EVMM and opens no
+       event. With the next fragment 300 cycles after the time-out, the held
+       fragment is placed at its own L1ID within ``TIMEOUT`` + 16 cycles of
+       being sent and before the next fragment is taken. Every link: link 1's
+       copy of one event is damaged forward and the link pauses for twice
+       ``TIMEOUT`` while the others move G past its L. No hold time-out acts,
+       the damaged L1ID never opens an event, and the copy is placed at
+       L + 1, where it is late because that event has timed out. The next
+       event leaves complete
+   * - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``
+     - Every link sends 0x0100_0000 to 0x0100_0008. Link 5 (link 1 at the
+       reduced size) sends 0x1200_0000 for 0x0200_0000, outside the window.
+       The candidate is judged again at 0x0200_0001 and placed at E =
+       0x0200_0000 with EVMM. The four events of the new ECR leave complete,
+       with the one EVMM, no late fragment and no duplicate
+   * - ``assemble_seq_ecr_held``, ``assemble_seq_ecr_held16``
+     - After a clean ECR, the damaged link sends 0x0300_0003 for
+       0x0300_0000, inside the window. It is held ahead and resolved by
+       0x0300_0001 = E + 1, placed at E with EVMM, and the link's real
+       0x0300_0003 is placed at its own L1ID
+   * - ``assemble_seq_ecr_behind``
+     - The damaged link sends 0x0100_0002 for 0x0200_0000, behind L. It is
+       resolved by E + 1 and placed at E with EVMM
+   * - ``assemble_seq_ecr_chips3``
+     - ``assemble_seq_ecr_candidate`` at N = 3 on chip 2, which owns E. The
+       remainder of E + 1 is 0, so the step back to E wraps it
+   * - ``assemble_seq_ecr_foreign3``
+     - The same on chip 0. E belongs to another chip, and the damaged copy
+       is placed there as foreign
+
+The compare stage asserts ``a_cmp_past`` and ``a_cmp_ecr_next`` (section
+6.2) in every test that contains the assembler.
+
+16.2 Top-level tests
+--------------------
+
+The top-level tests (``dv/tb/lrb_tb_seqfix_tests.svh``) run at ``TIMEOUT``
+3,000. The reference model applies the hold time-out and the placement at E
+and checks every record. Each test also requires one record per L1ID named,
+present on exactly the links sent, without TOUT, and with EVMM exactly on the
+damaged link. The tests are listed below.
+
+.. list-table:: Top-level tests of the hold time-out and of placement at E
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_seq_hold_timeout``
+     - Events 1 to 4 on every link 200 cycles apart, none of event 5, then
+       event 6 and silence. Event 6 leaves complete and no record of event 5
+       leaves. The first beat of event 6 must follow its last end word within
+       ``TIMEOUT`` + slots + 16 + 48 cycles, the closure bound of section 5.3
+       and the latency bound, which also covers the commit
+   * - ``top_seq_hold_timeout_one``
+     - The same with link 2 alone enabled
+   * - ``top_seq_hold_resolved``
+     - Events 2,700 cycles apart. Link 6's copy of one event names the event
+       two ahead and is resolved by the next fragment inside ``TIMEOUT``,
+       so it goes to L + 1 with EVMM. An event lost on every link is resolved
+       by the next event as a skip, and the held event's record must start
+       within 200 cycles of that event's last end word. An event damaged
+       alike on every link, so that G stays at L, is resolved by the next
+       fragment before a hold time-out and placed at L + 1 with EVMM on every
+       link
+   * - ``top_seq_ecr_damage``
+     - Link 5 damages the first fragment after two ECRs, once outside the
+       window (0x1200_0000 for 0x0200_0000) and once ahead inside it
+       (0x0300_0003 for 0x0300_0000). Both fragments are placed at the ECR's
+       first L1ID with EVMM, and no record of 0x0100_0009 leaves. Read from
+       the block, link 5's ``DUP``, ``LATE`` and ``WINDOW`` do not change and
+       its ``EVMM`` rises by exactly two
+   * - ``top_seq_fix_reduced_r``
+     - ``top_seq_hold_timeout`` and then ``top_seq_ecr_damage`` (on link 1)
+       on the reduced RoIB-R build
+
+16.3 Results
+------------
+
+Every test of this section passes (``make test``). The figures below were
+measured by ``make test JOBS=3`` on the simulator. In the unit tests the
+count of hold time-outs is that of the bench's model, which judges each
+fragment sent back by the assembler.
+
+.. list-table:: Results of the unit tests of section 16
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Test
+     - Outcome
+     - Checks
+   * - ``assemble_seq_lost_all``
+     - 4 links placed by their own hold time-out
+     - 210,356
+   * - ``assemble_seq_lost_all16``
+     - 11 links placed by their own hold time-out, 5 with another link's
+     - 571,062
+   * - ``assemble_seq_lost_all_formal``
+     - 2 links placed by their own hold time-out
+     - 150,240
+   * - ``assemble_seq_lost_one``
+     - 2 hold time-outs, no placement as damaged
+     - 290,846
+   * - ``assemble_seq_hold_kept``
+     - 1 hold time-out, 2 placements at L + 1 as damaged, 1 late
+     - 328,251
+   * - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``
+     - 1 candidate placed at E in each
+     - 52,026 and 140,966
+   * - ``assemble_seq_ecr_held``, ``assemble_seq_ecr_held16``
+     - 1 held fragment placed at E in each
+     - 78,966 and 214,934
+   * - ``assemble_seq_ecr_behind``
+     - 1 fragment behind L placed at E
+     - 51,991
+   * - ``assemble_seq_ecr_chips3``, ``assemble_seq_ecr_foreign3``
+     - 1 candidate placed at E in each, foreign on chip 0
+     - 51,865 and 50,872
+
+.. list-table:: Results of the top-level tests of section 16
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Outcome
+     - Checks
+   * - ``top_seq_hold_timeout``
+     - 5 records. Event 6 started 3,041 cycles after its last end word
+       (bound 3,320)
+     - 1,155
+   * - ``top_seq_hold_timeout_one``
+     - 5 records. Event 6 started 3,023 cycles after its last end word
+       (bound 3,320)
+     - 705
+   * - ``top_seq_hold_resolved``
+     - 13 records
+     - 2,203
+   * - ``top_seq_ecr_damage``
+     - 17 records, ``EVMM`` of link 5 up by two, nothing dropped
+     - 2,735
+   * - ``top_seq_fix_reduced_r``
+     - 22 records. Event 6 started 3,026 cycles after its last end word
+       (bound 3,128)
+     - 1,212
+
+17 Timeout sweep order and closure
+==================================
+
+17.1 Unit tests
+---------------
+
+Interface specification section 5.4 has each sweep round judge the slots at
+its reference time and close those overdue then in L1ID order, and bounds
+the closure of a slot opened at t0 by t0 + ``TIMEOUT`` + 2 x slots + 5. In
+every cycle of every assembler test that runs the sweep, the bench requires
+each open slot to close within ``TIMEOUT`` + 2 x slots + 10 cycles of the
+take of its opening commit, or of the ``TIMEOUT`` write for a slot open
+across one. This is the bound of section 5.4 counted from the take instead
+of the opening. The scenarios below drive slots that fall due together and
+compare the order of the TOUT records with the L1ID order that the scenario
+sent. To place a ``TIMEOUT`` write at a
+chosen point of a round, the bench reads the sweep's round position
+(``u_timeout.round_pos_q``). The position times the stimulus only, and every
+expected value comes from the scenario and the model. Each scenario runs at
+the reduced size, and those named with 16 at full size as well.
+
+.. list-table:: Unit tests of the sweep
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``assemble_sweep_filed``, ``assemble_sweep_filed16``
+     - Half the slot count of events, opened 25 cycles apart on every link
+       but link 1 under a ``TIMEOUT`` of 60,000. ``TIMEOUT`` is lowered to
+       300 a quarter of the way into a round, so every slot is overdue at the
+       next reference time, and the TOUT records leave in L1ID order
+   * - ``assemble_sweep_running``, ``assemble_sweep_running16``
+     - Runs of eight consecutive L1IDs on separate links, opened
+       interleaved, so that slots far apart in the round fall due within a
+       cycle of each other, from 8 cycles after a round's reference time on,
+       by the running count alone. The TOUT records leave in L1ID order, and
+       none closes before the round after that reference time
+   * - ``assemble_sweep_behind``
+     - An event older than the oldest open one opens after it, behind the
+       start of the rounds run since, and a ``TIMEOUT`` write in mid-round
+       makes it overdue with the newer ones. Its record leaves first
+   * - ``assemble_sweep_bound``, ``assemble_sweep_bound16``
+     - The worst case of the bound: the oldest and the newest slot that can
+       be open at once (L1IDs slots - 2 apart) fall due together one cycle
+       after a round's reference time. The next round closes the newest
+       last, no earlier than 2 x slots - 2 cycles after that reference time,
+       and within the bound
+
+17.2 Top-level tests
+--------------------
+
+The top-level tests (``dv/tb/lrb_tb_order_tests.svh``) have the reference
+model judge every TOUT record. The model sees a slot open with the end word
+that opens it, and allows 48 cycles, the latency bound, both for the block
+to open the slot after that word and for the record to start after the slot
+closes. No older event whose latest due time lies at or before the record's
+earliest due time may still wait for its record when the record starts. The
+record must start within 48 cycles of the later of two times: the bound of
+section 5.4, with the opening taken 48 cycles after the end word (or at the
+``TIMEOUT`` write, for a slot open across one), and the cycle after the end
+of the record before it. The test also requires the records to carry TOUT
+with the silent link missing and to leave in the L1ID order sent, and the
+error log to match the model. Each test runs on RoIB-D at full size and on
+the reduced build. The tests are listed below.
+
+.. list-table:: Top-level tests of the sweep
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``top_order_timeout_write``, ``top_order_timeout_write_reduced``
+     - Eight trials of half the slot count of events on every link but link
+       1, 25 cycles apart, under a ``TIMEOUT`` of 60,000. After a wait of 300
+       cycles in the first trial and of 0 to 300 cycles in the others,
+       ``TIMEOUT`` is written to 300, so the write meets the sweep at
+       several points of its round
+   * - ``top_order_running``, ``top_order_running_reduced``
+     - Links 0 to 2 enabled. Events of two data words back to back on link
+       0, with link 2 five cycles behind and link 1 silent, for three
+       quarters of the slot count, under a ``TIMEOUT`` of 1,440 cycles at
+       full size and 360 reduced, set before the first event. The
+       slots fall due in L1ID order 15 cycles apart while later ones still
+       open
+
+17.3 Results
+------------
+
+Every test of this section passes (``make test``). The figures below were
+measured by ``make test JOBS=3`` on the simulator.
+
+.. list-table:: Results of the sweep tests
+   :header-rows: 1
+   :widths: 36 44 20
+
+   * - Test
+     - TOUT records, all in L1ID order
+     - Checks
+   * - ``assemble_sweep_filed``
+     - 32
+     - 83,104
+   * - ``assemble_sweep_filed16``
+     - 128
+     - 838,154
+   * - ``assemble_sweep_running``
+     - 24
+     - 23,139
+   * - ``assemble_sweep_running16``
+     - 120
+     - 318,744
+   * - ``assemble_sweep_behind``
+     - 9
+     - 18,269
+   * - ``assemble_sweep_bound``, ``assemble_sweep_bound16``
+     - 2 in each
+     - 11,374 and 109,952
+   * - ``top_order_timeout_write``
+     - 1,024 in 8 trials, each judged by the model, 1,024 log entries
+       matched
+     - 86,542
+   * - ``top_order_timeout_write_reduced``
+     - 256 in 8 trials, 256 log entries matched
+     - 10,528
+   * - ``top_order_running``
+     - 192, 192 log entries matched
+     - 7,674
+   * - ``top_order_running_reduced``
+     - 48, 48 log entries matched
+     - 1,999
+
+18 Pin reset release order
+==========================
+
+18.1 Stimulus and checks
+------------------------
+
+The register block and the datapath each leave the pin reset through a
+two-flop reset synchronizer, and the datapath's synchronizer is reset by the
+register block's synchronized reset (interface specification sections 11
+and 16.3). ``top_reset_release`` (RoIB-D) and ``top_reset_release_r``
+(reduced RoIB-R) make four pin resets in one run. Two-state simulation never
+shows a first flop that resolves late, so the test holds the first flop of
+one synchronizer low over the first edge that sees its reset input high (a
+force on ``sync_q`` of ``u_core_rst`` or ``u_dp_rst``) and then releases it
+to the chain. At every falling edge from the rise of ``rst_ni`` the test
+counts the cycles that each chain spends between its reset input rising and
+its output rising. The resets are listed below.
+
+.. list-table:: Pin resets of top_reset_release
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Straps and forced flop
+     - Expected outcome
+   * - N = 1, none
+     - Each chain takes 2 cycles. XOFF falls within 200 cycles of the rise
+       of ``rst_ni``, and four events leave as records checked by the
+       reference model
+   * - N = 2, none
+     - Each chain takes 2 cycles. The chip leaves reset held
+   * - N = 2, register chain
+     - The register chain takes 3 cycles and the datapath chain 2. The chip
+       leaves reset held
+   * - N = 2, datapath chain
+     - The register chain takes 2 cycles and the datapath chain 3. The chip
+       leaves reset held
+
+After each reset with N = 2, ``STATUS`` must read HELD and BUSY with the
+datapath out of reset, and XOFF must be high on every link and BUSY high in
+every cycle from the rise of ``rst_ni`` to the RUN write. Words driven onto
+every link while the chip is held (an event and a fragment cut short) must
+be discarded, so ``SLOTS_USED`` reads 0 and ``FREE_PAGES`` the page count.
+After RUN four events are sent, the records must be chip 0's share of them
+as the reference model predicts, and its first record must leave complete.
+The expected values come from the specification: two cycles per
+synchronizer, one more for a late first flop, and HELD after every pin reset
+with straps above N = 1.
+
+The top asserts ``a_registers_leave_first`` (section 6.1) in every
+top-level test, so the datapath is never out of reset while the registers
+are in it.
+
+18.2 Results
+------------
+
+Both tests pass (``make test``). The figures below were measured by ``make
+test JOBS=3`` on the simulator, and are the same in both builds. The cycle
+in which the datapath chain's output rises is reported, not judged.
+
+.. list-table:: Results of top_reset_release and top_reset_release_r
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Forced flop
+     - Register chain (cycles)
+     - Datapath chain (cycles)
+     - Datapath chain out, cycles after ``rst_ni`` rises
+   * - None (N = 1 and N = 2)
+     - 2
+     - 2
+     - 4
+   * - Register chain
+     - 3
+     - 2
+     - 5
+   * - Datapath chain
+     - 2
+     - 3
+     - 5
+
+Over the three held releases the testbench's monitor of the held state
+watched 1,044 cycles in each build, with XOFF high on every link and BUSY
+high in every one. ``top_reset_release`` made 4,972 checks and
+``top_reset_release_r`` 1,160.
