@@ -838,7 +838,9 @@ it. The status column gives the result of the make target named in it.
        G that has passed L keeps row 14's outcome.
      - ``assemble_seq_lost_all``, ``assemble_seq_lost_all16``,
        ``assemble_seq_lost_all_formal``, ``assemble_seq_lost_one``,
-       ``assemble_seq_hold_kept``
+       ``assemble_seq_hold_kept``, ``top_seq_hold_timeout``,
+       ``top_seq_hold_timeout_one``, ``top_seq_hold_resolved``,
+       ``top_seq_fix_reduced_r``
      - passes (``make test``)
    * - 61
      - Every link sends 0x0100_0000 to 0x0100_0008. Link 5's copy of
@@ -857,5 +859,6 @@ it. The status column gives the result of the make target named in it.
      - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``,
        ``assemble_seq_ecr_held``, ``assemble_seq_ecr_held16``,
        ``assemble_seq_ecr_behind``, ``assemble_seq_ecr_chips3``,
-       ``assemble_seq_ecr_foreign3``
+       ``assemble_seq_ecr_foreign3``, ``top_seq_ecr_damage``,
+       ``top_seq_fix_reduced_r``
      - passes (``make test``)
