@@ -21,7 +21,6 @@ module lrb_timeout
     input logic [CFG.slots-1:0] slot_cover_i,
     input logic                 oldest_valid_i,
     input logic [   SLOT_W-1:0] oldest_slot_i,
-    input logic [   L1ID_W-1:0] oldest_l1id_i,
 
     // Close requests into the slot pipeline
     output logic    tclose_valid_o,
@@ -190,11 +189,10 @@ module lrb_timeout
   assign tclose_valid_o = tclose_valid_q;
   assign tclose_o       = tclose_q;
 
-  // Slot bits above the slot count are zero in the smaller configurations,
-  // and the rounds need the oldest slot only
+  // Slot bits above the slot count are zero in the smaller configurations
   /* verilator lint_off UNUSED */
   logic unused_slot_bits;
-  assign unused_slot_bits = ^{oldest_slot_i, oldest_l1id_i};
+  assign unused_slot_bits = ^oldest_slot_i;
   /* verilator lint_on UNUSED */
 
   // ==========================================================================

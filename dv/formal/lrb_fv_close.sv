@@ -123,7 +123,6 @@ module lrb_fv_close
       .slot_cover_i  (stim_i[11:8] & slot_open),
       .oldest_valid_i(stim_i[12]),
       .oldest_slot_i (SLOT_W'(slot_t'(oldest_l1id))),
-      .oldest_l1id_i (oldest_l1id),
       .tclose_valid_o(tclose_valid),
       .tclose_ready_i(1'b1),
       .tclose_o      (tclose)

@@ -304,7 +304,6 @@ module lrb_fv_slots
         .slot_cover_i  (slot_cover),
         .oldest_valid_i(oldest_valid),
         .oldest_slot_i (oldest_slot),
-        .oldest_l1id_i (oldest_l1id),
         .tclose_valid_o(tclose_valid),
         .tclose_ready_i(tclose_ready),
         .tclose_o      (tclose)

@@ -138,7 +138,6 @@ module lrb_assemble_tb
       .slot_cover_i  (slot_cover),
       .oldest_valid_i(oldest_valid),
       .oldest_slot_i (oldest_slot),
-      .oldest_l1id_i (oldest_l1id),
       .tclose_valid_o(sweep_valid),
       .tclose_ready_i(tclose_ready),
       .tclose_o      (sweep_close)
@@ -597,12 +596,12 @@ module lrb_assemble_tb
           m_ref_old,
           m_ref_old_valid
       );
-    step    = last + 1;
-    ecr     = {last[31:24] + 8'd1, 24'd0};
-    held    = m_hold[k];
+    step         = last + 1;
+    ecr          = {last[31:24] + 8'd1, 24'd0};
+    held         = m_hold[k];
     other_before = n_seq.exists("other") ? n_seq["other"] : 0;
-    park_op = op;
-    evmm    = 1'b0;
+    park_op      = op;
+    evmm         = 1'b0;
     if (op.drop) begin
       m_count("drop");
       return A_DROP;
