@@ -23,39 +23,39 @@ module lrb_link_bfm
   // Settings and statistics
   // ==========================================================================
 
-  int unsigned xoff_delay = 4;
+  int unsigned                   xoff_delay = 4;
 
   // Words the source may still present after the first cycle of each XOFF
   // run, or -1 to react by xoff_delay instead
-  int xoff_words = -1;
-  logic [WORD_W-1:0] start_word = RST_START_WORD;
-  logic [WORD_W-1:0] end_word = RST_END_WORD;
+  int                            xoff_words = -1;
+  logic            [ WORD_W-1:0] start_word = RST_START_WORD;
+  logic            [ WORD_W-1:0] end_word = RST_END_WORD;
 
-  longint unsigned cycles = 0;
-  longint unsigned xoff_cycles = 0;
-  longint unsigned words_sent = 0;
-  longint unsigned frags_sent = 0;
-  longint unsigned frags_silenced = 0;
-  longint unsigned late_words = 0;
-  longint unsigned silent_until = 0;
+  longint unsigned               cycles = 0;
+  longint unsigned               xoff_cycles = 0;
+  longint unsigned               words_sent = 0;
+  longint unsigned               frags_sent = 0;
+  longint unsigned               frags_silenced = 0;
+  longint unsigned               late_words = 0;
+  longint unsigned               silent_until = 0;
 
   // Claims on the next edge by put_word, compared by time stamp so the
   // release of a finished send does not depend on the order in which
   // processes wake at one edge
-  bit      word_waiting = 1'b0;
-  realtime wait_since   = 0.0;
-  realtime driven_at    = -1.0;
+  bit                            word_waiting = 1'b0;
+  realtime                       wait_since = 0.0;
+  realtime                       driven_at = -1.0;
 
-  logic [HISTORY-1:0] xoff_history = '0;
+  logic            [HISTORY-1:0] xoff_history = '0;
 
   // Budget of the current XOFF run: XOFF in the last cycle, the words
   // presented since the first cycle of the run with that cycle's word
   // excluded, and whether the budget is spent
-  logic xoff_last = 1'b0;
-  int unsigned run_words = 0;
-  int unsigned xoff_runs = 0;
-  int unsigned run_words_max = 0;
-  bit budget_spent = 1'b0;
+  logic                          xoff_last = 1'b0;
+  int unsigned                   run_words = 0;
+  int unsigned                   xoff_runs = 0;
+  int unsigned                   run_words_max = 0;
+  bit                            budget_spent = 1'b0;
 
   initial begin
     data_o  = '0;
@@ -136,10 +136,10 @@ module lrb_link_bfm
       ctrl_o  <= 1'b0;
       @(posedge clk_i);
     end
-    data_o       <= word[WORD_W-1:0];
-    ctrl_o       <= word[CTRL_BIT];
-    valid_o      <= 1'b1;
-    words_sent   <= words_sent + 1;
+    data_o     <= word[WORD_W-1:0];
+    ctrl_o     <= word[CTRL_BIT];
+    valid_o    <= 1'b1;
+    words_sent <= words_sent + 1;
     driven_at    = $realtime;
     word_waiting = 1'b0;
   endtask

@@ -46,16 +46,27 @@ task automatic check_tout_sequence(string where, int unsigned from, logic [L1ID_
     if (!reported && info.l1id != first + i) begin
       reported = 1'b1;
       model.fail($sformatf(
-                 "%s: TOUT record %0d is 0x%08h (left at %0d), expected 0x%08h", where, i,
-                 info.l1id, info.cycle, first + i));
+                 "%s: TOUT record %0d is 0x%08h (left at %0d), expected 0x%08h",
+                 where,
+                 i,
+                 info.l1id,
+                 info.cycle,
+                 first + i
+                 ));
     end
     tb_check(info.tout && info.missing == MAX_LINKS'(missing), $sformatf(
-             "%s: record 0x%08h TOUT %0b, missing 0x%04h, expected missing 0x%04h", where,
-             info.l1id, info.tout, info.missing, missing));
+             "%s: record 0x%08h TOUT %0b, missing 0x%04h, expected missing 0x%04h",
+             where,
+             info.l1id,
+             info.tout,
+             info.missing,
+             missing
+             ));
   end
-  tb_check(model.tout_judged == count, $sformatf(
-           "%s: %0d records judged for order and closure, expected %0d", where, model.tout_judged,
-           count));
+  tb_check(
+      model.tout_judged == count, $sformatf(
+      "%s: %0d records judged for order and closure, expected %0d", where, model.tout_judged, count
+      ));
 endtask
 
 // ============================================================================
@@ -170,7 +181,7 @@ endfunction
 task automatic run_order_test(string name);
   case (name)
     "top_order_timeout_write", "top_order_timeout_write_reduced": test_order_timeout_write();
-    "top_order_running", "top_order_running_reduced":             test_order_running();
+    "top_order_running", "top_order_running_reduced": test_order_running();
     default: $fatal(1, "tb: no order test named %s", name);
   endcase
 endtask

@@ -690,14 +690,14 @@ package lrb_tb_pkg;
         frag_garbage[k]    = 1'b0;
         frag_oversize[k]   = 1'b0;
         frag_words[k].delete();
-        last_valid[k]  = 1'b0;
-        last_l1id[k]   = '0;
-        last_marked[k] = 1'b0;
-        hold_kind[k]   = HOLD_NONE;
-        held[k]        = null;
-        cand_since[k]  = 0;
+        last_valid[k]     = 1'b0;
+        last_l1id[k]      = '0;
+        last_marked[k]    = 1'b0;
+        hold_kind[k]      = HOLD_NONE;
+        held[k]           = null;
+        cand_since[k]     = 0;
         hold_may_lapse[k] = 1'b0;
-        hold_moves[k] = 0;
+        hold_moves[k]     = 0;
         waiting[k].delete();
         head_waits[k] = 1'b0;
       end
@@ -1343,8 +1343,8 @@ package lrb_tb_pkg;
     // Placed at L + 1 with EVMM if that is in the window, otherwise dropped.
     // A next fragment that follows the first L1ID after an ECR from L moves
     // the placement there.
-    function void place_next(tb_frag frag, longint unsigned now, bit from_hold,
-                             bit by_next = 1'b0, logic [L1ID_W-1:0] next_l1id = '0);
+    function void place_next(tb_frag frag, longint unsigned now, bit from_hold, bit by_next = 1'b0,
+                             logic [L1ID_W-1:0] next_l1id = '0);
       int k;
       logic [L1ID_W-1:0] x;
       k = frag.link;
@@ -3513,7 +3513,9 @@ package lrb_tb_pkg;
               ev.l1id,
               beats[0].cycle,
               ev.t_open,
-              close_bound(ev),
+              close_bound(
+                  ev
+              ),
               allowed
               ));
         tout_judged++;

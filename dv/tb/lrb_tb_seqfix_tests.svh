@@ -96,12 +96,12 @@ task automatic seqfix_lost_everywhere(string what, logic [LINKS-1:0] mask);
 
   while (!model.end_seen.exists(L1ID_W'(6))) @(posedge clk);
   wait_links();
-  ended  = model.end_seen[L1ID_W'(6)];
-  bound  = model.timeout() + CFG.slots + 16 + SEQFIX_RECORD_LATENCY;
+  ended = model.end_seen[L1ID_W'(6)];
+  bound = model.timeout() + CFG.slots + 16 + SEQFIX_RECORD_LATENCY;
   while (!rec_first_valid.exists(L1ID_W'(6)) && cycle < ended + 9000) @(posedge clk);
   if (!rec_first_valid.exists(L1ID_W'(6))) begin
-    model.fail($sformatf("%s: no record of 0x00000006 within 9,000 cycles of its last end word",
-                         what));
+    model.fail($sformatf(
+               "%s: no record of 0x00000006 within 9,000 cycles of its last end word", what));
   end else begin
     waited = rec_first_valid[L1ID_W'(6)] - ended;
     $display("tb: %s: record of 0x00000006 %0d cycles after its last end word, bound %0d", what,
@@ -167,7 +167,7 @@ task automatic test_seq_hold_resolved();
   end
 
   // Lost everywhere, next event 2,700 cycles later
-  base = 32'h0000_0026;
+  base  = 32'h0000_0026;
   start = seqfix_now() + 100;
   seqfix_event(base, start, ALL_LINKS);
   seqfix_event(base + 2, start + 200, ALL_LINKS);
@@ -176,8 +176,8 @@ task automatic test_seq_hold_resolved();
   ended = model.end_seen[base+3];
   while (!rec_first_valid.exists(base + 2) && cycle < ended + 2000) @(posedge clk);
   tb_check(rec_first_valid.exists(base + 2) && rec_first_valid[base+2] < ended + 200, $sformatf(
-           "record of 0x%08h not out within 200 cycles of the next event's last end word",
-           base + 2));
+           "record of 0x%08h not out within 200 cycles of the next event's last end word", base + 2
+           ));
   drain(40000);
   seqfix_expect("lost everywhere", base, ALL_LINKS);
   seqfix_expect("lost everywhere", base + 2, ALL_LINKS);
@@ -186,7 +186,7 @@ task automatic test_seq_hold_resolved();
 
   // Damaged alike on every link, so G stays at L and the hold could time
   // out, but the next fragment comes first
-  base = 32'h0000_002A;
+  base  = 32'h0000_002A;
   start = seqfix_now() + 100;
   seqfix_event(base, start, ALL_LINKS);
   seqfix_event(base + 3, start + 200, ALL_LINKS);
@@ -245,15 +245,17 @@ task automatic seqfix_ecr_damage(int damaged);
 
   // Counters read from the block: one EVMM each time, and nothing dropped
   seqfix_read_drops(damaged, counts_end);
-  tb_check(counts_end[0] == counts_start[0] && counts_end[1] == counts_start[1] && counts_end[2] == counts_start[2] &&
-               counts_end[3] == counts_start[3] + 2, $sformatf(
-           "link %0d over the ECRs: %0d DUP, %0d LATE, %0d WINDOW, %0d EVMM, expected 0, 0, 0, 2",
-           damaged,
-           counts_end[0] - counts_start[0],
-           counts_end[1] - counts_start[1],
-           counts_end[2] - counts_start[2],
-           counts_end[3] - counts_start[3]
-           ));
+  tb_check(
+      counts_end[0] == counts_start[0] && counts_end[1] == counts_start[1] && counts_end[2] == counts_start[2] &&
+               counts_end[3] == counts_start[3] + 2,
+      $sformatf(
+      "link %0d over the ECRs: %0d DUP, %0d LATE, %0d WINDOW, %0d EVMM, expected 0, 0, 0, 2",
+      damaged,
+      counts_end[0] - counts_start[0],
+      counts_end[1] - counts_start[1],
+      counts_end[2] - counts_start[2],
+      counts_end[3] - counts_start[3]
+      ));
 endtask
 
 task automatic test_seq_ecr_damage();

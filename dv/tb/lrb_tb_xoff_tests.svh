@@ -42,8 +42,15 @@ function automatic void push_sized(int unsigned n, inout logic [L1ID_W-1:0] l1id
   if (n >= FRAG_HDR_WORDS + FRAG_TRL_WORDS) begin
     extra = n - FRAG_HDR_WORDS - FRAG_TRL_WORDS;
     status_words = $urandom_range((extra < 4) ? extra : 4);
-    frag = new_frag(0, l1id, BCID_W'($urandom), TTYPE_W'($urandom), extra - status_words,
-                    status_words, 1'($urandom));
+    frag = new_frag(
+        0,
+        l1id,
+        BCID_W'($urandom),
+        TTYPE_W'($urandom),
+        extra - status_words,
+        status_words,
+        1'($urandom)
+    );
     push_job(0, JOB_SEND, frag.build());
   end else begin
     frag = new_frag(0, l1id, BCID_W'($urandom), TTYPE_W'($urandom), 0, 0, 1'b1);
@@ -178,8 +185,8 @@ endtask
 // fill, the link's fragments wait and its FIFO fills. Its source keeps the
 // word budget of the skid margin rule and uses all of it. Nodes answer at
 // once, and the slot mark is out of reach, so XOFF comes from the FIFO only.
-task automatic xoff_run(string where, int unsigned margin, int unsigned budget,
-                        xoff_traffic_e kind, int unsigned count);
+task automatic xoff_run(string where, int unsigned margin, int unsigned budget, xoff_traffic_e kind,
+                        int unsigned count);
   logic [31:0] value;
   int unsigned records_before;
   int unsigned dofl_records;
@@ -217,8 +224,11 @@ task automatic xoff_run(string where, int unsigned margin, int unsigned budget,
   end
   tb_check(dofl_records == 0, $sformatf("%s: %0d records carry DOFL", where, dofl_records));
   tb_check(model.records.size() - records_before == xoff_placed, $sformatf(
-           "%s: %0d records, %0d fragments placed", where, model.records.size() - records_before,
-           xoff_placed));
+           "%s: %0d records, %0d fragments placed",
+           where,
+           model.records.size() - records_before,
+           xoff_placed
+           ));
 
   // The source used its whole budget at least once
   tb_check(g_link[0].u_bfm.xoff_runs > 0 && g_link[0].u_bfm.run_words_max == budget, $sformatf(

@@ -38,19 +38,30 @@ function automatic void seq_expect_bound(logic [31:0] l1id, logic [Links-1:0] ma
   at    = seq_close_at(l1id, c);
   first = seq_first_take.exists(l1id) ? seq_first_take[l1id] : -1;
   check(closes_of(l1id) == 1 && !c.tout && c.present == MAX_LINKS'(mask), $sformatf(
-        "%s: event %08h left %0d times, TOUT %b, present %b", what, l1id, closes_of(l1id), c.tout,
-        c.present));
+        "%s: event %08h left %0d times, TOUT %b, present %b",
+        what,
+        l1id,
+        closes_of(
+            l1id
+        ),
+        c.tout,
+        c.present
+        ));
   check(first >= 0 && at >= 0 && at - first <= longint'(timeout) + Slots + 16, $sformatf(
-        "%s: event %08h closed %0d cycles after its first commit, bound %0d", what, l1id,
-        at - first, longint'(timeout) + Slots + 16));
+        "%s: event %08h closed %0d cycles after its first commit, bound %0d",
+        what,
+        l1id,
+        at - first,
+        longint'(timeout) + Slots + 16
+        ));
 endfunction
 
 // Events 1 to 4 on every enabled link 200 cycles apart, event 5 on none and
 // event 6 200 cycles after event 4, then silence. Event 6 is held on every
 // link and placed by the hold time-out, every link's fragment with the first.
 task automatic t_seq_lost_all();
-  logic [31:0] base;
-  longint      start;
+  logic   [31:0] base;
+  longint        start;
   base      = 32'h2600_0000;
   timeout   = STAMP_W'(3000);
   use_sweep = 1'b1;
@@ -68,15 +79,21 @@ task automatic t_seq_lost_all();
   seq_expect_bound(base + 6, link_en, "lost on every link");
   check(closes_of(base + 5) == 0, "event 5 opened");
   check(seq_count("timeout release") >= 1, "no hold time-out");
-  check(seq_count("timeout release") + seq_count("aged release") == $countones(link_en),
-        $sformatf("%0d placed by their own time-out, %0d by another link's",
-                  seq_count("timeout release"), seq_count("aged release")));
+  check(seq_count("timeout release") + seq_count("aged release") == $countones(link_en), $sformatf(
+        "%0d placed by their own time-out, %0d by another link's",
+        seq_count(
+            "timeout release"
+        ),
+        seq_count(
+            "aged release"
+        )
+        ));
 endtask
 
 // The same with one enabled link, and a second loss on it
 task automatic t_seq_lost_one();
-  logic [31:0] base;
-  longint      start;
+  logic   [31:0] base;
+  longint        start;
   set_link_en((Links)'(1));
   wait_cycles(4);
   base      = 32'h2700_0000;
@@ -107,10 +124,10 @@ endtask
 // A hold that the next fragment resolves keeps its outcome up to the
 // time-out, and the time-out only acts while G has not passed L
 task automatic t_seq_hold_kept();
-  logic [31:0] base;
-  longint      start;
-  int          complete;
-  int          with_evmm;
+  logic   [31:0] base;
+  longint        start;
+  int            complete;
+  int            with_evmm;
   base      = 32'h2800_0000;
   timeout   = STAMP_W'(3000);
   use_sweep = 1'b1;
@@ -141,10 +158,14 @@ task automatic t_seq_hold_kept();
   check(seq_count("timeout release") == 1, "hold time-out not taken");
   foreach (outcomes[i]) begin
     if (outcomes[i].own == base + 7 + 16 && outcomes[i].result == R_OPEN) begin
-      check(outcomes[i].at < seq_first_take[base+8+16] &&
-                outcomes[i].at - start <= longint'(timeout) + 16, $sformatf(
-            "held fragment placed %0d cycles after it was sent, next one taken after %0d",
-            outcomes[i].at - start, seq_first_take[base+8+16] - start));
+      check(
+          outcomes[i].at < seq_first_take[base+8+16] &&
+                outcomes[i].at - start <= longint'(timeout) + 16,
+          $sformatf(
+          "held fragment placed %0d cycles after it was sent, next one taken after %0d",
+          outcomes[i].at - start,
+          seq_first_take[base+8+16] - start
+          ));
     end
   end
   set_link_en('1);
@@ -212,8 +233,12 @@ function automatic void seq_expect_ecr(logic [31:0] first, logic [31:0] damaged,
   end
   record_range(first, 4, complete, with_evmm);
   check(complete == owned_events && with_evmm == 1, $sformatf(
-        "%s: %0d of %0d events complete, %0d placements with EVMM", what, complete, owned_events,
-        with_evmm));
+        "%s: %0d of %0d events complete, %0d placements with EVMM",
+        what,
+        complete,
+        owned_events,
+        with_evmm
+        ));
   if (owned(first)) begin
     expect_placed(seq_damaged_link(), damaged, first, 1'b1, what);
   end else begin
@@ -230,8 +255,12 @@ function automatic void seq_expect_ecr(logic [31:0] first, logic [31:0] damaged,
           outcomes[i].l1id == first + e && !outcomes[i].evmm &&
           outcomes[i].result == (owned(first + e) ? R_JOIN : R_FOREIGN);
     end
-    check(found, $sformatf("%s: fragment %08h of link %0d not placed at its own L1ID", what,
-                           first + e, seq_damaged_link()));
+    check(found, $sformatf(
+          "%s: fragment %08h of link %0d not placed at its own L1ID",
+          what,
+          first + e,
+          seq_damaged_link()
+          ));
   end
   check(n_result[R_LATE] == 0 && n_result[R_DUP] == 0, $sformatf(
         "%s: %0d late, %0d duplicates", what, n_result[R_LATE], n_result[R_DUP]));
