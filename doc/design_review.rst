@@ -18,7 +18,8 @@ Rows 50 to 54 come from the review of the dispatcher's node scan (sixteen
 nodes a cycle), made on its specification before its RTL. Rows 55 to 59 come
 from the review of several chips splitting the events by L1ID modulo N, made
 on the architecture before its RTL. Rows 60 and 61 are faults found in the
-assembler's sequence rules after that work. Each fault that
+assembler's sequence rules after that work, and rows 62 to 64 faults found
+at the ports of the link receiver, the timeout sweep and the reset release. Each fault that
 was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
@@ -861,4 +862,47 @@ it. The status column gives the result of the make target named in it.
        ``assemble_seq_ecr_behind``, ``assemble_seq_ecr_chips3``,
        ``assemble_seq_ecr_foreign3``, ``top_seq_ecr_damage``,
        ``top_seq_fix_reduced_r``
+     - passes (``make test``)
+   * - 62
+     - ``SKID_MARGIN`` 64 and one link that sends fragments of 11 stored
+       words back to back, with the record stream held. The source sends 60
+       words after it first sees XOFF, but XOFF counted four words per free
+       FIFO entry while each fragment also takes a tail entry and a partly
+       filled last entry, so 11 words are dropped and one fragment is lost
+       as short.
+     - high
+     - XOFF rises when fewer than ``floor(SKID_MARGIN / 2) + 3`` entries
+       are free, the most that the margin's words plus the lag can take in
+       any packing, and the limit of ``SKID_MARGIN`` is 245 (section 4.1).
+     - ``link_rx_margin_eleven``, ``link_rx_margin_mixed``,
+       ``link_rx_margin_worst``, ``top_xoff_well_formed``,
+       ``top_xoff_mixed``, ``top_xoff_smallest``,
+       ``top_xoff_wide_margin``, ``top_xoff_narrow_margin``,
+       ``top_xoff_reduced_r``
+     - passes (``make test``)
+   * - 63
+     - Half the slot count of events open 25 cycles apart under a long
+       ``TIMEOUT``, which is then written to 300. Every slot is overdue at
+       once, but the sweep closes each overdue slot it meets from its
+       position in the round, so the newer half closes before the older.
+     - medium
+     - Each round takes ``TIMEOUT`` and the cycle count in its first cycle
+       and closes the slots overdue then, in visit order from the oldest
+       open slot. The closure bound becomes ``t0 + TIMEOUT + 2 x slots + 5``
+       (section 5.4).
+     - ``assemble_sweep_filed``, ``assemble_sweep_running``,
+       ``assemble_sweep_behind``, ``assemble_sweep_bound``,
+       ``top_order_timeout_write``, ``top_order_timeout_write_reduced``,
+       ``top_order_running``, close proof of ``make formal``
+     - passes (``make test``, ``make formal``)
+   * - 64
+     - Straps N = 2. ``rst_ni`` rises in the resolution window of the first
+       flop of the register block's synchronizer, so the registers leave
+       reset a cycle after the datapath. HELD is never set, and the links
+       run before ``CTRL.RUN``.
+     - high
+     - The datapath synchronizer takes the register block's synchronized
+       reset as its asynchronous reset, so the datapath always leaves a pin
+       reset three cycles after the registers (section 11).
+     - ``top_reset_release``, ``top_reset_release_r``
      - passes (``make test``)
