@@ -2386,11 +2386,9 @@ outcome compare, on the edited text.
 13.4 Whole table
 ----------------
 
-The table holds 57 rows. Their results in a run of ``make mutants JOBS=2`` on
-this RTL are given in the following table. That run took about seven minutes
-and failed on M62 and M17. M58 and M62 were then marked equivalent and run
-again alone (section 13.2). The whole table has not been run since, so M17
-is the only row known to fail.
+The table holds 57 rows. Their results in one run of ``make mutants`` on
+the present sources, eight rows at a time, are given in the following
+table. The run took about eight minutes.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -2400,7 +2398,7 @@ is the only row known to fail.
      - Rows
      - Row ids
    * - Killed
-     - 53
+     - 54
      - every row not named below
    * - Survived, waived as equivalent
      - 1
@@ -2408,9 +2406,6 @@ is the only row known to fail.
    * - Proved equivalent
      - 2
      - M58, M62
-   * - Not applied, old text gone
-     - 1
-     - M17
 
 14 Several chips
 ================
