@@ -901,8 +901,9 @@ it. The status column gives the result of the make target named in it.
        reset a cycle after the datapath. HELD is never set, and the links
        run before ``CTRL.RUN``.
      - high
-     - The datapath synchronizer takes the register block's synchronized
-       reset as its asynchronous reset, so the datapath always leaves a pin
+     - The datapath synchronizer is held clear while the register block's
+       synchronizer is in reset, so its first flop never sees ``rst_ni``
+       rise with a 1 at its input, and the datapath always leaves a pin
        reset three cycles after the registers (section 11).
      - ``top_reset_release``, ``top_reset_release_r``
      - passes (``make test``)

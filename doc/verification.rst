@@ -3101,16 +3101,16 @@ measured by ``make test JOBS=3`` on the simulator.
 ------------------------
 
 The register block and the datapath each leave the pin reset through a
-two-flop reset synchronizer, and the datapath's synchronizer is reset by the
-register block's synchronized reset (interface specification sections 11
-and 16.3). ``top_reset_release`` (RoIB-D) and ``top_reset_release_r``
+two-flop reset synchronizer. Both are reset by ``rst_ni``, and the
+datapath's synchronizer is held clear while the register block's is in reset
+(interface specification sections 11 and 16.3). ``top_reset_release`` (RoIB-D) and ``top_reset_release_r``
 (reduced RoIB-R) make four pin resets in one run. Two-state simulation never
 shows a first flop that resolves late, so the test holds the first flop of
-one synchronizer low over the first edge that sees its reset input high (a
-force on ``sync_q`` of ``u_core_rst`` or ``u_dp_rst``) and then releases it
-to the chain. At every falling edge from the rise of ``rst_ni`` the test
-counts the cycles that each chain spends between its reset input rising and
-its output rising. The resets are listed below.
+one synchronizer low over the first edge of its run, the first edge with
+its reset input high and its hold low (a force on ``sync_q`` of
+``u_core_rst`` or ``u_dp_rst``), and then releases it to the chain. At every
+falling edge from the rise of ``rst_ni`` the test counts the cycles that
+each chain spends between the start of its run and its output rising. The resets are listed below.
 
 .. list-table:: Pin resets of top_reset_release
    :header-rows: 1

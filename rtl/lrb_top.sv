@@ -79,6 +79,7 @@ module lrb_top
   logic core_rst_n;
   logic dp_rst_n;
   logic dp_rst_req;
+  logic dp_hold_rst;
   logic dp_active_q;
 
   lrb_rst_sync u_core_rst (
@@ -88,13 +89,16 @@ module lrb_top
       .rst_no    (core_rst_n)
   );
 
-  // The datapath chain starts from the synchronized register reset rather
-  // than the pin, so the registers always leave reset first and HELD is
-  // loaded before the datapath runs, whichever edge resolves rst_ni.
+  // The datapath chain is held clear until the register chain has left
+  // reset, so its first flop never sees rst_ni rise with a 1 at its input.
+  // The registers therefore always leave reset first and HELD is loaded
+  // before the datapath runs, whichever edge resolves rst_ni.
+  assign dp_hold_rst = dp_rst_req || !core_rst_n;
+
   lrb_rst_sync u_dp_rst (
       .clk_i     (clk_i),
-      .rst_ni    (core_rst_n),
-      .soft_rst_i(dp_rst_req),
+      .rst_ni    (rst_ni),
+      .soft_rst_i(dp_hold_rst),
       .rst_no    (dp_rst_n)
   );
 

@@ -20,15 +20,21 @@ always @(posedge clk) begin
   end
 end
 
-// Cycles that each chain spends between its reset input and its release,
-// and the datapath's release counted from rst_n
+// A chain runs while its reset input is high and its hold is low
+function automatic bit chain_running(bit datapath);
+  if (datapath) return u_dut.u_dp_rst.rst_ni === 1'b1 && u_dut.u_dp_rst.soft_rst_i === 1'b0;
+  return u_dut.u_core_rst.rst_ni === 1'b1 && u_dut.u_core_rst.soft_rst_i === 1'b0;
+endfunction
+
+// Cycles that each chain spends between the start of its run and its
+// release, and the datapath's release counted from rst_n
 int unsigned chain_cycles[2];
 int unsigned datapath_cycles;
 
 always @(negedge clk) begin
   if (release_watch && rst_n === 1'b1) begin
-    if (u_dut.u_core_rst.rst_ni === 1'b1 && u_dut.u_core_rst.rst_no !== 1'b1) chain_cycles[0]++;
-    if (u_dut.u_dp_rst.rst_ni === 1'b1 && u_dut.u_dp_rst.rst_no !== 1'b1) chain_cycles[1]++;
+    if (chain_running(1'b0) && u_dut.u_core_rst.rst_no !== 1'b1) chain_cycles[0]++;
+    if (chain_running(1'b1) && u_dut.u_dp_rst.rst_no !== 1'b1) chain_cycles[1]++;
     if (u_dut.u_dp_rst.rst_no !== 1'b1) datapath_cycles++;
   end
 end
@@ -39,8 +45,8 @@ end
 
 // A metastable first flop that resolves late releases its chain one cycle
 // later than usual. Two-state simulation never shows that, so the first flop
-// of the chosen synchronizer is forced low over the first edge that sees its
-// reset input high, and then left to the chain. The force sits in a process
+// of the chosen synchronizer is forced low over the first edge of its run,
+// and then left to the chain. The force sits in a process
 // of its own because Verilator refuses it inside a task kept out of line.
 bit   late_datapath = 1'b0;
 event late_flop;
@@ -57,7 +63,9 @@ task automatic late_first_flop(bit datapath);
   logic [1:0] state;
   do begin
     @(negedge clk);
-  end while ((datapath ? u_dut.u_dp_rst.rst_ni : u_dut.u_core_rst.rst_ni) !== 1'b1);
+  end while (!chain_running(
+      datapath
+  ));
   state = datapath ? u_dut.u_dp_rst.sync_q : u_dut.u_core_rst.sync_q;
   tb_check(state == 2'b00, $sformatf(
            "%s synchronizer at 0b%b before its first edge out of reset",
