@@ -685,10 +685,13 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
 over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
-ci``. On the sources with the chip split the same target covered 827 of 833
-line points (99.3 %) and 1,243 of 1,257 branch points (98.9 %) over 323
-tests, with the 18 system tests left out (``KNOWN_ISSUES.txt``), and every
-cover point was hit. The files below 100 % are listed for release 1.0.
+ci``. On the present sources the same target covered 836 of 842 line points
+(99.3 %) and 1,257 of 1,271 branch points (98.9 %) over 362 tests, with the
+18 system tests left out (``KNOWN_ISSUES.txt``), and every cover point was
+hit, in a clean clone under ``make ci``. The files below 100 % are listed
+for release 1.0. On the present sources they are the same files, with
+``lrb_assemble_seq.sv`` at 72 of 73 line and 87 of 88 branch points and
+``lrb_link_rx.sv`` at 58 of 59 line and 90 of 90 branch points.
 
 .. list-table:: Line and branch coverage of the RTL
    :header-rows: 1
