@@ -650,8 +650,9 @@ The rules are listed below, and the first row that matches applies.
 
 A link never steps backward, so an L1ID behind L is damage. L is marked as
 set by damage when a fragment is placed at its own L1ID with EVMM, which
-happens to a fragment held ahead and resolved by any other next L1ID, and to
-a fragment ahead of L + 1 that is judged without a vote. Any other change of L
+happens to a fragment held ahead and resolved by any other next L1ID, to one
+placed by a hold time-out at ``2 x TIMEOUT`` (below), and to a fragment ahead
+of L + 1 that is judged without a vote. Any other change of L
 clears the mark. The mark keeps a forward-damaged L from pushing the link's
 undamaged fragments behind it onto L + 1, because those are placed at their
 own L1IDs until one of them follows L. Such a placement, a duplicate and a
@@ -669,31 +670,46 @@ damaged and the held fragment is placed at the link's next L1ID (L + 1 or E)
 with EVMM. Any other next L1ID places the held fragment at its own L1ID with
 EVMM, and the next fragment is then judged by these rules.
 
-A fragment held ahead of L + 1 is also placed at its own L1ID without EVMM,
-with no next fragment, in two cases:
+A fragment held ahead of L + 1 is also placed at its own L1ID, with no next
+fragment, in two cases:
 
 * An open slot already holds that L1ID and reaches three quarters of its
   timeout (``TIMEOUT`` minus the slot count when a quarter of ``TIMEOUT`` is
   less than the slot count, and at once when ``TIMEOUT`` is at most the slot
-  count), so a skip is never held past the event's own timeout.
-* ``TIMEOUT`` cycles have passed since the decision that held it, G was not
-  newer than L at that decision, and no placement has moved G since. This is
-  the hold time-out. It places an event that every enabled link lost, or that
-  the one enabled link lost, without waiting for the links' next fragments.
+  count), so a skip is never held past the event's own timeout. The fragment
+  is placed without EVMM.
+* The hold time-out. It acts ``TIMEOUT`` cycles after the decision that held
+  the fragment when G was not newer than L at that decision and no placement
+  has moved G since. It then places an event that every enabled link lost,
+  or that the one enabled link lost, without EVMM. Otherwise it acts
+  ``2 x TIMEOUT`` cycles after that decision, and the fragment is placed with
+  EVMM and L is marked as set by damage.
 
 The hold time-out sends the fragment back into the slot pipeline no earlier
-than ``TIMEOUT`` + 2 cycles after the decision that held it, and exactly then
-when the pipeline is idle and no other fragment of its link is in flight. A
-move of G decided in the last two cycles before that may not stop it. Every
-other link that holds the same L1ID ahead of its own L + 1 when that fragment
-is sent has its fragment placed at that L1ID too, without EVMM, right after
-it. When every enabled link holds the L1ID at that moment, the event closes
-as complete within ``TIMEOUT`` + slots + 16 cycles of the commit of its first
-fragment. A G newer than L shows that other links have sent the link's next
-event, so the held L1ID is then more likely damaged, and the hold waits for
-the next fragment or an open slot instead. Placed in the future, a damaged
-L1ID would open an event that times out before its real fragments arrive,
-and those would all be late.
+than ``TIMEOUT`` + 2 cycles, or ``2 x TIMEOUT`` + 2 cycles, after the decision
+that held it, and exactly then when the pipeline is idle and no other fragment
+of its link is in flight. A move of G decided in the last two cycles before
+``TIMEOUT`` + 2 may not lengthen it. Every other link that holds the same L1ID
+ahead of its own L + 1 when that fragment is sent has its fragment placed at
+that L1ID too, without EVMM, right after it. When every enabled link holds the
+L1ID at that moment, the event closes as complete within ``TIMEOUT`` + slots +
+16 cycles of the commit of its first fragment, or ``2 x TIMEOUT`` + slots + 16
+when the hold time-out that sends it acts at ``2 x TIMEOUT``. With no further
+fragment on any link, no fragment therefore stays held ahead of L + 1 past
+``2 x TIMEOUT`` + 2 cycles after its hold decision plus the cycles that the
+held fragments of other links sent before it take.
+
+A G newer than L, or a move of G, shows that other links have sent events
+past the link's L, so the held L1ID is then more likely damaged, and the hold
+waits twice as long for the next fragment or an open slot. When the held
+L1ID is undamaged, the other links' fragments of it that arrive within
+``TIMEOUT`` of it open its slot, and the three-quarter release places it
+there without EVMM before ``2 x TIMEOUT`` has passed. A damaged L1ID placed
+in the future opens an event that times out before its real fragments
+arrive, and those are all late. That happens only when the link sends no
+fragment for ``2 x TIMEOUT`` after the damaged one and no other link sends
+the damaged L1ID in that time, and the mark then keeps the link's later
+fragments at their own L1IDs.
 
 A fragment held behind L is resolved by the link's next fragment as well.
 If that is newer than L + 1, the held fragment is placed at the link's next
@@ -907,7 +923,8 @@ word, except LRS, which is bit 1 of the second status word.
      - the link's BCID differs from the event BCID
    * - 1
      - EVMM
-     - the fragment was placed at another L1ID than its own (section 5.3)
+     - the fragment was placed at another L1ID than its own, or at its own
+       out of sequence where section 5.3 says so
    * - 2
      - TOUT
      - never by the block (the event's TOUT is in beat 0)
@@ -2956,9 +2973,13 @@ the link's undamaged fragments behind L.
        dropped after ``TIMEOUT`` cycles when it is held behind L
    * - Lapse of a candidate, hold time-out, drop of a fragment held behind L
        (section 5.3)
-     - ``TIMEOUT`` cycles
+     - ``TIMEOUT`` cycles, and ``2 x TIMEOUT`` for a hold time-out after G
+       was newer than L or moved
      - Unchanged. G moves on every chip alike, so every chip applies the
-       hold time-out to the same held fragments
+       hold time-out to the same held fragments at the same time. A
+       fragment that the owner places by the three-quarter release leaves
+       L unmarked there, while a chip that places it by the hold time-out
+       at ``2 x TIMEOUT`` marks L
    * - Owner and slot of a placement at E, the first L1ID after an ECR
        (section 5.3)
      - Those of the link's next fragment (E + 1) stepped back once. The
