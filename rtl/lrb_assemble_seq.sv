@@ -92,6 +92,7 @@ module lrb_assemble_seq
   l1id_t                    release_write_value_q;
   own_t                     release_write_own_q;
   logic                     release_write_first_q;
+  logic                     release_write_mark_q;
   mask_t                    link_en_q;
   hold_kind_e               hold_kind_q           [Links];
   entry_t                   hold_q                [Links];
@@ -619,6 +620,10 @@ module lrb_assemble_seq
   mask_t offer_mask;
   logic  rel_found;
   link_t rel_link;
+  mask_t timed_q;
+  mask_t late_q;
+  mask_t matched_q;
+  mask_t late_evmm;
 
   always_comb begin
     aged_match = '0;
@@ -648,13 +653,20 @@ module lrb_assemble_seq
   assign rel_valid_o = rel_found;
   assign rel_link_o  = rel_link;
 
+  // A hold time-out in the late phase places the fragment with EVMM, unless
+  // an open slot or a joint release has let it go first. A joint release
+  // pulses in the cycle after the first fragment is sent, where a link that
+  // is due itself can already be taken, so it is looked at directly.
+  assign late_evmm   = late_q & timed_q & ~matched_q & ~joint_match;
+
   always_comb begin
-    rel_entry_o         = hold_q[rel_link];
-    rel_entry_o.seq     = (hold_kind_q[rel_link] == HOLD_LAPSED);
-    rel_entry_o.novote  = (hold_kind_q[rel_link] == HOLD_LAPSED);
-    rel_entry_o.drop    = release_drop_q[rel_link] && (hold_kind_q[rel_link] == HOLD_BACK);
-    rel_entry_o.refcand = 1'b0;
-    rel_entry_o.lapsed  = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o               = hold_q[rel_link];
+    rel_entry_o.desc.err.evmm = hold_q[rel_link].desc.err.evmm | late_evmm[rel_link];
+    rel_entry_o.seq           = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.novote        = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.drop          = release_drop_q[rel_link] && (hold_kind_q[rel_link] == HOLD_BACK);
+    rel_entry_o.refcand       = 1'b0;
+    rel_entry_o.lapsed        = (hold_kind_q[rel_link] == HOLD_LAPSED);
   end
 
   // ==========================================================================
@@ -669,17 +681,21 @@ module lrb_assemble_seq
   mask_t back_due_q;
   mask_t ahead_due;
   mask_t ahead_due_q;
-  mask_t timed_q;
   mask_t moved_q;
+  mask_t late_start;
 
   // A fragment held behind L is dropped after the timeout if nothing follows
   // it, unless an open slot holding L + 1 has aged first. One held ahead of
-  // L + 1 is placed at its own L1ID after the timeout, unless G has passed L.
+  // L + 1 is placed at its own L1ID after the timeout, or after a second
+  // timeout when G has passed L. The age restarts for the second one, because
+  // twice the timeout does not fit the stamp width.
   always_comb begin
     for (int k = 0; k < int'(Links); k++) begin
       hold_aged[k] = age_due(hold_age_q[k], timeout_i);
-      back_due[k]  = (hold_kind_q[k] == HOLD_BACK) && hold_aged[k];
-      ahead_due[k] = (hold_kind_q[k] == HOLD_AHEAD) && hold_aged[k] && !moved_q[k];
+      back_due[k] = (hold_kind_q[k] == HOLD_BACK) && hold_aged[k];
+      ahead_due[k] = (hold_kind_q[k] == HOLD_AHEAD) && hold_aged[k] && (!moved_q[k] || late_q[k]);
+      late_start[k] = (hold_kind_q[k] == HOLD_AHEAD) && hold_aged[k] && moved_q[k] &&
+          !late_q[k] && !ahead_due_q[k] && !release_q[k];
     end
   end
 
@@ -717,6 +733,8 @@ module lrb_assemble_seq
       ahead_due_q     <= '0;
       timed_q         <= '0;
       moved_q         <= '0;
+      late_q          <= '0;
+      matched_q       <= '0;
       joint_q         <= 1'b0;
       joint_l1id_q    <= '0;
       wake            <= '0;
@@ -726,11 +744,19 @@ module lrb_assemble_seq
       ahead_due_q <= ahead_due & ~(write_hold ? (mask_t'(1) << link) : '0);
 
       // A hold starts with G against L. Any later move of G, seen a cycle
-      // after its decision, stops the hold time-out of every link.
+      // after its decision, puts the hold time-out of every link off to the
+      // late phase, unless the first one is already due.
       for (int k = 0; k < int'(Links); k++) begin
-        if (write_hold && link_hot_q[k]) moved_q[k] <= ref_past;
-        else if (ref_set_q) moved_q[k] <= 1'b1;
+        if (write_hold && link_hot_q[k]) begin
+          moved_q[k] <= ref_past;
+          late_q[k]  <= 1'b0;
+        end else begin
+          if (ref_set_q) moved_q[k] <= 1'b1;
+          if (late_start[k]) late_q[k] <= 1'b1;
+        end
       end
+      matched_q <= (matched_q | aged_match | joint_match) &
+          ~(write_hold ? (mask_t'(1) << link) : '0);
 
       // A held fragment sent at its hold time-out takes every other link's
       // fragment held at the same L1ID with it
@@ -756,7 +782,7 @@ module lrb_assemble_seq
       if (release_write_q) begin
         last_q[release_write_link_q] <= release_write_value_q;
         last_own_q[release_write_link_q] <= release_write_own_q;
-        mark_q[release_write_link_q] <= 1'b0;
+        mark_q[release_write_link_q] <= release_write_mark_q;
         if (release_write_first_q) first_q[release_write_link_q] <= 1'b0;
       end
 
@@ -859,6 +885,7 @@ module lrb_assemble_seq
     release_write_value_q <= hold_q[rel_link].l1id;
     release_write_own_q <= hold_q[rel_link].place;
     release_write_first_q <= !enabled_rise[rel_link];
+    release_write_mark_q <= late_evmm[rel_link];
   end
 
   always_ff @(posedge clk_i) begin
@@ -867,10 +894,10 @@ module lrb_assemble_seq
     end
   end
 
-  // Cycles since each link's fragment was held
+  // Cycles since each link's fragment was held, or since its late phase
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < int'(Links); k++) begin
-      if (write_hold && link_hot_q[k]) begin
+      if ((write_hold && link_hot_q[k]) || late_start[k]) begin
         hold_age_q[k] <= stamp_t'(1);
       end else begin
         hold_age_q[k] <= age_next(hold_age_q[k]);
@@ -995,6 +1022,53 @@ module lrb_assemble_seq
       rel_take_i && timed_q[rel_link] |-> (hold_kind_q[rel_link] == HOLD_AHEAD) &&
       hold_aged[rel_link])
   else $error("lrb_assemble_seq: link %0d sent at its hold time-out too early", rel_link);
+
+  // Cycles since each hold decision, and TIMEOUT unchanged since it
+  int unsigned hold_span_q         [Links];
+  mask_t       hold_timeout_kept_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < int'(Links); k++) begin
+      if (write_hold && link_hot_q[k]) begin
+        hold_span_q[k]         <= 1;
+        hold_timeout_kept_q[k] <= 1'b1;
+      end else begin
+        hold_span_q[k] <= hold_span_q[k] + 1;
+        if (timeout_i != $past(timeout_i)) hold_timeout_kept_q[k] <= 1'b0;
+      end
+    end
+  end
+
+  a_late_moved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (late_q & ~moved_q) == '0)
+  else $error("lrb_assemble_seq: late phase %b without a move of G %b", late_q, moved_q);
+
+  a_late_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_take_i && timed_q[rel_link] && late_q[rel_link] && hold_timeout_kept_q[rel_link] |->
+      (hold_span_q[rel_link] >= 2 * int'(timeout_i)))
+  else
+    $error(
+        "lrb_assemble_seq: link %0d sent at its late hold time-out %0d cycles after its hold",
+        rel_link,
+        hold_span_q[rel_link]
+    );
+
+  a_late_evmm_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid_o && rel_entry_o.desc.err.evmm && !hold_q[rel_link].desc.err.evmm |->
+      (hold_kind_q[rel_link] == HOLD_AHEAD) && timed_q[rel_link] && late_q[rel_link])
+  else $error("lrb_assemble_seq: held fragment of link %0d sent with EVMM", rel_link);
+
+  a_late_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_write_q && release_write_mark_q |-> $past(
+      rel_entry_o.desc.err.evmm
+  ))
+  else
+    $error(
+        "lrb_assemble_seq: L of link %0d marked by a release without EVMM", release_write_link_q
+    );
 
   a_back_drop_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
