@@ -22,6 +22,7 @@ module lrb_assemble_tb
   localparam int FreeQueue = (2 * Links > 8) ? 2 * Links : 8;
   localparam int CloseLatest = 10 - IssueToResult;
   localparam longint WatchdogCycles = 400000;
+  localparam longint HoldSendLatest = 2 * Slots + 64;
 
   // ==========================================================================
   // Clock, reset and the design
@@ -248,6 +249,17 @@ module lrb_assemble_tb
     longint at;
   } close_log_t;
 
+  // Held fragment sent back: cycles since its hold decision, and whether it
+  // went at its own hold time-out
+  typedef struct {
+    int          link;
+    logic [31:0] l1id;
+    longint      at;
+    longint      after;
+    bit          evmm;
+    bit          timed;
+  } sent_log_t;
+
   mstate_e                m_state         [Slots];
   logic       [     31:0] m_tag           [Slots];
   logic       [Links-1:0] m_present       [Slots];
@@ -275,6 +287,8 @@ module lrb_assemble_tb
   logic       [Links-1:0] link_en_prev;
   outcome_t               outcomes        [    $];
   close_log_t             closes          [    $];
+  sent_log_t              sent            [    $];
+  longint                 m_hold_cycle    [Links];
   int                     n_result        [    5];
   int                     n_tout;
   int                     n_foreign;
@@ -286,6 +300,8 @@ module lrb_assemble_tb
   longint                 m_hold_at       [Links];
   longint                 m_moved_at      [Links];
   bit                     m_timed         [Links];
+  bit                     m_late          [Links];
+  bit                     m_matched       [Links];
   logic       [     31:0] m_joint_l1id;
   longint                 m_joint_at;
   bit                     m_voted;
@@ -405,6 +421,8 @@ module lrb_assemble_tb
       m_aged[k]      = 1'b0;
       m_back_drop[k] = 1'b0;
       m_timed[k]     = 1'b0;
+      m_late[k]      = 1'b0;
+      m_matched[k]   = 1'b0;
       m_moved_at[k]  = -1;
     end
     m_joint_l1id    = '0;
@@ -752,13 +770,16 @@ module lrb_assemble_tb
     end
     if (!op.novote && m_hold_kind[k] == H_NONE && newer(x, step)) begin
       m_count("hold");
-      m_hold[k]      = op;
-      m_hold_kind[k] = H_AHEAD;
-      m_aged[k]      = 1'b0;
-      m_back_drop[k] = 1'b0;
-      m_timed[k]     = 1'b0;
-      m_hold_at[k]   = m_edge - 1;
-      m_moved_at[k]  = (m_ref_valid && newer(m_ref, last)) ? m_edge - 1 : -1;
+      m_hold[k]       = op;
+      m_hold_kind[k]  = H_AHEAD;
+      m_aged[k]       = 1'b0;
+      m_back_drop[k]  = 1'b0;
+      m_timed[k]      = 1'b0;
+      m_late[k]       = 1'b0;
+      m_matched[k]    = 1'b0;
+      m_hold_at[k]    = m_edge - 1;
+      m_hold_cycle[k] = cycle - 1;
+      m_moved_at[k]   = (m_ref_valid && newer(m_ref, last)) ? m_edge - 1 : -1;
       return A_HOLD;
     end
     if (newer(x, step)) begin
@@ -816,13 +837,31 @@ module lrb_assemble_tb
         end
         m_aged[k] = 1'b1;
       end
-      // The design sees a move of G two cycles after its decision, so a move
-      // in the last two cycles before the time-out may not stop it
-      if (m_hold_kind[k] == H_AHEAD && (m_edge - 1) - m_hold_at[k] >= longint'(timeout) &&
-          (m_moved_at[k] < 0 || m_moved_at[k] - m_hold_at[k] >= longint'(timeout) - 2)) begin
-        if (!m_timed[k]) m_count("hold due");
-        m_aged[k]  = 1'b1;
-        m_timed[k] = 1'b1;
+      // The design sees a move of G two cycles after its decision. A move
+      // decided up to two cycles before the time-out falls due lengthens the
+      // hold, and a later one does not. A hold that G was newer than L at,
+      // or that saw G move in time, acts at twice the timeout.
+      if (m_hold_kind[k] == H_AHEAD) begin
+        longint age;
+        bit     moved;
+        age   = (m_edge - 1) - m_hold_at[k];
+        moved = m_moved_at[k] >= 0 && m_moved_at[k] - m_hold_at[k] < longint'(timeout) - 1;
+        if (!moved && age >= longint'(timeout)) begin
+          if (!m_timed[k]) m_count("hold due");
+          m_aged[k]  = 1'b1;
+          m_timed[k] = 1'b1;
+        end else if (moved && age >= 2 * longint'(timeout)) begin
+          if (!m_timed[k]) m_count("late due");
+          m_aged[k]  = 1'b1;
+          m_timed[k] = 1'b1;
+          m_late[k]  = 1'b1;
+        end
+        // Sent within two sweep rounds of closes and a margin, whatever the
+        // traffic, once its own time-out is due
+        if (m_timed[k]) begin
+          check(age != (m_late[k] ? 2 : 1) * longint'(timeout) + HoldSendLatest, $sformatf(
+                "link %0d still holds %08h %0d cycles after its hold", k, m_hold[k].l1id, age));
+        end
       end
     end
   endfunction
@@ -1066,6 +1105,7 @@ module lrb_assemble_tb
     for (int k = 0; k < Links; k++) begin
       if (m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_hold[k].l1id == m_tag[op.slot]) begin
         m_aged[k]      = 1'b1;
+        m_matched[k]   = 1'b1;
         m_back_drop[k] = 1'b0;
       end
     end
@@ -1374,22 +1414,31 @@ module lrb_assemble_tb
       // Held fragment sent back by the design
       if (u_assemble.take_held) begin
         int k;
+        bit late_place;
         k = int'(u_assemble.held_link);
-        if (m_hold_kind[k] == H_AHEAD && !m_aged[k] && m_hold[k].l1id == m_joint_l1id &&
+        if (m_hold_kind[k] == H_AHEAD && m_hold[k].l1id == m_joint_l1id &&
             cycle - m_joint_at <= 4) begin
-          m_count("joint release");
-          m_aged[k] = 1'b1;
+          if (!m_aged[k]) m_count("joint release");
+          m_aged[k]    = 1'b1;
+          m_matched[k] = 1'b1;
         end
         check(
             !m_busy[k] && ((m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_aged[k]) ||
                              m_hold_kind[k] inside {H_TAKEN, H_LAPSED}),
             $sformatf("held fragment of link %0d sent in %s", k, m_hold_kind[k].name()));
-        op        = m_hold[k];
-        op.seq    = (m_hold_kind[k] == H_LAPSED);
-        op.novote = (m_hold_kind[k] == H_LAPSED);
-        op.drop   = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
-        op.lapsed = (m_hold_kind[k] == H_LAPSED);
-        op.issue  = cycle;
+        op         = m_hold[k];
+        op.seq     = (m_hold_kind[k] == H_LAPSED);
+        op.novote  = (m_hold_kind[k] == H_LAPSED);
+        op.drop    = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
+        op.lapsed  = (m_hold_kind[k] == H_LAPSED);
+        op.issue   = cycle;
+        // Placed by its own time-out in the late phase: EVMM, and L marked
+        late_place = m_hold_kind[k] == H_AHEAD && m_timed[k] && m_late[k] && !m_matched[k];
+        if (late_place) op.desc.err.evmm = 1'b1;
+        if (m_hold_kind[k] == H_AHEAD) begin
+          sent.push_back('{link: k, l1id: op.l1id, at: cycle, after: cycle - m_hold_cycle[k],
+                         evmm: op.desc.err.evmm, timed: m_timed[k] && !m_matched[k]});
+        end
         check(
             u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc &&
                 u_assemble.held_entry.drop == op.drop,
@@ -1400,9 +1449,10 @@ module lrb_assemble_tb
           m_joint_l1id = op.l1id;
           m_joint_at   = cycle;
           for (int j = 0; j < Links; j++) begin
-            if (j != k && m_hold_kind[j] == H_AHEAD && m_hold[j].l1id == op.l1id && !m_aged[j]) begin
-              m_count("joint release");
-              m_aged[j] = 1'b1;
+            if (j != k && m_hold_kind[j] == H_AHEAD && m_hold[j].l1id == op.l1id) begin
+              if (!m_aged[j]) m_count("joint release");
+              m_aged[j]    = 1'b1;
+              m_matched[j] = 1'b1;
             end
           end
         end
@@ -1411,8 +1461,9 @@ module lrb_assemble_tb
         end else if (m_hold_kind[k] != H_LAPSED) begin
           m_last[k]  = op.l1id;
           m_first[k] = 1'b0;
-          m_mark[k]  = 1'b0;
+          m_mark[k]  = late_place;
           m_count(
+              late_place ? "late release" :
               (m_hold_kind[k] == H_AHEAD && m_timed[k]) ? "timeout release" :
                   m_hold_kind[k] == H_AHEAD ? "aged release" :
                   m_hold_kind[k] == H_BACK ? "aged back release" : "taken release");
@@ -1421,6 +1472,8 @@ module lrb_assemble_tb
         m_aged[k]      = 1'b0;
         m_back_drop[k] = 1'b0;
         m_timed[k]     = 1'b0;
+        m_late[k]      = 1'b0;
+        m_matched[k]   = 1'b0;
         m_busy[k]      = 1'b1;
         pending.push_back(op);
       end
@@ -1682,6 +1735,7 @@ module lrb_assemble_tb
 
   `include "lrb_assemble_tb_tests.svh"
   `include "lrb_assemble_tb_sweep_tests.svh"
+  `include "lrb_assemble_tb_late_tests.svh"
   `include "lrb_assemble_tb_seq_tests.svh"
 
   initial begin
@@ -1712,6 +1766,7 @@ module lrb_assemble_tb
     link_en_prev = link_en;
     reset_dut();
     if (seq_scenario_known(scenario)) run_seq_scenario(scenario);
+    else if (late_scenario_known(scenario)) run_late_scenario(scenario);
     else run_scenario(scenario);
     if (errors == 0 && checks > 0) begin
       $display("LRB-TEST PASS %s checks=%0d", test_name, checks);

@@ -122,10 +122,11 @@ task automatic t_seq_lost_one();
 endtask
 
 // A hold that the next fragment resolves keeps its outcome up to the
-// time-out, and the time-out only acts while G has not passed L
+// time-out, which acts at twice the timeout once G has passed L
 task automatic t_seq_hold_kept();
   logic   [31:0] base;
   longint        start;
+  longint        held;
   int            complete;
   int            with_evmm;
   base      = 32'h2800_0000;
@@ -173,9 +174,9 @@ task automatic t_seq_hold_kept();
   drain(20000);
 
   // Every link: link 1's copy of event 10 is damaged forward and the link
-  // then pauses for twice the time-out. The other links move G past link
-  // 1's L, so the hold waits for the link's next fragment and the damaged
-  // L1ID never opens an event.
+  // then pauses for almost twice the time-out. The other links move G past
+  // link 1's L, so the hold waits for the link's next fragment and the
+  // damaged L1ID never opens an event.
   fresh('1);
   base  = base + 32'h100;
   start = cycle + 10;
@@ -184,8 +185,11 @@ task automatic t_seq_hold_kept();
     if (k == 1) send(k, base + 10 + 20, start + 2000);
     else send(k, base + 10, start + 2000 + k);
   end
-  wait_cycles(2000 + 2 * int'(timeout));
-  check(seq_count("timeout release") == 1, "hold released although G passed L");
+  late_wait_hold(1, held);
+  wait_until(held + 2 * longint'(timeout) - 200);
+  check(seq_count("timeout release") == 1 && seq_count("late release") == 0,
+        "hold released before twice the time-out although G passed L");
+  check(m_hold_kind[1] == H_AHEAD, "hold of link 1 not kept");
   for (int k = 0; k < Links; k++) send(k, base + 11, cycle + 10 + k);
   drain(20000, 1'b0);
   // Its event has timed out, so the copy placed at L + 1 is late
