@@ -688,16 +688,22 @@ fragment, in two cases:
 The hold time-out sends the fragment back into the slot pipeline no earlier
 than ``TIMEOUT`` + 2 cycles, or ``2 x TIMEOUT`` + 2 cycles, after the decision
 that held it, and exactly then when the pipeline is idle and no other fragment
-of its link is in flight. A move of G decided in the last two cycles before
-``TIMEOUT`` + 2 may not lengthen it. Every other link that holds the same L1ID
+of its link is in flight. A move of G decided in one of the three cycles
+before ``TIMEOUT`` + 2 does not lengthen it. Every other link that holds the same L1ID
 ahead of its own L + 1 when that fragment is sent has its fragment placed at
 that L1ID too, without EVMM, right after it. When every enabled link holds the
 L1ID at that moment, the event closes as complete within ``TIMEOUT`` + slots +
 16 cycles of the commit of its first fragment, or ``2 x TIMEOUT`` + slots + 16
 when the hold time-out that sends it acts at ``2 x TIMEOUT``. With no further
-fragment on any link, no fragment therefore stays held ahead of L + 1 past
-``2 x TIMEOUT`` + 2 cycles after its hold decision plus the cycles that the
-held fragments of other links sent before it take.
+fragment on any link, a fragment held ahead of L + 1 is therefore sent no
+later than ``2 x TIMEOUT`` + 2 cycles after its hold decision, plus one cycle
+for each held fragment of another link sent before it (at most links - 1)
+and one for each cycle that the slot pipeline gives to a close or a release
+of a slot. Held fragments that fall due together are sent one per cycle,
+lowest link first. The age of a hold is compared in every cycle with the
+``TIMEOUT`` in effect, so a write of ``TIMEOUT`` also moves the time-outs of
+holds already running, and the second ``TIMEOUT`` of a hold that waits
+``2 x TIMEOUT`` counts from the end of the first.
 
 A G newer than L, or a move of G, shows that other links have sent events
 past the link's L, so the held L1ID is then more likely damaged, and the hold
