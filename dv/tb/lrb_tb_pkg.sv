@@ -162,6 +162,11 @@ package lrb_tb_pkg;
   localparam longint unsigned RELEASE_MARGIN = 0;
   localparam longint unsigned ORDER_MARGIN = 96;
 
+  // Fragments of one L1ID held on several links within this many cycles of
+  // each other fall due at 2 x TIMEOUT in an order that the ports do not
+  // show, so any of them may be the one sent by its own time-out.
+  localparam longint unsigned HOLD_JOINT_MARGIN = 64;
+
   // The block opens a slot at most this long after the model sees the end
   // word, and starts a record at most this long after its slot closes with
   // the stream idle, as the latency bound covers both together.
@@ -416,6 +421,7 @@ package lrb_tb_pkg;
     bit                              closed;
     bit                              tout;
     bit                              held_join;
+    logic            [MAX_LINKS-1:0] evmm_open;
     longint unsigned                 t_close;
   endclass
 
@@ -1721,6 +1727,7 @@ package lrb_tb_pkg;
       ev.frag[k]    = frag;
       ev.present[k] = 1'b1;
       ev.held_join  = from_hold;
+      ev.evmm_open  = '0;
       count_placed(frag, 1);
       note_placed(frag, now);
       log_placed(frag, now);
@@ -1747,21 +1754,37 @@ package lrb_tb_pkg;
       foreach (events[x]) completion_test(events[x], now);
     endfunction
 
-    // A hold that no next fragment resolved within TIMEOUT, taken while G
-    // was not ahead of L and with G unmoved since, is placed at its own
-    // L1ID, and every other link that holds the same L1ID ahead follows it
-    function void hold_timeout(int k, longint unsigned now);
+    // A hold that no next fragment resolved is placed at its own L1ID, after
+    // TIMEOUT when G was not ahead of L and has not moved since, and
+    // otherwise after 2 x TIMEOUT with EVMM and a marked L. Every other link
+    // that holds the same L1ID ahead follows it without EVMM.
+    function void hold_timeout(int k, bit doubled, longint unsigned now);
       logic [L1ID_W-1:0] x;
-      x = held[k].l1id;
-      note($sformatf("link %0d hold of 0x%08h timed out at %0d", k, x, now));
+      logic [MAX_LINKS-1:0] due;
+      logic [MAX_LINKS-1:0] joined;
+      x   = held[k].l1id;
+      due = '0;
+      note($sformatf(
+           "link %0d hold of 0x%08h timed out at %0d%s", k, x, now, doubled ? " (2 x TIMEOUT)" : ""
+           ));
       for (int j = 0; j < links; j++) begin
         tb_frag h;
         if (hold_kind[j] != HOLD_AHEAD || held[j].l1id != x) continue;
+        if (doubled && cand_since[j] + 2 * timeout() <= now + HOLD_JOINT_MARGIN) due[j] = 1'b1;
         h = held[j];
         hold_kind[j] = HOLD_NONE;
         held[j] = null;
-        set_last(j, x, 1'b0);
-        place(h, x, 1'b0, now, 1'b1);
+        set_last(j, x, doubled && j == k);
+        place(h, x, doubled && j == k, now, 1'b1);
+      end
+
+      // Links that may have fallen due first, of those that joined the event
+      joined = '0;
+      if (events.exists(x)) begin
+        for (int j = 0; j < links; j++) begin
+          if (due[j] && (events[x].present[j] || events[x].maybe[j])) joined[j] = 1'b1;
+        end
+        if ($countones(joined) > 1) events[x].evmm_open |= joined;
       end
     endfunction
 
@@ -1795,7 +1818,9 @@ package lrb_tb_pkg;
             place(h, x, 1'b0, now, 1'b1);
           end else if (hold_may_lapse[k] && hold_moves[k] == ref_moves &&
                        now >= cand_since[k] + timeout()) begin
-            hold_timeout(k, now);
+            hold_timeout(k, 1'b0, now);
+          end else if (now >= cand_since[k] + 2 * timeout()) begin
+            hold_timeout(k, 1'b1, now);
           end
         end else if (hold_kind[k] == HOLD_BACK) begin
           logic [L1ID_W-1:0] x;
@@ -1934,6 +1959,7 @@ package lrb_tb_pkg;
       // Links present, the open ones decided by the record
       present = ev.present | (hdr.present & ev.maybe);
       if (page_cut_allowed && beats.size() > 1) apply_page_cuts(ev, present, beats[1].data, where);
+      if (ev.evmm_open != '0 && beats.size() > 2) settle_evmm(ev, present, beats[2].data, where);
       check((hdr.present & ~present) == 0, $sformatf(
             "%s: links 0x%04h present that never joined (model 0x%04h, maybe 0x%04h)",
             where,
@@ -2135,6 +2161,62 @@ package lrb_tb_pkg;
            beats[0].dest,
            hdr.handle
            ));
+    endfunction
+
+    // A hold time-out at 2 x TIMEOUT gives EVMM and the mark to the link
+    // whose own time-out sent the fragment. Where several links could have
+    // been first, the record shows which, and the model's counts, error log
+    // entry and mark move to that link.
+    function void settle_evmm(tb_event ev, logic [MAX_LINKS-1:0] present,
+                              logic [BEAT_W-1:0] summaries, string where);
+      logic [MAX_LINKS-1:0] open_links;
+      logic [MAX_LINKS-1:0] shown;
+      logic [MAX_LINKS-1:0] own_bit;
+      int guess;
+      int first;
+      open_links = ev.evmm_open;
+      ev.evmm_open = '0;
+      guess = -1;
+      shown = '0;
+      own_bit = '0;
+      for (int k = 0; k < links; k++) begin
+        if (!open_links[k]) continue;
+        if (ev.frag[k].evmm) guess = k;
+        own_bit[k] = ev.frag[k].status0[ES_EVMM];
+        shown[k]   = present[k] && summaries[8*k+ES_EVMM] && !own_bit[k];
+      end
+      if (guess < 0) return;
+      check($countones(shown) <= 1, $sformatf(
+            "%s: EVMM of a joint hold time-out on links 0x%04h", where, shown));
+      first = guess;
+      if ($countones(shown) == 1) begin
+        for (int k = links - 1; k >= 0; k--) if (shown[k]) first = k;
+      end else if (shown == '0 && present[guess] && !own_bit[guess] &&
+                   !summaries[8*guess+ES_EVMM]) begin
+        // The first may be a link whose own status word carries EVMM, or one
+        // that was late after all
+        for (int k = links - 1; k >= 0; k--) begin
+          if (open_links[k] && (own_bit[k] || !present[k])) first = k;
+        end
+      end
+      if (first == guess) return;
+      note($sformatf("%s: link %0d timed out first, not link %0d", where, first, guess));
+
+      count_placed(ev.frag[guess], -1);
+      count_placed(ev.frag[first], -1);
+      ev.frag[guess].evmm = 1'b0;
+      ev.frag[first].evmm = 1'b1;
+      count_placed(ev.frag[guess], 1);
+      count_placed(ev.frag[first], 1);
+      foreach (log.expected[i]) begin
+        if (log.expected[i].code == ERR_EVMM && log.expected[i].link == guess &&
+            log.expected[i].l1id == ev.l1id) begin
+          log.expected[i].link = first;
+          break;
+        end
+      end
+      if (last_l1id[guess] == ev.l1id) last_marked[guess] = 1'b0;
+      if (last_l1id[first] == ev.l1id) last_marked[first] = 1'b1;
     endfunction
 
     // A fragment refused a page keeps the whole pages it had, interface.rst
