@@ -272,21 +272,349 @@ task automatic test_seq_fix_reduced_r();
 endtask
 
 // ============================================================================
+// top_seq_moved_alone, top_seq_moved_joint, top_seq_moved_next,
+// top_seq_moved_mark, each on every build
+// ============================================================================
+
+// A hold decision follows its end word within the record latency, and a
+// fragment sent back by a hold time-out is placed within this many cycles
+localparam longint unsigned SEQFIX_SEND_MARGIN = 16;
+
+// Spacing of the events and start of the link-0 fragment in top_seq_moved_next
+localparam longint unsigned SEQFIX_STEP = 200;
+localparam longint unsigned SEQFIX_NEXT_AFTER = 4500;
+
+function automatic logic [LINKS-1:0] seqfix_link(int k);
+  return LINKS'(1) << k;
+endfunction
+
+// Record of l1id that timed out with the links of mask present and the
+// rest missing, and with EVMM on the links of evmm alone
+task automatic seqfix_expect_tout(string what, logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
+                                  logic [LINKS-1:0] evmm = '0);
+  rec_info_t info;
+  if (!find_record(l1id, info)) begin
+    model.fail($sformatf("%s: no record of 0x%08h", what, l1id));
+    return;
+  end
+  tb_check(seqfix_count(l1id) == 1, $sformatf(
+           "%s: %0d records of 0x%08h", what, seqfix_count(l1id), l1id));
+  tb_check(info.tout && LINKS'(info.present) == mask && LINKS'(info.missing) == ~mask, $sformatf(
+           "%s: record 0x%08h present 0x%04h missing 0x%04h tout %0b, expected 0x%04h present",
+           what,
+           l1id,
+           info.present,
+           info.missing,
+           info.tout,
+           mask
+           ));
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(info.summary[k][ES_EVMM] == evmm[k], $sformatf(
+             "%s: record 0x%08h link %0d EVMM %0b", what, l1id, k, info.summary[k][ES_EVMM]));
+  end
+endtask
+
+// First beat of the record of l1id within [earliest, latest], waiting for it
+// up to latest. A record that has not started by then fails, so no flush or
+// further link word can bring it out.
+task automatic seqfix_expect_start(string what, logic [L1ID_W-1:0] l1id, longint unsigned earliest,
+                                   longint unsigned latest);
+  while (!rec_first_valid.exists(l1id) && cycle <= latest) @(posedge clk);
+  if (!rec_first_valid.exists(l1id)) begin
+    model.fail($sformatf("%s: no record of 0x%08h by cycle %0d", what, l1id, latest));
+    return;
+  end
+  $display("tb: %s: record of 0x%08h started at %0d, allowed %0d to %0d", what, l1id,
+           rec_first_valid[l1id], earliest, latest);
+  tb_check(rec_first_valid[l1id] >= earliest && rec_first_valid[l1id] <= latest, $sformatf(
+           "%s: record of 0x%08h started at %0d, allowed %0d to %0d",
+           what,
+           l1id,
+           rec_first_valid[l1id],
+           earliest,
+           latest
+           ));
+  tb_check(flushes == 0, $sformatf(
+           "%s: %0d flushes before the record of 0x%08h", what, flushes, l1id));
+  while (seqfix_count(l1id) == 0 && cycle <= rec_first_valid[l1id] + 1000) @(posedge clk);
+endtask
+
+// Latest first beat of a record whose slot opens with a fragment ending at
+// ended, placed at once or after a hold time-out of the given length
+function automatic longint unsigned seqfix_latest(longint unsigned ended,
+                                                  longint unsigned held_for);
+  longint unsigned opened;
+  opened = ended + SEQFIX_RECORD_LATENCY;
+  if (held_for > 0) opened += held_for + 2 + SEQFIX_SEND_MARGIN;
+  return opened + model.timeout() + 2 * CFG.slots + 5 + SEQFIX_RECORD_LATENCY;
+endfunction
+
+// EVMM counts of every link, read from the block
+task automatic seqfix_read_evmm(output longint unsigned counts[LINKS]);
+  logic [31:0] value;
+  for (int k = 0; k < LINKS; k++) begin
+    apb_read(REG_LINK_CNT + 16'(64 * k + 4 * LC_EVMM), value);
+    counts[k] = value;
+  end
+endtask
+
+// EVMM counts that rose by one on the links of evmm and stayed elsewhere,
+// and agree with the model
+task automatic seqfix_expect_evmm(string what, longint unsigned counts_start[LINKS],
+                                  logic [LINKS-1:0] evmm);
+  longint unsigned counts_end[LINKS];
+  seqfix_read_evmm(counts_end);
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(counts_end[k] == counts_start[k] + longint'(evmm[k]), $sformatf(
+             "%s: link %0d EVMM count rose by %0d, expected %0d",
+             what,
+             k,
+             counts_end[k] - counts_start[k],
+             evmm[k]
+             ));
+    tb_check(counts_end[k] == model.link_count[k][LC_EVMM], $sformatf(
+             "%s: link %0d EVMM count %0d, model %0d",
+             what,
+             k,
+             counts_end[k],
+             model.link_count[k][LC_EVMM]
+             ));
+  end
+endtask
+
+task automatic seqfix_moved_setup();
+  reset_block();
+  enable_nodes(4, 64);
+  u_farm.latency_dist = LAT_FIXED;
+  u_farm.latency_mean = 0;
+  u_farm.latency_min  = 0;
+  apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT);
+endtask
+
+// Event 0 on every link, then once it has left events 1 to 4. Returns the
+// link cycle SEQFIX_STEP after event 4 starts.
+task automatic seqfix_moved_start(output longint unsigned next);
+  longint unsigned start;
+  seqfix_event(L1ID_W'(0), seqfix_now() + 100, ALL_LINKS);
+  start = cycle;
+  while (seqfix_count(L1ID_W'(0)) == 0 && cycle < start + 20000) @(posedge clk);
+  seqfix_expect("first event", L1ID_W'(0), ALL_LINKS);
+  start = seqfix_now() + 100;
+  for (int i = 1; i <= 4; i++) begin
+    seqfix_event(L1ID_W'(i), start + SEQFIX_STEP * (i - 1), ALL_LINKS);
+  end
+  next = start + SEQFIX_STEP * 4;
+endtask
+
+// Event 5 on every link but link 0, and event 6 on link 0 alone. G is
+// ahead of link 0's L at its hold of 6, so the hold times out at
+// 2 x TIMEOUT and places 6 with EVMM. With next set, link 0 sends 7
+// before that and 6 is placed as a skip.
+task automatic seqfix_moved_alone(string what, bit next,
+                                  output longint unsigned evmm_before[LINKS]);
+  longint unsigned at;
+  longint unsigned ended5;
+  longint unsigned ended6;
+  longint unsigned ended7;
+  logic [LINKS-1:0] others;
+  bit between;
+  others = ALL_LINKS & ~seqfix_link(0);
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(5), at, others);
+  seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
+  if (next) seqfix_event(L1ID_W'(7), at + SEQFIX_STEP + SEQFIX_NEXT_AFTER, seqfix_link(0));
+  while (!model.end_seen.exists(L1ID_W'(6))) @(posedge clk);
+  ended5 = model.end_seen[L1ID_W'(5)];
+  ended6 = model.end_seen[L1ID_W'(6)];
+
+  seqfix_expect_start(what, L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  if (next) begin
+    while (!model.end_seen.exists(L1ID_W'(7))) @(posedge clk);
+    ended7 = model.end_seen[L1ID_W'(7)];
+    between = ended7 > ended6 + model.timeout() + SEQFIX_RECORD_LATENCY &&
+        ended7 + SEQFIX_RECORD_LATENCY < ended6 + 2 * model.timeout();
+    tb_check(between, $sformatf(
+             "%s: link 0 sent 7 %0d cycles after 6, not between TIMEOUT and 2 x TIMEOUT",
+             what,
+             ended7 - ended6
+             ));
+    seqfix_expect_start(what, L1ID_W'(6), ended7 + model.timeout(), seqfix_latest(ended7, 0));
+    seqfix_expect_start(what, L1ID_W'(7), ended7 + model.timeout(), seqfix_latest(ended7, 0));
+  end else begin
+    seqfix_expect_start(what, L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
+                        ended6, 2 * model.timeout()));
+  end
+  for (int i = 0; i <= 4; i++) seqfix_expect(what, L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout(what, L1ID_W'(5), others);
+  if (next) begin
+    seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0));
+    seqfix_expect_tout(what, L1ID_W'(7), seqfix_link(0));
+  end else begin
+    seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0), seqfix_link(0));
+  end
+endtask
+
+task automatic test_seq_moved_alone();
+  longint unsigned evmm_before[LINKS];
+  seqfix_moved_setup();
+  seqfix_moved_alone("alone", 1'b0, evmm_before);
+  drain(40000);
+  seqfix_expect_evmm("alone", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
+task automatic test_seq_moved_next();
+  longint unsigned evmm_before[LINKS];
+  seqfix_moved_setup();
+  seqfix_moved_alone("next", 1'b1, evmm_before);
+  drain(40000);
+  seqfix_expect_evmm("next", evmm_before, '0);
+  check_quiet_registers(1'b0);
+endtask
+
+// After the hold time-out at 2 x TIMEOUT, link 0's L is 6 and marked. Its
+// fragment of 0xFFFF_FFFF, behind L, goes to the slot rules at its own
+// L1ID and opens that event, where an unmarked L would hold it and drop it
+// into WINDOW. L stays 6, so the link's 7 and 8 are in sequence.
+task automatic test_seq_moved_mark();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended;
+  logic [31:0] window_before;
+  logic [31:0] window_after;
+  logic [L1ID_W-1:0] behind;
+  behind = '1;
+  seqfix_moved_setup();
+  seqfix_moved_alone("mark", 1'b0, evmm_before);
+  wait_links();
+  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_before);
+
+  at = seqfix_now() + 100;
+  seqfix_event(behind, at, seqfix_link(0));
+  seqfix_event(L1ID_W'(7), at + SEQFIX_STEP, ALL_LINKS);
+  seqfix_event(L1ID_W'(8), at + 2 * SEQFIX_STEP, ALL_LINKS);
+  while (!model.end_seen.exists(behind)) @(posedge clk);
+  ended = model.end_seen[behind];
+  seqfix_expect_start("mark", behind, ended + model.timeout(), seqfix_latest(ended, 0));
+  drain(40000);
+
+  seqfix_expect_tout("mark", behind, seqfix_link(0));
+  seqfix_expect("mark", L1ID_W'(7), ALL_LINKS);
+  seqfix_expect("mark", L1ID_W'(8), ALL_LINKS);
+  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_after);
+  tb_check(window_after == window_before, $sformatf(
+           "mark: link 0 WINDOW count rose by %0d", window_after - window_before));
+  seqfix_expect_evmm("mark", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
+// Event 6 on every link but link 1, held while G equals L. Link 1's 5 then
+// moves G, so those holds time out at 2 x TIMEOUT, one link by its own
+// time-out with EVMM and the rest with it. Link 1's 7, held after that
+// move with G at its L, times out at TIMEOUT without EVMM.
+task automatic test_seq_moved_joint();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended5;
+  longint unsigned ended6;
+  longint unsigned ended7;
+  logic [LINKS-1:0] others;
+  logic [LINKS-1:0] evmm;
+  rec_info_t info;
+  others = ALL_LINKS & ~seqfix_link(1);
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(6), at, others);
+  seqfix_event(L1ID_W'(5), at + 300, seqfix_link(1));
+  seqfix_event(L1ID_W'(7), at + 300 + SEQFIX_STEP, seqfix_link(1));
+  while (!model.end_seen.exists(L1ID_W'(7))) @(posedge clk);
+  ended5 = model.end_seen[L1ID_W'(5)];
+  ended6 = model.end_seen[L1ID_W'(6)];
+  ended7 = model.end_seen[L1ID_W'(7)];
+
+  seqfix_expect_start("joint", L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  seqfix_expect_start("joint", L1ID_W'(7), ended7 + 2 * model.timeout(), seqfix_latest(
+                      ended7, model.timeout()));
+  seqfix_expect_start("joint", L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
+                      ended6, 2 * model.timeout()));
+  for (int i = 0; i <= 4; i++) seqfix_expect("joint", L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("joint", L1ID_W'(5), seqfix_link(1));
+  seqfix_expect_tout("joint", L1ID_W'(7), seqfix_link(1));
+
+  // One link of those that held 6 carries EVMM, whichever fell due first
+  evmm = '0;
+  if (find_record(L1ID_W'(6), info)) begin
+    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
+  end
+  tb_check(
+      $countones(evmm) == 1 && (evmm & ~others) == '0, $sformatf(
+      "joint: record of 0x00000006 has EVMM on links 0x%04h, expected one of 0x%04h", evmm, others
+      ));
+  seqfix_expect_tout("joint", L1ID_W'(6), others, evmm);
+  drain(40000);
+  seqfix_expect_evmm("joint", evmm_before, evmm);
+  check_quiet_registers(1'b0);
+endtask
+
+// Base name of a test of the moved G, whose suffix names its build, or an
+// empty string
+function automatic string seqfix_moved_base(string name);
+  string bases[4] = '{
+      "top_seq_moved_alone",
+      "top_seq_moved_joint",
+      "top_seq_moved_next",
+      "top_seq_moved_mark"
+  };
+  string suffixes[4] = '{"", "_r", "_reduced", "_reduced_r"};
+  foreach (bases[i]) begin
+    foreach (suffixes[j]) if (name == {bases[i], suffixes[j]}) return bases[i];
+  end
+  return "";
+endfunction
+
+function automatic string seqfix_build_suffix();
+  string suffix;
+  suffix = CFG.robreq ? "_r" : "";
+`ifdef LRB_TB_REDUCED
+  suffix = {"_reduced", suffix};
+`endif
+  return suffix;
+endfunction
+
+// ============================================================================
 // Selection
 // ============================================================================
 
 function automatic bit is_seqfix_test(string name);
+  if (seqfix_moved_base(name) != "") return 1'b1;
   return name inside {"top_seq_hold_timeout", "top_seq_hold_timeout_one", "top_seq_hold_resolved",
                       "top_seq_ecr_damage", "top_seq_fix_reduced_r"};
 endfunction
 
 task automatic run_seqfix_test(string name);
+  string base;
+  base = seqfix_moved_base(name);
+  if (base != "") begin
+    tb_check(name == {base, seqfix_build_suffix()}, $sformatf(
+             "tb: test %s run on the build of %s%s", name, base, seqfix_build_suffix()));
+    name = base;
+  end
   case (name)
     "top_seq_hold_timeout":     test_seq_hold_timeout();
     "top_seq_hold_timeout_one": test_seq_hold_timeout_one();
     "top_seq_hold_resolved":    test_seq_hold_resolved();
     "top_seq_ecr_damage":       test_seq_ecr_damage();
     "top_seq_fix_reduced_r":    test_seq_fix_reduced_r();
+    "top_seq_moved_alone":      test_seq_moved_alone();
+    "top_seq_moved_joint":      test_seq_moved_joint();
+    "top_seq_moved_next":       test_seq_moved_next();
+    "top_seq_moved_mark":       test_seq_moved_mark();
     default:                    $fatal(1, "tb: no sequence test named %s", name);
   endcase
 endtask
