@@ -562,14 +562,149 @@ task automatic test_seq_moved_joint();
   check_quiet_registers(1'b0);
 endtask
 
+// ============================================================================
+// top_seq_moved_trials
+// ============================================================================
+
+typedef enum int {
+  TRIAL_CLEAN,
+  TRIAL_ALONE,
+  TRIAL_JOINT,
+  TRIAL_NEXT
+} seqfix_trial_e;
+
+// Random links of a trial, neither none nor all
+function automatic logic [LINKS-1:0] seqfix_some_links();
+  logic [LINKS-1:0] mask;
+  do mask = LINKS'($urandom); while (mask == '0 || mask == ALL_LINKS);
+  return mask;
+endfunction
+
+// Trial at L1ID base with every link at base - 1 and every event gone.
+// The links of lost skip base. In TRIAL_ALONE they send base + 1 after the
+// others sent base, and in TRIAL_JOINT before, so that the others' base
+// moves G under their holds. Both holds time out at 2 x TIMEOUT with EVMM
+// on exactly one of them. In TRIAL_NEXT the links of lost send base + 2
+// between TIMEOUT and 2 x TIMEOUT after their hold, which places base + 1
+// as a skip. The links then meet again at later events, which leave
+// complete. Returns the next base.
+task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
+                            output logic [L1ID_W-1:0] next);
+  logic [LINKS-1:0] lost;
+  logic [LINKS-1:0] rest;
+  logic [L1ID_W-1:0] resync;
+  longint unsigned at;
+  longint unsigned offset;
+  longint unsigned ended;
+  string what;
+  rec_info_t info;
+  lost = seqfix_some_links();
+  rest = ALL_LINKS & ~lost;
+  offset = $urandom_range(400, 100);
+  at = seqfix_now() + 100;
+  what = $sformatf("trial %s at 0x%08h", kind.name(), base);
+  if (kind != TRIAL_CLEAN) what = $sformatf("%s, links 0x%04h without it", what, lost);
+  $display("tb: %s", what);
+
+  case (kind)
+    TRIAL_CLEAN: begin
+      seqfix_event(base, at, ALL_LINKS);
+      drain(40000);
+      seqfix_expect(what, base, ALL_LINKS);
+      next = base + 1;
+      return;
+    end
+    TRIAL_ALONE: begin
+      seqfix_event(base, at, rest);
+      seqfix_event(base + 1, at + offset, lost);
+    end
+    TRIAL_JOINT: begin
+      seqfix_event(base + 1, at, lost);
+      seqfix_event(base, at + offset, rest);
+    end
+    default: begin
+      seqfix_event(base, at, rest);
+      seqfix_event(base + 1, at + offset, lost);
+      seqfix_event(base + 2, at + offset + model.timeout() + $urandom_range(
+                   model.timeout() - 300, 300), lost);
+    end
+  endcase
+  while (!model.end_seen.exists(base + 1)) @(posedge clk);
+  ended = model.end_seen[base+1];
+
+  if (kind == TRIAL_NEXT) begin
+    // The links that kept base send base + 2 and then base + 3 with the rest
+    wait_links();
+    at = seqfix_now() + 100;
+    seqfix_event(base + 2, at, rest);
+    seqfix_event(base + 3, at + SEQFIX_STEP, ALL_LINKS);
+    drain(40000);
+    seqfix_expect_tout(what, base, rest);
+    seqfix_expect_tout(what, base + 1, lost);
+    seqfix_expect(what, base + 2, ALL_LINKS);
+    seqfix_expect(what, base + 3, ALL_LINKS);
+    next = base + 4;
+    return;
+  end
+
+  seqfix_expect_start(what, base + 1, ended + 3 * model.timeout(), seqfix_latest(
+                      ended, 2 * model.timeout()));
+  drain(40000);
+  seqfix_expect_tout(what, base, rest);
+  if (find_record(base + 1, info)) begin
+    logic [LINKS-1:0] evmm;
+    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
+    tb_check($countones(evmm) == 1 && (evmm & ~lost) == '0, $sformatf(
+             "%s: record of 0x%08h has EVMM on links 0x%04h", what, base + 1, evmm));
+    seqfix_expect_tout(what, base + 1, lost, evmm);
+  end else begin
+    model.fail($sformatf("%s: no record of 0x%08h", what, base + 1));
+  end
+
+  // Every link meets again at base + 2, in sequence on the links that
+  // lost base and held ahead on the rest until base + 3
+  resync = base + 2;
+  at = seqfix_now() + 100;
+  seqfix_event(resync, at, ALL_LINKS);
+  seqfix_event(resync + 1, at + SEQFIX_STEP, ALL_LINKS);
+  drain(40000);
+  seqfix_expect(what, resync, ALL_LINKS);
+  seqfix_expect(what, resync + 1, ALL_LINKS);
+  next = base + 4;
+endtask
+
+task automatic test_seq_moved_trials();
+  int unsigned trials;
+  logic [L1ID_W-1:0] base;
+  longint unsigned at;
+  int unsigned count[4];
+  trials = 12;
+  void'($value$plusargs("trials=%d", trials));
+  foreach (count[i]) count[i] = 0;
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  drain(40000);
+  base = L1ID_W'(5);
+  for (int unsigned i = 0; i < trials; i++) begin
+    seqfix_trial_e kind;
+    kind = seqfix_trial_e'($urandom_range(3));
+    count[kind]++;
+    seqfix_trial(kind, base, base);
+  end
+  $display("tb: %0d trials: %0d clean, %0d alone, %0d joint, %0d next", trials, count[TRIAL_CLEAN],
+           count[TRIAL_ALONE], count[TRIAL_JOINT], count[TRIAL_NEXT]);
+  check_quiet_registers(1'b0);
+endtask
+
 // Base name of a test of the moved G, whose suffix names its build, or an
 // empty string
 function automatic string seqfix_moved_base(string name);
-  string bases[4] = '{
+  string bases[5] = '{
       "top_seq_moved_alone",
       "top_seq_moved_joint",
       "top_seq_moved_next",
-      "top_seq_moved_mark"
+      "top_seq_moved_mark",
+      "top_seq_moved_trials"
   };
   string suffixes[4] = '{"", "_r", "_reduced", "_reduced_r"};
   foreach (bases[i]) begin
@@ -615,6 +750,7 @@ task automatic run_seqfix_test(string name);
     "top_seq_moved_joint":      test_seq_moved_joint();
     "top_seq_moved_next":       test_seq_moved_next();
     "top_seq_moved_mark":       test_seq_moved_mark();
+    "top_seq_moved_trials":     test_seq_moved_trials();
     default:                    $fatal(1, "tb: no sequence test named %s", name);
   endcase
 endtask
