@@ -522,6 +522,8 @@ package lrb_tb_pkg;
     longint unsigned ref_moves;
     bit hold_may_lapse[MAX_LINKS];
     longint unsigned hold_moves[MAX_LINKS];
+    longint unsigned holds_doubled = 0;
+    longint unsigned holds_settled = 0;
     tb_frag waiting[MAX_LINKS][$];
     bit head_waits[MAX_LINKS];
 
@@ -1764,6 +1766,7 @@ package lrb_tb_pkg;
       logic [MAX_LINKS-1:0] joined;
       x   = held[k].l1id;
       due = '0;
+      if (doubled) holds_doubled++;
       note($sformatf(
            "link %0d hold of 0x%08h timed out at %0d%s", k, x, now, doubled ? " (2 x TIMEOUT)" : ""
            ));
@@ -2201,6 +2204,7 @@ package lrb_tb_pkg;
       end
       if (first == guess) return;
       note($sformatf("%s: link %0d timed out first, not link %0d", where, first, guess));
+      holds_settled++;
 
       count_placed(ev.frag[guess], -1);
       count_placed(ev.frag[first], -1);

@@ -32,18 +32,22 @@ task automatic seqfix_setup(logic [LINKS-1:0] mask);
 endtask
 
 // One event on the links of mask, starting at link cycle at. Link damaged
-// sends the L1ID bad instead, with the event's BCID and trigger type.
+// sends the L1ID bad instead, with the event's BCID and trigger type. With
+// spread, each link adds up to that many data words to the eight.
 function automatic void seqfix_event(logic [L1ID_W-1:0] l1id, longint unsigned at,
                                      logic [LINKS-1:0] mask, int damaged = -1,
-                                     logic [L1ID_W-1:0] bad = '0);
+                                     logic [L1ID_W-1:0] bad = '0, int spread = 0);
   logic [ BCID_W-1:0] bcid;
   logic [TTYPE_W-1:0] ttype;
   bcid  = BCID_W'($urandom);
   ttype = TTYPE_W'($urandom);
   for (int k = 0; k < LINKS; k++) begin
     lrb_frag frag;
+    int data_words;
     if (!mask[k]) continue;
-    frag = event_frag(k, (k == damaged) ? bad : l1id, bcid, ttype, fixed_opts(8, 2, 0));
+    data_words = 8;
+    if (spread > 0) data_words += $urandom_range(spread);
+    frag = event_frag(k, (k == damaged) ? bad : l1id, bcid, ttype, fixed_opts(data_words, 2, 0));
     push_plain(k, JOB_AT, int'(at));
     push_job(k, JOB_SEND, frag.build());
   end
@@ -616,10 +620,10 @@ task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
     end
     TRIAL_ALONE: begin
       seqfix_event(base, at, rest);
-      seqfix_event(base + 1, at + offset, lost);
+      seqfix_event(base + 1, at + offset, lost, -1, '0, 3);
     end
     TRIAL_JOINT: begin
-      seqfix_event(base + 1, at, lost);
+      seqfix_event(base + 1, at, lost, -1, '0, 3);
       seqfix_event(base, at + offset, rest);
     end
     default: begin
@@ -693,6 +697,9 @@ task automatic test_seq_moved_trials();
   end
   $display("tb: %0d trials: %0d clean, %0d alone, %0d joint, %0d next", trials, count[TRIAL_CLEAN],
            count[TRIAL_ALONE], count[TRIAL_JOINT], count[TRIAL_NEXT]);
+  $display(
+      "tb: %0d hold time-outs at 2 x TIMEOUT, %0d of them first on another link than the model's",
+      model.holds_doubled, model.holds_settled);
   check_quiet_registers(1'b0);
 endtask
 
