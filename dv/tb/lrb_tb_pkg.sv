@@ -522,6 +522,7 @@ package lrb_tb_pkg;
     longint unsigned ref_moves;
     bit hold_may_lapse[MAX_LINKS];
     longint unsigned hold_moves[MAX_LINKS];
+    longint unsigned hold_half[MAX_LINKS];
     longint unsigned holds_doubled = 0;
     longint unsigned holds_settled = 0;
     tb_frag waiting[MAX_LINKS][$];
@@ -706,6 +707,7 @@ package lrb_tb_pkg;
         cand_since[k]     = 0;
         hold_may_lapse[k] = 1'b0;
         hold_moves[k]     = 0;
+        hold_half[k]      = 0;
         waiting[k].delete();
         head_waits[k] = 1'b0;
       end
@@ -1438,6 +1440,7 @@ package lrb_tb_pkg;
           cand_since[k]     = now;
           hold_may_lapse[k] = !serial_newer(ref_l1id, last);
           hold_moves[k]     = ref_moves;
+          hold_half[k]      = 0;
         end else begin
           set_last(k, x, 1'b1);
           place(frag, x, 1'b1, now, 1'b1);
@@ -1773,7 +1776,9 @@ package lrb_tb_pkg;
       for (int j = 0; j < links; j++) begin
         tb_frag h;
         if (hold_kind[j] != HOLD_AHEAD || held[j].l1id != x) continue;
-        if (doubled && cand_since[j] + 2 * timeout() <= now + HOLD_JOINT_MARGIN) due[j] = 1'b1;
+        if (doubled && hold_half[j] != 0 && hold_half[j] + timeout() <= now + HOLD_JOINT_MARGIN) begin
+          due[j] = 1'b1;
+        end
         h = held[j];
         hold_kind[j] = HOLD_NONE;
         held[j] = null;
@@ -1819,10 +1824,15 @@ package lrb_tb_pkg;
             set_last(k, x, 1'b0);
             note($sformatf("link %0d hold of 0x%08h released at %0d", k, x, now));
             place(h, x, 1'b0, now, 1'b1);
-          end else if (hold_may_lapse[k] && hold_moves[k] == ref_moves &&
-                       now >= cand_since[k] + timeout()) begin
-            hold_timeout(k, 1'b0, now);
-          end else if (now >= cand_since[k] + 2 * timeout()) begin
+          end else if (hold_may_lapse[k] && hold_moves[k] == ref_moves) begin
+            if (now >= cand_since[k] + timeout()) hold_timeout(k, 1'b0, now);
+          end else if (hold_half[k] == 0) begin
+            // The second TIMEOUT counts from the end of the first, which a
+            // write of TIMEOUT below the hold's age ends at once
+            if (now >= cand_since[k] + timeout()) begin
+              hold_half[k] = (cand_since[k] + timeout() + 8 > now) ? cand_since[k] + timeout() : now;
+            end
+          end else if (now >= hold_half[k] + timeout()) begin
             hold_timeout(k, 1'b1, now);
           end
         end else if (hold_kind[k] == HOLD_BACK) begin
