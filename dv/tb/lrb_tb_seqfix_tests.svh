@@ -515,6 +515,45 @@ task automatic test_seq_moved_mark();
   check_quiet_registers(1'b0);
 endtask
 
+// TIMEOUT written to 4,000 in the second TIMEOUT of link 0's hold of 6,
+// which then counts from the end of the first. The hold times out 3,000 +
+// 4,000 cycles after its decision and the event 4,000 cycles later.
+localparam logic [31:0] SEQFIX_TIMEOUT_WRITTEN = 32'd4000;
+
+task automatic test_seq_moved_write();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended;
+  longint unsigned held_for;
+  logic [LINKS-1:0] others;
+  others = ALL_LINKS & ~seqfix_link(0);
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(5), at, others);
+  seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
+  while (!model.end_seen.exists(L1ID_W'(6))) @(posedge clk);
+  ended = model.end_seen[L1ID_W'(6)];
+  seqfix_expect_start("write", L1ID_W'(5), model.end_seen[L1ID_W'(5)] + model.timeout(),
+                      seqfix_latest(model.end_seen[L1ID_W'(5)], 0));
+
+  while (cycle < ended + SEQFIX_TIMEOUT + 1000) @(posedge clk);
+  apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT_WRITTEN);
+  repeat (GRACE) @(posedge clk);
+  tb_check(model.timeout() == SEQFIX_TIMEOUT_WRITTEN, "write: TIMEOUT not taken by the model");
+  held_for = SEQFIX_TIMEOUT + SEQFIX_TIMEOUT_WRITTEN;
+  seqfix_expect_start("write", L1ID_W'(6), ended + held_for + model.timeout(), seqfix_latest(
+                      ended, held_for));
+  drain(40000);
+  for (int i = 0; i <= 4; i++) seqfix_expect("write", L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("write", L1ID_W'(5), others);
+  seqfix_expect_tout("write", L1ID_W'(6), seqfix_link(0), seqfix_link(0));
+  seqfix_expect_evmm("write", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
 // Event 6 on every link but link 1, held while G equals L. Link 1's 5 then
 // moves G, so those holds time out at 2 x TIMEOUT, one link by its own
 // time-out with EVMM and the rest with it. Link 1's 7, held after that
@@ -706,12 +745,13 @@ endtask
 // Base name of a test of the moved G, whose suffix names its build, or an
 // empty string
 function automatic string seqfix_moved_base(string name);
-  string bases[5] = '{
+  string bases[6] = '{
       "top_seq_moved_alone",
       "top_seq_moved_joint",
       "top_seq_moved_next",
       "top_seq_moved_mark",
-      "top_seq_moved_trials"
+      "top_seq_moved_trials",
+      "top_seq_moved_write"
   };
   string suffixes[4] = '{"", "_r", "_reduced", "_reduced_r"};
   foreach (bases[i]) begin
@@ -758,6 +798,7 @@ task automatic run_seqfix_test(string name);
     "top_seq_moved_next":       test_seq_moved_next();
     "top_seq_moved_mark":       test_seq_moved_mark();
     "top_seq_moved_trials":     test_seq_moved_trials();
+    "top_seq_moved_write":      test_seq_moved_write();
     default:                    $fatal(1, "tb: no sequence test named %s", name);
   endcase
 endtask
