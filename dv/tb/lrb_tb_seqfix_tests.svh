@@ -32,18 +32,22 @@ task automatic seqfix_setup(logic [LINKS-1:0] mask);
 endtask
 
 // One event on the links of mask, starting at link cycle at. Link damaged
-// sends the L1ID bad instead, with the event's BCID and trigger type.
+// sends the L1ID bad instead, with the event's BCID and trigger type. With
+// spread, each link adds up to that many data words to the eight.
 function automatic void seqfix_event(logic [L1ID_W-1:0] l1id, longint unsigned at,
                                      logic [LINKS-1:0] mask, int damaged = -1,
-                                     logic [L1ID_W-1:0] bad = '0);
+                                     logic [L1ID_W-1:0] bad = '0, int spread = 0);
   logic [ BCID_W-1:0] bcid;
   logic [TTYPE_W-1:0] ttype;
   bcid  = BCID_W'($urandom);
   ttype = TTYPE_W'($urandom);
   for (int k = 0; k < LINKS; k++) begin
     lrb_frag frag;
+    int data_words;
     if (!mask[k]) continue;
-    frag = event_frag(k, (k == damaged) ? bad : l1id, bcid, ttype, fixed_opts(8, 2, 0));
+    data_words = 8;
+    if (spread > 0) data_words += $urandom_range(spread);
+    frag = event_frag(k, (k == damaged) ? bad : l1id, bcid, ttype, fixed_opts(data_words, 2, 0));
     push_plain(k, JOB_AT, int'(at));
     push_job(k, JOB_SEND, frag.build());
   end
@@ -272,21 +276,529 @@ task automatic test_seq_fix_reduced_r();
 endtask
 
 // ============================================================================
+// top_seq_moved_alone, top_seq_moved_joint, top_seq_moved_next,
+// top_seq_moved_mark, each on every build
+// ============================================================================
+
+// A hold decision follows its end word within the record latency, and a
+// fragment sent back by a hold time-out is placed within this many cycles
+localparam longint unsigned SEQFIX_SEND_MARGIN = 16;
+
+// Spacing of the events and start of the link-0 fragment in top_seq_moved_next
+localparam longint unsigned SEQFIX_STEP = 200;
+localparam longint unsigned SEQFIX_NEXT_AFTER = 4500;
+
+function automatic logic [LINKS-1:0] seqfix_link(int k);
+  return LINKS'(1) << k;
+endfunction
+
+// Record of l1id that timed out with the links of mask present and the
+// rest missing, and with EVMM on the links of evmm alone
+task automatic seqfix_expect_tout(string what, logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
+                                  logic [LINKS-1:0] evmm = '0);
+  rec_info_t info;
+  if (!find_record(l1id, info)) begin
+    model.fail($sformatf("%s: no record of 0x%08h", what, l1id));
+    return;
+  end
+  tb_check(seqfix_count(l1id) == 1, $sformatf(
+           "%s: %0d records of 0x%08h", what, seqfix_count(l1id), l1id));
+  tb_check(info.tout && LINKS'(info.present) == mask && LINKS'(info.missing) == ~mask, $sformatf(
+           "%s: record 0x%08h present 0x%04h missing 0x%04h tout %0b, expected 0x%04h present",
+           what,
+           l1id,
+           info.present,
+           info.missing,
+           info.tout,
+           mask
+           ));
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(info.summary[k][ES_EVMM] == evmm[k], $sformatf(
+             "%s: record 0x%08h link %0d EVMM %0b", what, l1id, k, info.summary[k][ES_EVMM]));
+  end
+endtask
+
+// First beat of the record of l1id within [earliest, latest], waiting for it
+// up to latest. A record that has not started by then fails, so no flush or
+// further link word can bring it out.
+task automatic seqfix_expect_start(string what, logic [L1ID_W-1:0] l1id, longint unsigned earliest,
+                                   longint unsigned latest);
+  while (!rec_first_valid.exists(l1id) && cycle <= latest) @(posedge clk);
+  if (!rec_first_valid.exists(l1id)) begin
+    model.fail($sformatf("%s: no record of 0x%08h by cycle %0d", what, l1id, latest));
+    return;
+  end
+  $display("tb: %s: record of 0x%08h started at %0d, allowed %0d to %0d", what, l1id,
+           rec_first_valid[l1id], earliest, latest);
+  tb_check(rec_first_valid[l1id] >= earliest && rec_first_valid[l1id] <= latest, $sformatf(
+           "%s: record of 0x%08h started at %0d, allowed %0d to %0d",
+           what,
+           l1id,
+           rec_first_valid[l1id],
+           earliest,
+           latest
+           ));
+  tb_check(flushes == 0, $sformatf(
+           "%s: %0d flushes before the record of 0x%08h", what, flushes, l1id));
+  while (seqfix_count(l1id) == 0 && cycle <= rec_first_valid[l1id] + 1000) @(posedge clk);
+endtask
+
+// Latest first beat of a record whose slot opens with a fragment ending at
+// ended, placed at once or after a hold time-out of the given length
+function automatic longint unsigned seqfix_latest(longint unsigned ended,
+                                                  longint unsigned held_for);
+  longint unsigned opened;
+  opened = ended + SEQFIX_RECORD_LATENCY;
+  if (held_for > 0) opened += held_for + 2 + SEQFIX_SEND_MARGIN;
+  return opened + model.timeout() + 2 * CFG.slots + 5 + SEQFIX_RECORD_LATENCY;
+endfunction
+
+// EVMM counts of every link, read from the block
+task automatic seqfix_read_evmm(output longint unsigned counts[LINKS]);
+  logic [31:0] value;
+  for (int k = 0; k < LINKS; k++) begin
+    apb_read(REG_LINK_CNT + 16'(64 * k + 4 * LC_EVMM), value);
+    counts[k] = value;
+  end
+endtask
+
+// EVMM counts that rose by one on the links of evmm and stayed elsewhere,
+// and agree with the model
+task automatic seqfix_expect_evmm(string what, longint unsigned counts_start[LINKS],
+                                  logic [LINKS-1:0] evmm);
+  longint unsigned counts_end[LINKS];
+  seqfix_read_evmm(counts_end);
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(counts_end[k] == counts_start[k] + longint'(evmm[k]), $sformatf(
+             "%s: link %0d EVMM count rose by %0d, expected %0d",
+             what,
+             k,
+             counts_end[k] - counts_start[k],
+             evmm[k]
+             ));
+    tb_check(counts_end[k] == model.link_count[k][LC_EVMM], $sformatf(
+             "%s: link %0d EVMM count %0d, model %0d",
+             what,
+             k,
+             counts_end[k],
+             model.link_count[k][LC_EVMM]
+             ));
+  end
+endtask
+
+task automatic seqfix_moved_setup();
+  reset_block();
+  enable_nodes(4, 64);
+  u_farm.latency_dist = LAT_FIXED;
+  u_farm.latency_mean = 0;
+  u_farm.latency_min  = 0;
+  apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT);
+endtask
+
+// Event 0 on every link, then once it has left events 1 to 4. Returns the
+// link cycle SEQFIX_STEP after event 4 starts.
+task automatic seqfix_moved_start(output longint unsigned next);
+  longint unsigned start;
+  seqfix_event(L1ID_W'(0), seqfix_now() + 100, ALL_LINKS);
+  start = cycle;
+  while (seqfix_count(L1ID_W'(0)) == 0 && cycle < start + 20000) @(posedge clk);
+  seqfix_expect("first event", L1ID_W'(0), ALL_LINKS);
+  start = seqfix_now() + 100;
+  for (int i = 1; i <= 4; i++) begin
+    seqfix_event(L1ID_W'(i), start + SEQFIX_STEP * (i - 1), ALL_LINKS);
+  end
+  next = start + SEQFIX_STEP * 4;
+endtask
+
+// Event 5 on every link but link 0, and event 6 on link 0 alone. G is
+// ahead of link 0's L at its hold of 6, so the hold times out at
+// 2 x TIMEOUT and places 6 with EVMM. With next set, link 0 sends 7
+// before that and 6 is placed as a skip.
+task automatic seqfix_moved_alone(string what, bit next,
+                                  output longint unsigned evmm_before[LINKS]);
+  longint unsigned at;
+  longint unsigned ended5;
+  longint unsigned ended6;
+  longint unsigned ended7;
+  logic [LINKS-1:0] others;
+  bit between;
+  others = ALL_LINKS & ~seqfix_link(0);
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(5), at, others);
+  seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
+  if (next) seqfix_event(L1ID_W'(7), at + SEQFIX_STEP + SEQFIX_NEXT_AFTER, seqfix_link(0));
+  while (!model.end_seen.exists(L1ID_W'(6))) @(posedge clk);
+  ended5 = model.end_seen[L1ID_W'(5)];
+  ended6 = model.end_seen[L1ID_W'(6)];
+
+  seqfix_expect_start(what, L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  if (next) begin
+    while (!model.end_seen.exists(L1ID_W'(7))) @(posedge clk);
+    ended7 = model.end_seen[L1ID_W'(7)];
+    between = ended7 > ended6 + model.timeout() + SEQFIX_RECORD_LATENCY &&
+        ended7 + SEQFIX_RECORD_LATENCY < ended6 + 2 * model.timeout();
+    tb_check(between, $sformatf(
+             "%s: link 0 sent 7 %0d cycles after 6, not between TIMEOUT and 2 x TIMEOUT",
+             what,
+             ended7 - ended6
+             ));
+    seqfix_expect_start(what, L1ID_W'(6), ended7 + model.timeout(), seqfix_latest(ended7, 0));
+    seqfix_expect_start(what, L1ID_W'(7), ended7 + model.timeout(), seqfix_latest(ended7, 0));
+  end else begin
+    seqfix_expect_start(what, L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
+                        ended6, 2 * model.timeout()));
+  end
+  for (int i = 0; i <= 4; i++) seqfix_expect(what, L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout(what, L1ID_W'(5), others);
+  if (next) begin
+    seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0));
+    seqfix_expect_tout(what, L1ID_W'(7), seqfix_link(0));
+  end else begin
+    seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0), seqfix_link(0));
+  end
+endtask
+
+task automatic test_seq_moved_alone();
+  longint unsigned evmm_before[LINKS];
+  seqfix_moved_setup();
+  seqfix_moved_alone("alone", 1'b0, evmm_before);
+  drain(40000);
+  seqfix_expect_evmm("alone", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
+task automatic test_seq_moved_next();
+  longint unsigned evmm_before[LINKS];
+  seqfix_moved_setup();
+  seqfix_moved_alone("next", 1'b1, evmm_before);
+  drain(40000);
+  seqfix_expect_evmm("next", evmm_before, '0);
+  check_quiet_registers(1'b0);
+endtask
+
+// After the hold time-out at 2 x TIMEOUT, link 0's L is 6 and marked. Its
+// fragment of 0xFFFF_FFFF, behind L, goes to the slot rules at its own
+// L1ID and opens that event, where an unmarked L would hold it and drop it
+// into WINDOW. L stays 6, so the link's 7 and 8 are in sequence.
+task automatic test_seq_moved_mark();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended;
+  logic [31:0] window_before;
+  logic [31:0] window_after;
+  logic [L1ID_W-1:0] behind;
+  behind = '1;
+  seqfix_moved_setup();
+  seqfix_moved_alone("mark", 1'b0, evmm_before);
+  wait_links();
+  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_before);
+
+  at = seqfix_now() + 100;
+  seqfix_event(behind, at, seqfix_link(0));
+  seqfix_event(L1ID_W'(7), at + SEQFIX_STEP, ALL_LINKS);
+  seqfix_event(L1ID_W'(8), at + 2 * SEQFIX_STEP, ALL_LINKS);
+  while (!model.end_seen.exists(behind)) @(posedge clk);
+  ended = model.end_seen[behind];
+  seqfix_expect_start("mark", behind, ended + model.timeout(), seqfix_latest(ended, 0));
+  drain(40000);
+
+  seqfix_expect_tout("mark", behind, seqfix_link(0));
+  seqfix_expect("mark", L1ID_W'(7), ALL_LINKS);
+  seqfix_expect("mark", L1ID_W'(8), ALL_LINKS);
+  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_after);
+  tb_check(window_after == window_before, $sformatf(
+           "mark: link 0 WINDOW count rose by %0d", window_after - window_before));
+  seqfix_expect_evmm("mark", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
+// TIMEOUT written to 4,000 in the second TIMEOUT of link 0's hold of 6,
+// which then counts from the end of the first. The hold times out 3,000 +
+// 4,000 cycles after its decision and the event 4,000 cycles later.
+localparam logic [31:0] SEQFIX_TIMEOUT_WRITTEN = 32'd4000;
+
+task automatic test_seq_moved_write();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended;
+  longint unsigned held_for;
+  logic [LINKS-1:0] others;
+  others = ALL_LINKS & ~seqfix_link(0);
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(5), at, others);
+  seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
+  while (!model.end_seen.exists(L1ID_W'(6))) @(posedge clk);
+  ended = model.end_seen[L1ID_W'(6)];
+  seqfix_expect_start("write", L1ID_W'(5), model.end_seen[L1ID_W'(5)] + model.timeout(),
+                      seqfix_latest(model.end_seen[L1ID_W'(5)], 0));
+
+  while (cycle < ended + SEQFIX_TIMEOUT + 1000) @(posedge clk);
+  apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT_WRITTEN);
+  repeat (GRACE) @(posedge clk);
+  tb_check(model.timeout() == SEQFIX_TIMEOUT_WRITTEN, "write: TIMEOUT not taken by the model");
+  held_for = SEQFIX_TIMEOUT + SEQFIX_TIMEOUT_WRITTEN;
+  seqfix_expect_start("write", L1ID_W'(6), ended + held_for + model.timeout(), seqfix_latest(
+                      ended, held_for));
+  drain(40000);
+  for (int i = 0; i <= 4; i++) seqfix_expect("write", L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("write", L1ID_W'(5), others);
+  seqfix_expect_tout("write", L1ID_W'(6), seqfix_link(0), seqfix_link(0));
+  seqfix_expect_evmm("write", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
+// Event 6 on every link but link 1, held while G equals L. Link 1's 5 then
+// moves G, so those holds time out at 2 x TIMEOUT, one link by its own
+// time-out with EVMM and the rest with it. Link 1's 7, held after that
+// move with G at its L, times out at TIMEOUT without EVMM.
+task automatic test_seq_moved_joint();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned ended5;
+  longint unsigned ended6;
+  longint unsigned ended7;
+  logic [LINKS-1:0] others;
+  logic [LINKS-1:0] evmm;
+  rec_info_t info;
+  others = ALL_LINKS & ~seqfix_link(1);
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+
+  seqfix_event(L1ID_W'(6), at, others);
+  seqfix_event(L1ID_W'(5), at + 300, seqfix_link(1));
+  seqfix_event(L1ID_W'(7), at + 300 + SEQFIX_STEP, seqfix_link(1));
+  while (!model.end_seen.exists(L1ID_W'(7))) @(posedge clk);
+  ended5 = model.end_seen[L1ID_W'(5)];
+  ended6 = model.end_seen[L1ID_W'(6)];
+  ended7 = model.end_seen[L1ID_W'(7)];
+
+  seqfix_expect_start("joint", L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  seqfix_expect_start("joint", L1ID_W'(7), ended7 + 2 * model.timeout(), seqfix_latest(
+                      ended7, model.timeout()));
+  seqfix_expect_start("joint", L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
+                      ended6, 2 * model.timeout()));
+  for (int i = 0; i <= 4; i++) seqfix_expect("joint", L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("joint", L1ID_W'(5), seqfix_link(1));
+  seqfix_expect_tout("joint", L1ID_W'(7), seqfix_link(1));
+
+  // One link of those that held 6 carries EVMM, whichever fell due first
+  evmm = '0;
+  if (find_record(L1ID_W'(6), info)) begin
+    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
+  end
+  tb_check(
+      $countones(evmm) == 1 && (evmm & ~others) == '0, $sformatf(
+      "joint: record of 0x00000006 has EVMM on links 0x%04h, expected one of 0x%04h", evmm, others
+      ));
+  seqfix_expect_tout("joint", L1ID_W'(6), others, evmm);
+  drain(40000);
+  seqfix_expect_evmm("joint", evmm_before, evmm);
+  check_quiet_registers(1'b0);
+endtask
+
+// ============================================================================
+// top_seq_moved_trials
+// ============================================================================
+
+typedef enum int {
+  TRIAL_CLEAN,
+  TRIAL_ALONE,
+  TRIAL_JOINT,
+  TRIAL_NEXT
+} seqfix_trial_e;
+
+// Random links of a trial, neither none nor all
+function automatic logic [LINKS-1:0] seqfix_some_links();
+  logic [LINKS-1:0] mask;
+  do mask = LINKS'($urandom); while (mask == '0 || mask == ALL_LINKS);
+  return mask;
+endfunction
+
+// Trial at L1ID base with every link at base - 1 and every event gone.
+// The links of lost skip base. In TRIAL_ALONE they send base + 1 after the
+// others sent base, and in TRIAL_JOINT before, so that the others' base
+// moves G under their holds. Both holds time out at 2 x TIMEOUT with EVMM
+// on exactly one of them. In TRIAL_NEXT the links of lost send base + 2
+// between TIMEOUT and 2 x TIMEOUT after their hold, which places base + 1
+// as a skip. The links then meet again at later events, which leave
+// complete. Returns the next base.
+task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
+                            output logic [L1ID_W-1:0] next);
+  logic [LINKS-1:0] lost;
+  logic [LINKS-1:0] rest;
+  logic [L1ID_W-1:0] resync;
+  longint unsigned at;
+  longint unsigned offset;
+  longint unsigned ended;
+  string what;
+  rec_info_t info;
+  lost = seqfix_some_links();
+  rest = ALL_LINKS & ~lost;
+  offset = $urandom_range(400, 100);
+  at = seqfix_now() + 100;
+  what = $sformatf("trial %s at 0x%08h", kind.name(), base);
+  if (kind != TRIAL_CLEAN) what = $sformatf("%s, links 0x%04h without it", what, lost);
+  $display("tb: %s", what);
+
+  case (kind)
+    TRIAL_CLEAN: begin
+      seqfix_event(base, at, ALL_LINKS);
+      drain(40000);
+      seqfix_expect(what, base, ALL_LINKS);
+      next = base + 1;
+      return;
+    end
+    TRIAL_ALONE: begin
+      seqfix_event(base, at, rest);
+      seqfix_event(base + 1, at + offset, lost, -1, '0, 3);
+    end
+    TRIAL_JOINT: begin
+      seqfix_event(base + 1, at, lost, -1, '0, 3);
+      seqfix_event(base, at + offset, rest);
+    end
+    default: begin
+      seqfix_event(base, at, rest);
+      seqfix_event(base + 1, at + offset, lost);
+      seqfix_event(base + 2, at + offset + model.timeout() + $urandom_range(
+                   model.timeout() - 300, 300), lost);
+    end
+  endcase
+  while (!model.end_seen.exists(base + 1)) @(posedge clk);
+  ended = model.end_seen[base+1];
+
+  if (kind == TRIAL_NEXT) begin
+    // The links that kept base send base + 2 and then base + 3 with the rest
+    wait_links();
+    at = seqfix_now() + 100;
+    seqfix_event(base + 2, at, rest);
+    seqfix_event(base + 3, at + SEQFIX_STEP, ALL_LINKS);
+    drain(40000);
+    seqfix_expect_tout(what, base, rest);
+    seqfix_expect_tout(what, base + 1, lost);
+    seqfix_expect(what, base + 2, ALL_LINKS);
+    seqfix_expect(what, base + 3, ALL_LINKS);
+    next = base + 4;
+    return;
+  end
+
+  seqfix_expect_start(what, base + 1, ended + 3 * model.timeout(), seqfix_latest(
+                      ended, 2 * model.timeout()));
+  drain(40000);
+  seqfix_expect_tout(what, base, rest);
+  if (find_record(base + 1, info)) begin
+    logic [LINKS-1:0] evmm;
+    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
+    tb_check($countones(evmm) == 1 && (evmm & ~lost) == '0, $sformatf(
+             "%s: record of 0x%08h has EVMM on links 0x%04h", what, base + 1, evmm));
+    seqfix_expect_tout(what, base + 1, lost, evmm);
+  end else begin
+    model.fail($sformatf("%s: no record of 0x%08h", what, base + 1));
+  end
+
+  // Every link meets again at base + 2, in sequence on the links that
+  // lost base and held ahead on the rest until base + 3
+  resync = base + 2;
+  at = seqfix_now() + 100;
+  seqfix_event(resync, at, ALL_LINKS);
+  seqfix_event(resync + 1, at + SEQFIX_STEP, ALL_LINKS);
+  drain(40000);
+  seqfix_expect(what, resync, ALL_LINKS);
+  seqfix_expect(what, resync + 1, ALL_LINKS);
+  next = base + 4;
+endtask
+
+task automatic test_seq_moved_trials();
+  int unsigned trials;
+  logic [L1ID_W-1:0] base;
+  longint unsigned at;
+  int unsigned count[4];
+  trials = 12;
+  void'($value$plusargs("trials=%d", trials));
+  foreach (count[i]) count[i] = 0;
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  drain(40000);
+  base = L1ID_W'(5);
+  for (int unsigned i = 0; i < trials; i++) begin
+    seqfix_trial_e kind;
+    kind = seqfix_trial_e'($urandom_range(3));
+    count[kind]++;
+    seqfix_trial(kind, base, base);
+  end
+  $display("tb: %0d trials: %0d clean, %0d alone, %0d joint, %0d next", trials, count[TRIAL_CLEAN],
+           count[TRIAL_ALONE], count[TRIAL_JOINT], count[TRIAL_NEXT]);
+  $display(
+      "tb: %0d hold time-outs at 2 x TIMEOUT, %0d of them first on another link than the model's",
+      model.holds_doubled, model.holds_settled);
+  check_quiet_registers(1'b0);
+endtask
+
+// Base name of a test of the moved G, whose suffix names its build, or an
+// empty string
+function automatic string seqfix_moved_base(string name);
+  string bases[6] = '{
+      "top_seq_moved_alone",
+      "top_seq_moved_joint",
+      "top_seq_moved_next",
+      "top_seq_moved_mark",
+      "top_seq_moved_trials",
+      "top_seq_moved_write"
+  };
+  string suffixes[4] = '{"", "_r", "_reduced", "_reduced_r"};
+  foreach (bases[i]) begin
+    foreach (suffixes[j]) if (name == {bases[i], suffixes[j]}) return bases[i];
+  end
+  return "";
+endfunction
+
+function automatic string seqfix_build_suffix();
+  string suffix;
+  suffix = CFG.robreq ? "_r" : "";
+`ifdef LRB_TB_REDUCED
+  suffix = {"_reduced", suffix};
+`endif
+  return suffix;
+endfunction
+
+// ============================================================================
 // Selection
 // ============================================================================
 
 function automatic bit is_seqfix_test(string name);
+  if (seqfix_moved_base(name) != "") return 1'b1;
   return name inside {"top_seq_hold_timeout", "top_seq_hold_timeout_one", "top_seq_hold_resolved",
                       "top_seq_ecr_damage", "top_seq_fix_reduced_r"};
 endfunction
 
 task automatic run_seqfix_test(string name);
+  string base;
+  base = seqfix_moved_base(name);
+  if (base != "") begin
+    tb_check(name == {base, seqfix_build_suffix()}, $sformatf(
+             "tb: test %s run on the build of %s%s", name, base, seqfix_build_suffix()));
+    name = base;
+  end
   case (name)
     "top_seq_hold_timeout":     test_seq_hold_timeout();
     "top_seq_hold_timeout_one": test_seq_hold_timeout_one();
     "top_seq_hold_resolved":    test_seq_hold_resolved();
     "top_seq_ecr_damage":       test_seq_ecr_damage();
     "top_seq_fix_reduced_r":    test_seq_fix_reduced_r();
+    "top_seq_moved_alone":      test_seq_moved_alone();
+    "top_seq_moved_joint":      test_seq_moved_joint();
+    "top_seq_moved_next":       test_seq_moved_next();
+    "top_seq_moved_mark":       test_seq_moved_mark();
+    "top_seq_moved_trials":     test_seq_moved_trials();
+    "top_seq_moved_write":      test_seq_moved_write();
     default:                    $fatal(1, "tb: no sequence test named %s", name);
   endcase
 endtask
