@@ -1138,6 +1138,7 @@ module lrb_tb_top;
   `include "lrb_tb_xoff_tests.svh"
   `include "lrb_tb_order_tests.svh"
   `include "lrb_tb_seqfix_tests.svh"
+  `include "lrb_tb_bound_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1165,6 +1166,7 @@ module lrb_tb_top;
     else if (is_chip_test(test_name)) run_chip_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
+    else if (is_bound_test(test_name)) run_bound_test(test_name);
     else run_test(test_name);
 `else
     if (is_xoff_test(test_name)) run_xoff_test(test_name);
@@ -1182,6 +1184,7 @@ module lrb_tb_top;
     else if (is_chip_test(test_name)) run_chip_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
+    else if (is_bound_test(test_name)) run_bound_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
