@@ -341,6 +341,7 @@ task automatic test_bound();
   int unsigned cool[LINKS];
   int unsigned calm_until;
   int unsigned step;
+  int unsigned quiet;
   longint unsigned timeout_cycles;
   longint unsigned period;
   longint unsigned at;
@@ -353,13 +354,19 @@ task automatic test_bound();
   step = CFG.slots / 8;
   events_n = 600;
   void'($value$plusargs("events=%d", events_n));
-  if (events_n < 3 * (step + 6 * BOUND_CALM + 40)) events_n = 3 * (step + 6 * BOUND_CALM + 40);
   timeout_cycles = 2000 + $urandom_range(2000);
 
   // Events open within one TIMEOUT stay below half the slots, and the
   // record stream keeps up with a fragment of about 40 words per link
   period = 2 * timeout_cycles / CFG.slots + 20;
   if (period < LINKS * 10 + 64) period = LINKS * 10 + 64;
+
+  // No event may time out near a mask change, because its missing bitmap
+  // takes the mask of the sweep's visit, which the ports do not show
+  quiet = (timeout_cycles + 2 * CFG.slots + 1000) / period + BOUND_CALM;
+  if (events_n < 3 * (step + quiet + 6 * BOUND_CALM + 40)) begin
+    events_n = 3 * (step + quiet + 6 * BOUND_CALM + 40);
+  end
 
   opts = default_opts();
   opts.max_data = 24;
@@ -387,8 +394,8 @@ task automatic test_bound();
   for (int w = 0; w < 2; w++) begin
     int unsigned lo;
     int unsigned first;
-    lo = w * events_n / 3 + step + 2 * BOUND_CALM;
-    mask_start[w] = lo + $urandom_range(events_n / 3 - step - 5 * BOUND_CALM - 20);
+    lo = w * events_n / 3 + step + quiet + 2 * BOUND_CALM;
+    mask_start[w] = lo + $urandom_range(events_n / 3 - step - quiet - 5 * BOUND_CALM - 20);
     mask_end[w] = mask_start[w] + 4 + $urandom_range(12);
     first = $urandom_range(LINKS - 1);
     mask_links[w] = LINKS'(1) << first;
@@ -431,7 +438,7 @@ task automatic test_bound();
     end
     calm = i < calm_until || i + BOUND_CALM + 1 >= events_n;
     for (int w = 0; w < 2; w++) begin
-      if (i + BOUND_CALM >= mask_start[w] && i < mask_start[w]) calm = 1'b1;
+      if (i + quiet >= mask_start[w] && i < mask_start[w]) calm = 1'b1;
     end
     wait_queue_below(4);
     bcid  = BCID_W'($urandom);
