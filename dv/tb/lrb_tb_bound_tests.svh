@@ -33,10 +33,12 @@ typedef enum int {
   BOUND_ALONE,
   BOUND_MASKED,
   BOUND_TAIL_FORWARD,
-  BOUND_TAIL_SOLO
+  BOUND_TAIL_SOLO,
+  BOUND_TAIL_BACKWARD,
+  BOUND_TAIL_FAR
 } bound_kind_e;
 
-localparam int unsigned BOUND_KINDS = 10;
+localparam int unsigned BOUND_KINDS = 12;
 
 // Sent fragments by tag, which each carries as its detector event type
 word_q_t bound_words[logic [31:0]];
@@ -61,17 +63,19 @@ end
 
 function automatic string bound_kind_name(bound_kind_e kind);
   case (kind)
-    BOUND_CLEAN:        return "clean";
-    BOUND_FORWARD:      return "forward in the window";
-    BOUND_FAR:          return "outside the window";
-    BOUND_BACKWARD:     return "backward";
-    BOUND_PREVIOUS:     return "previous L1ID";
-    BOUND_DUPLICATE:    return "duplicated";
-    BOUND_ALONE:        return "alone in its event";
-    BOUND_MASKED:       return "sent while disabled";
-    BOUND_TAIL_FORWARD: return "last, forward";
-    BOUND_TAIL_SOLO:    return "last, alone after a skip";
-    default:            return "?";
+    BOUND_CLEAN:         return "clean";
+    BOUND_FORWARD:       return "forward in the window";
+    BOUND_FAR:           return "outside the window";
+    BOUND_BACKWARD:      return "backward";
+    BOUND_PREVIOUS:      return "previous L1ID";
+    BOUND_DUPLICATE:     return "duplicated";
+    BOUND_ALONE:         return "alone in its event";
+    BOUND_MASKED:        return "sent while disabled";
+    BOUND_TAIL_FORWARD:  return "last, forward";
+    BOUND_TAIL_SOLO:     return "last, alone after a skip";
+    BOUND_TAIL_BACKWARD: return "last, backward";
+    BOUND_TAIL_FAR:      return "last, outside the window";
+    default:             return "?";
   endcase
 endfunction
 
@@ -494,8 +498,10 @@ task automatic test_bound();
 
   // Tail: one link ends on a forward-damaged L1ID and another skips the
   // last event and sends the one after it alone, so both hold a fragment
-  // ahead of L + 1 after G moved, and no slot of its L1ID opens. In some
-  // runs the event before the last is lost everywhere, so G stays at L.
+  // ahead of L + 1 after G moved, and no slot of its L1ID opens. Other
+  // links may do the same, end on a backward-damaged L1ID held behind L, or
+  // end on a candidate that lapses. In some runs the event before the last
+  // is lost everywhere, so G stays at L.
   tail_lost = $urandom_range(2) == 0;
   foreach (fate[k]) fate[k] = BOUND_CLEAN;
   if (LINKS >= 3) begin
@@ -512,6 +518,8 @@ task automatic test_bound();
       else if (k == solo) fate[k] = BOUND_TAIL_SOLO;
       else if (draw < 2) fate[k] = BOUND_TAIL_FORWARD;
       else if (draw < 4) fate[k] = BOUND_TAIL_SOLO;
+      else if (draw == 4) fate[k] = BOUND_TAIL_BACKWARD;
+      else if (draw == 5) fate[k] = BOUND_TAIL_FAR;
       clean |= fate[k] == BOUND_CLEAN;
     end
     for (int k = 0; k < LINKS && !clean; k++) begin
@@ -541,6 +549,16 @@ task automatic test_bound();
         bad = l1id + $urandom_range(step, 1);
         $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
         bound_send(k, l1id, bad, BOUND_TAIL_FORWARD, bcid, ttype, opts, late);
+      end else if (i == 3 && fate[k] == BOUND_TAIL_BACKWARD) begin
+        logic [L1ID_W-1:0] bad;
+        bad = l1id - $urandom_range(step, 2);
+        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
+        bound_send(k, l1id, bad, BOUND_TAIL_BACKWARD, bcid, ttype, opts, late);
+      end else if (i == 3 && fate[k] == BOUND_TAIL_FAR) begin
+        logic [L1ID_W-1:0] bad;
+        bad = l1id ^ (L1ID_W'(1) << $urandom_range(23, $clog2(CFG.slots) + 2));
+        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
+        bound_send(k, l1id, bad, BOUND_TAIL_FAR, bcid, ttype, opts, late);
       end else if (i == 4 && fate[k] == BOUND_TAIL_SOLO) begin
         $display("tb: bound: link %0d skips 0x%08h and ends on 0x%08h alone", k, l1id - 1, l1id);
         bound_send(k, l1id, l1id, BOUND_TAIL_SOLO, bcid, ttype, opts, late);
