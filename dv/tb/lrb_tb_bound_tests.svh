@@ -359,6 +359,7 @@ task automatic test_bound();
   events_n = 600;
   void'($value$plusargs("events=%d", events_n));
   timeout_cycles = 2000 + $urandom_range(2000);
+  void'($value$plusargs("timeout=%d", timeout_cycles));
 
   // Events open within one TIMEOUT stay below half the slots, and the
   // record stream keeps up with a fragment of about 40 words per link
