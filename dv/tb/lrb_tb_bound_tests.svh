@@ -106,15 +106,14 @@ function automatic void bound_send(
   push_job(k, (kind == BOUND_DUPLICATE) ? JOB_DUPLICATE : JOB_SEND, frag.build());
 endfunction
 
-// The links that change are idle around the write, so every word is sent
-// either enabled or disabled
-task automatic bound_set_mask(logic [LINKS-1:0] mask, logic [LINKS-1:0] changed);
-  for (int k = 0; k < LINKS; k++) begin
-    while (changed[k] && (job_q[k].size() > 0 || link_active[k])) @(posedge clk);
-  end
-  repeat (16) @(posedge clk);
+// Every link is idle around the write, so each word is sent either
+// enabled or disabled and no slot opens while the assembler's copy of
+// LINK_EN moves
+task automatic bound_set_mask(logic [LINKS-1:0] mask);
+  wait_links();
+  repeat (64) @(posedge clk);
   set_links(mask);
-  repeat (16) @(posedge clk);
+  repeat (64) @(posedge clk);
 endtask
 
 // ============================================================================
@@ -428,11 +427,11 @@ task automatic test_bound();
     for (int w = 0; w < 2; w++) begin
       if (i == mask_start[w]) begin
         enabled &= ~mask_links[w];
-        bound_set_mask(enabled, mask_links[w]);
+        bound_set_mask(enabled);
       end
       if (i == mask_end[w]) begin
         enabled |= mask_links[w];
-        bound_set_mask(enabled, mask_links[w]);
+        bound_set_mask(enabled);
         calm_until = i + BOUND_CALM;
       end
     end
