@@ -352,6 +352,7 @@ task automatic test_bound();
   longint unsigned limit;
   bound_kind_e fate[LINKS];
   bit tail_lost;
+  int draw_tail;
   bit ok;
 
   step = CFG.slots / 8;
@@ -503,6 +504,7 @@ task automatic test_bound();
   // end on a candidate that lapses. In some runs the event before the last
   // is lost everywhere, so G stays at L.
   tail_lost = $urandom_range(2) == 0;
+  if ($value$plusargs("tail_lost=%d", draw_tail)) tail_lost = draw_tail != 0;
   foreach (fate[k]) fate[k] = BOUND_CLEAN;
   if (LINKS >= 3) begin
     int forward;
