@@ -326,6 +326,136 @@ task automatic bound_conserve(longint unsigned stop, output bit ok);
 endtask
 
 // ============================================================================
+// Tail and judgment
+// ============================================================================
+
+// One link ends on a forward-damaged L1ID and another skips the last event
+// and sends the one after it alone, so both hold a fragment ahead of L + 1
+// after G moved, and no slot of its L1ID opens. Other links may do the
+// same, end on a backward-damaged L1ID held behind L, or end on a candidate
+// that lapses. In some tails the event before the last is lost everywhere,
+// so G stays at L.
+task automatic bound_tail(inout logic [L1ID_W-1:0] l1id, inout longint unsigned at,
+                          input longint unsigned period, input int unsigned step,
+                          input event_opts_t opts);
+  bound_kind_e fate[LINKS];
+  bit tail_lost;
+  int draw_tail;
+  tail_lost = $urandom_range(2) == 0;
+  if ($value$plusargs("tail_lost=%d", draw_tail)) tail_lost = draw_tail != 0;
+  foreach (fate[k]) fate[k] = BOUND_CLEAN;
+  if (LINKS >= 3) begin
+    int forward;
+    int solo;
+    bit clean;
+    forward = $urandom_range(LINKS - 1);
+    solo = (forward + 1 + $urandom_range(LINKS - 2)) % LINKS;
+    clean = 1'b0;
+    for (int k = 0; k < LINKS; k++) begin
+      int unsigned draw;
+      draw = $urandom_range(9);
+      if (k == forward) fate[k] = BOUND_TAIL_FORWARD;
+      else if (k == solo) fate[k] = BOUND_TAIL_SOLO;
+      else if (draw < 2) fate[k] = BOUND_TAIL_FORWARD;
+      else if (draw < 4) fate[k] = BOUND_TAIL_SOLO;
+      else if (draw == 4) fate[k] = BOUND_TAIL_BACKWARD;
+      else if (draw == 5) fate[k] = BOUND_TAIL_FAR;
+      clean |= fate[k] == BOUND_CLEAN;
+    end
+    for (int k = 0; k < LINKS && !clean; k++) begin
+      if (k != forward && k != solo) begin
+        fate[k] = BOUND_CLEAN;
+        clean   = 1'b1;
+      end
+    end
+  end
+  $display("tb: bound: tail from 0x%08h%s", l1id,
+           tail_lost ? ", the third event lost everywhere" : "");
+  for (int i = 0; i < 5; i++) begin
+    logic [BCID_W-1:0] bcid;
+    logic [TTYPE_W-1:0] ttype;
+    longint unsigned late;
+    wait_queue_below(4);
+    bcid  = BCID_W'($urandom);
+    ttype = TTYPE_W'($urandom);
+    late  = at + (tail_lost ? 600 : 150) - (i == 4 ? period : 0);
+    for (int k = 0; k < LINKS; k++) begin
+      if (i < 2 || (i == 2 && !tail_lost)) begin
+        bound_send(k, l1id, l1id, BOUND_CLEAN, bcid, ttype, opts, at);
+      end else if (i == 3 && fate[k] == BOUND_CLEAN) begin
+        bound_send(k, l1id, l1id, BOUND_CLEAN, bcid, ttype, opts, at);
+      end else if (i == 3 && fate[k] == BOUND_TAIL_FORWARD) begin
+        logic [L1ID_W-1:0] bad;
+        bad = l1id + $urandom_range(step, 1);
+        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
+        bound_send(k, l1id, bad, BOUND_TAIL_FORWARD, bcid, ttype, opts, late);
+      end else if (i == 3 && fate[k] == BOUND_TAIL_BACKWARD) begin
+        logic [L1ID_W-1:0] bad;
+        bad = l1id - $urandom_range(step, 2);
+        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
+        bound_send(k, l1id, bad, BOUND_TAIL_BACKWARD, bcid, ttype, opts, late);
+      end else if (i == 3 && fate[k] == BOUND_TAIL_FAR) begin
+        logic [L1ID_W-1:0] bad;
+        bad = l1id ^ (L1ID_W'(1) << $urandom_range(23, $clog2(CFG.slots) + 2));
+        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
+        bound_send(k, l1id, bad, BOUND_TAIL_FAR, bcid, ttype, opts, late);
+      end else if (i == 4 && fate[k] == BOUND_TAIL_SOLO) begin
+        $display("tb: bound: link %0d skips 0x%08h and ends on 0x%08h alone", k, l1id - 1, l1id);
+        bound_send(k, l1id, l1id, BOUND_TAIL_SOLO, bcid, ttype, opts, late);
+      end
+    end
+    if (i < 4) at += period;
+    l1id++;
+  end
+endtask
+
+// Every link stopped: wait past the hold time-out at 2 x TIMEOUT + 2, the
+// closure of the slot that the held fragment opens (section 5.4) and the
+// record latency, then judge from the ports. The output streams are ready
+// throughout the wait.
+task automatic bound_judge(longint unsigned timeout_cycles);
+  longint unsigned stop;
+  longint unsigned limit;
+  int unsigned ready[4];
+  bit ok;
+  wait_links();
+  stop = bound_last_word;
+  ready = '{u_rec_sink.ready_pct, u_mon_sink.ready_pct, u_req_sink.ready_pct, u_dec_sink.ready_pct};
+  u_rec_sink.ready_pct = 100;
+  u_mon_sink.ready_pct = 100;
+  u_req_sink.ready_pct = 100;
+  u_dec_sink.ready_pct = 100;
+  limit = stop + 2 * timeout_cycles + 2 + timeout_cycles + 2 * CFG.slots + 5 +
+      BOUND_RECORD_LATENCY + BOUND_MARGIN;
+  $display("tb: bound: last link word at %0d, judged at %0d", stop, limit);
+  while (cycle < limit) @(posedge clk);
+  for (int c = 0; c < BOUND_KINDS; c++) begin
+    $display("tb: bound: %0d fragments %s", bound_kind_count[c], bound_kind_name(bound_kind_e'(c)));
+  end
+  $display("tb: bound: %0d events lost on one link, %0d on every link", bound_lost_one,
+           bound_lost_all);
+  bound_conserve(stop, ok);
+
+  // What the block still held, a long time later
+  if (!ok) begin
+    logic [31:0] slots_used;
+    logic [31:0] free_pages;
+    int unsigned packets;
+    packets = u_rec_sink.queued_packets;
+    while (cycle < limit + 8 * timeout_cycles) @(posedge clk);
+    apb_read(REG_SLOTS_USED, slots_used);
+    apb_read(REG_FREE_PAGES, free_pages);
+    $display(
+        "tb: bound: %0d cycles after the last link word, %0d more packets, SLOTS_USED %0d, FREE_PAGES %0d of %0d",
+        cycle - stop, u_rec_sink.queued_packets - packets, slots_used, free_pages, CFG.pages);
+  end
+  u_rec_sink.ready_pct = ready[0];
+  u_mon_sink.ready_pct = ready[1];
+  u_req_sink.ready_pct = ready[2];
+  u_dec_sink.ready_pct = ready[3];
+endtask
+
+// ============================================================================
 // top_bound_*
 // ============================================================================
 
@@ -348,12 +478,6 @@ task automatic test_bound();
   longint unsigned timeout_cycles;
   longint unsigned period;
   longint unsigned at;
-  longint unsigned stop;
-  longint unsigned limit;
-  bound_kind_e fate[LINKS];
-  bit tail_lost;
-  int draw_tail;
-  bit ok;
 
   step = CFG.slots / 8;
   events_n = 600;
@@ -437,11 +561,19 @@ task automatic test_bound();
       end
     end
     if (at < bound_now() + 50) at = bound_now() + 50;
+
+    // The links also stop once before the second ECR
+    if (i == ecr_at[1]) begin
+      bound_tail(l1id, at, period, step, opts);
+      bound_judge(timeout_cycles);
+      at = bound_now() + 100;
+    end
     if (i == ecr_at[0] || i == ecr_at[1]) begin
       l1id = {l1id[31:24] + 8'd1, 24'h0};
       calm_until = i + step + BOUND_CALM;
     end
-    calm = i < calm_until || i + BOUND_CALM + 1 >= events_n;
+    calm = i < calm_until || i + BOUND_CALM + 1 >= events_n ||
+        (i + BOUND_CALM + 1 >= ecr_at[1] && i < ecr_at[1]);
     for (int w = 0; w < 2; w++) begin
       if (i + quiet >= mask_start[w] && i < mask_start[w]) calm = 1'b1;
     end
@@ -497,112 +629,8 @@ task automatic test_bound();
     l1id++;
   end
 
-  // Tail: one link ends on a forward-damaged L1ID and another skips the
-  // last event and sends the one after it alone, so both hold a fragment
-  // ahead of L + 1 after G moved, and no slot of its L1ID opens. Other
-  // links may do the same, end on a backward-damaged L1ID held behind L, or
-  // end on a candidate that lapses. In some runs the event before the last
-  // is lost everywhere, so G stays at L.
-  tail_lost = $urandom_range(2) == 0;
-  if ($value$plusargs("tail_lost=%d", draw_tail)) tail_lost = draw_tail != 0;
-  foreach (fate[k]) fate[k] = BOUND_CLEAN;
-  if (LINKS >= 3) begin
-    int forward;
-    int solo;
-    bit clean;
-    forward = $urandom_range(LINKS - 1);
-    solo = (forward + 1 + $urandom_range(LINKS - 2)) % LINKS;
-    clean = 1'b0;
-    for (int k = 0; k < LINKS; k++) begin
-      int unsigned draw;
-      draw = $urandom_range(9);
-      if (k == forward) fate[k] = BOUND_TAIL_FORWARD;
-      else if (k == solo) fate[k] = BOUND_TAIL_SOLO;
-      else if (draw < 2) fate[k] = BOUND_TAIL_FORWARD;
-      else if (draw < 4) fate[k] = BOUND_TAIL_SOLO;
-      else if (draw == 4) fate[k] = BOUND_TAIL_BACKWARD;
-      else if (draw == 5) fate[k] = BOUND_TAIL_FAR;
-      clean |= fate[k] == BOUND_CLEAN;
-    end
-    for (int k = 0; k < LINKS && !clean; k++) begin
-      if (k != forward && k != solo) begin
-        fate[k] = BOUND_CLEAN;
-        clean   = 1'b1;
-      end
-    end
-  end
-  $display("tb: bound: tail from 0x%08h%s", l1id,
-           tail_lost ? ", the third event lost everywhere" : "");
-  for (int i = 0; i < 5; i++) begin
-    logic [BCID_W-1:0] bcid;
-    logic [TTYPE_W-1:0] ttype;
-    longint unsigned late;
-    wait_queue_below(4);
-    bcid  = BCID_W'($urandom);
-    ttype = TTYPE_W'($urandom);
-    late  = at + (tail_lost ? 600 : 150) - (i == 4 ? period : 0);
-    for (int k = 0; k < LINKS; k++) begin
-      if (i < 2 || (i == 2 && !tail_lost)) begin
-        bound_send(k, l1id, l1id, BOUND_CLEAN, bcid, ttype, opts, at);
-      end else if (i == 3 && fate[k] == BOUND_CLEAN) begin
-        bound_send(k, l1id, l1id, BOUND_CLEAN, bcid, ttype, opts, at);
-      end else if (i == 3 && fate[k] == BOUND_TAIL_FORWARD) begin
-        logic [L1ID_W-1:0] bad;
-        bad = l1id + $urandom_range(step, 1);
-        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
-        bound_send(k, l1id, bad, BOUND_TAIL_FORWARD, bcid, ttype, opts, late);
-      end else if (i == 3 && fate[k] == BOUND_TAIL_BACKWARD) begin
-        logic [L1ID_W-1:0] bad;
-        bad = l1id - $urandom_range(step, 2);
-        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
-        bound_send(k, l1id, bad, BOUND_TAIL_BACKWARD, bcid, ttype, opts, late);
-      end else if (i == 3 && fate[k] == BOUND_TAIL_FAR) begin
-        logic [L1ID_W-1:0] bad;
-        bad = l1id ^ (L1ID_W'(1) << $urandom_range(23, $clog2(CFG.slots) + 2));
-        $display("tb: bound: link %0d ends on 0x%08h for 0x%08h", k, bad, l1id);
-        bound_send(k, l1id, bad, BOUND_TAIL_FAR, bcid, ttype, opts, late);
-      end else if (i == 4 && fate[k] == BOUND_TAIL_SOLO) begin
-        $display("tb: bound: link %0d skips 0x%08h and ends on 0x%08h alone", k, l1id - 1, l1id);
-        bound_send(k, l1id, l1id, BOUND_TAIL_SOLO, bcid, ttype, opts, late);
-      end
-    end
-    if (i < 4) at += period;
-    l1id++;
-  end
-
-  // Every link stopped: wait past the hold time-out at 2 x TIMEOUT + 2,
-  // the closure of the slot that the held fragment opens (section 5.4) and
-  // the record latency, then judge from the ports
-  wait_links();
-  stop = bound_last_word;
-  u_rec_sink.ready_pct = 100;
-  u_mon_sink.ready_pct = 100;
-  u_req_sink.ready_pct = 100;
-  u_dec_sink.ready_pct = 100;
-  limit = stop + 2 * timeout_cycles + 2 + timeout_cycles + 2 * CFG.slots + 5 +
-      BOUND_RECORD_LATENCY + BOUND_MARGIN;
-  $display("tb: bound: last link word at %0d, judged at %0d", stop, limit);
-  while (cycle < limit) @(posedge clk);
-  for (int c = 0; c < BOUND_KINDS; c++) begin
-    $display("tb: bound: %0d fragments %s", bound_kind_count[c], bound_kind_name(bound_kind_e'(c)));
-  end
-  $display("tb: bound: %0d events lost on one link, %0d on every link", bound_lost_one,
-           bound_lost_all);
-  bound_conserve(stop, ok);
-
-  // What the block still held, a long time later
-  if (!ok) begin
-    logic [31:0] slots_used;
-    logic [31:0] free_pages;
-    int unsigned packets;
-    packets = u_rec_sink.queued_packets;
-    while (cycle < limit + 8 * timeout_cycles) @(posedge clk);
-    apb_read(REG_SLOTS_USED, slots_used);
-    apb_read(REG_FREE_PAGES, free_pages);
-    $display(
-        "tb: bound: %0d cycles after the last link word, %0d more packets, SLOTS_USED %0d, FREE_PAGES %0d of %0d",
-        cycle - stop, u_rec_sink.queued_packets - packets, slots_used, free_pages, CFG.pages);
-  end
+  bound_tail(l1id, at, period, step, opts);
+  bound_judge(timeout_cycles);
 
   // The reference model's own checks, as in every test
   drain(20000 + 8 * timeout_cycles);
