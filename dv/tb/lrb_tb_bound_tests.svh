@@ -52,6 +52,9 @@ int unsigned bound_kind_count[BOUND_KINDS];
 int unsigned bound_lost_one = 0;
 int unsigned bound_lost_all = 0;
 
+// Links of the last tail that end on a fragment held ahead of L + 1
+logic [LINKS-1:0] bound_holders = '0;
+
 // Last link word and last record beat seen at the ports
 longint unsigned bound_last_word = 0;
 longint unsigned bound_last_beat = 0;
@@ -344,6 +347,7 @@ task automatic bound_tail(inout logic [L1ID_W-1:0] l1id, inout longint unsigned 
   tail_lost = $urandom_range(2) == 0;
   if ($value$plusargs("tail_lost=%d", draw_tail)) tail_lost = draw_tail != 0;
   foreach (fate[k]) fate[k] = BOUND_CLEAN;
+  bound_holders = '0;
   if (LINKS >= 3) begin
     int forward;
     int solo;
@@ -361,6 +365,7 @@ task automatic bound_tail(inout logic [L1ID_W-1:0] l1id, inout longint unsigned 
       else if (draw == 4) fate[k] = BOUND_TAIL_BACKWARD;
       else if (draw == 5) fate[k] = BOUND_TAIL_FAR;
       clean |= fate[k] == BOUND_CLEAN;
+      bound_holders[k] = fate[k] inside {BOUND_TAIL_FORWARD, BOUND_TAIL_SOLO};
     end
     for (int k = 0; k < LINKS && !clean; k++) begin
       if (k != forward && k != solo) begin
@@ -412,11 +417,18 @@ endtask
 // Every link stopped: wait past the hold time-out at 2 x TIMEOUT + 2, the
 // closure of the slot that the held fragment opens (section 5.4) and the
 // record latency, then judge from the ports. The output streams are ready
-// throughout the wait.
+// throughout the wait. With +tail_timeout_write, TIMEOUT is written half
+// way through the first TIMEOUT of the holds, and the larger value sets the
+// bound. The new value is at least four fifths of the old one, so that no
+// hold, three-quarter release or slot falls due at the write itself. With +tail_disable, one link that holds a fragment is disabled
+// then, and enabled again after the judgment.
 task automatic bound_judge(longint unsigned timeout_cycles);
   longint unsigned stop;
   longint unsigned limit;
+  longint unsigned longest;
+  longint unsigned written;
   int unsigned ready[4];
+  int disabled;
   bit ok;
   wait_links();
   stop = bound_last_word;
@@ -425,8 +437,28 @@ task automatic bound_judge(longint unsigned timeout_cycles);
   u_mon_sink.ready_pct = 100;
   u_req_sink.ready_pct = 100;
   u_dec_sink.ready_pct = 100;
-  limit = stop + 2 * timeout_cycles + 2 + timeout_cycles + 2 * CFG.slots + 5 +
-      BOUND_RECORD_LATENCY + BOUND_MARGIN;
+
+  longest = timeout_cycles;
+  written = timeout_cycles;
+  disabled = -1;
+  if ($test$plusargs("tail_timeout_write") || $test$plusargs("tail_disable")) begin
+    while (cycle < stop + timeout_cycles / 2) @(posedge clk);
+  end
+  if ($test$plusargs("tail_timeout_write")) begin
+    written = timeout_cycles * 4 / 5 + $urandom_range(timeout_cycles * 7 / 10);
+    if (written > longest) longest = written;
+    $display("tb: bound: TIMEOUT written to %0d at %0d", written, cycle);
+    apb_write(REG_TIMEOUT, 32'(written));
+  end
+  if ($test$plusargs("tail_disable") && bound_holders != '0) begin
+    for (int k = LINKS - 1; k >= 0; k--) if (bound_holders[k]) disabled = k;
+    $display("tb: bound: link %0d disabled at %0d while it holds its last fragment", disabled,
+             cycle);
+    set_links(ALL_LINKS & ~(LINKS'(1) << disabled));
+  end
+
+  limit = stop + 2 * longest + 2 + longest + 2 * CFG.slots + 5 + BOUND_RECORD_LATENCY +
+      BOUND_MARGIN;
   $display("tb: bound: last link word at %0d, judged at %0d", stop, limit);
   while (cycle < limit) @(posedge clk);
   for (int c = 0; c < BOUND_KINDS; c++) begin
@@ -442,13 +474,15 @@ task automatic bound_judge(longint unsigned timeout_cycles);
     logic [31:0] free_pages;
     int unsigned packets;
     packets = u_rec_sink.queued_packets;
-    while (cycle < limit + 8 * timeout_cycles) @(posedge clk);
+    while (cycle < limit + 8 * longest) @(posedge clk);
     apb_read(REG_SLOTS_USED, slots_used);
     apb_read(REG_FREE_PAGES, free_pages);
     $display(
         "tb: bound: %0d cycles after the last link word, %0d more packets, SLOTS_USED %0d, FREE_PAGES %0d of %0d",
         cycle - stop, u_rec_sink.queued_packets - packets, slots_used, free_pages, CFG.pages);
   end
+  if (written != timeout_cycles) apb_write(REG_TIMEOUT, 32'(timeout_cycles));
+  if (disabled >= 0) bound_set_mask(ALL_LINKS);
   u_rec_sink.ready_pct = ready[0];
   u_mon_sink.ready_pct = ready[1];
   u_req_sink.ready_pct = ready[2];
