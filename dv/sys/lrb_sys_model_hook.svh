@@ -122,7 +122,10 @@ function automatic bit model_wanted(string name);
                       "sys_throughput_n3_long", "sys_robust_n3", "sys_robust_n3_long",
                       "sys_latency_n3", "sys_empty_max_n2", "sys_l1id_wrap_n2",
                       "sys_timed_out_n2", "sys_pages_n2", "sys_damage_first_n16",
-                      "sys_link_masked_n2", "sys_change_n", "sys_reset_one_n3"};
+                      "sys_link_masked_n2", "sys_change_n", "sys_reset_one_n3",
+                      "sys_hold_g_newer_n2", "sys_hold_g_newer_n3", "sys_hold_g_moved_n2",
+                      "sys_hold_g_moved_n3", "sys_hold_mark_n1", "sys_hold_mark_n2",
+                      "sys_hold_mark_n3"};
 endfunction
 
 function automatic void attach_models(string name);

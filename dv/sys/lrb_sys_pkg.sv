@@ -27,6 +27,10 @@ package lrb_sys_pkg;
   localparam int unsigned SYS_STATUS_HELD = 3;
 
   localparam int unsigned SYS_LC_FRAGS = 0;
+  localparam int unsigned SYS_LC_DUP = 5;
+  localparam int unsigned SYS_LC_LATE = 6;
+  localparam int unsigned SYS_LC_EVMM = 7;
+  localparam int unsigned SYS_LC_WINDOW = 10;
   localparam int unsigned SYS_LC_FOREIGN = 12;
   localparam int unsigned SYS_BC_RECORDS = 0;
 

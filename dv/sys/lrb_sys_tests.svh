@@ -683,6 +683,308 @@ task automatic test_corner_wrap();
 endtask
 
 // ============================================================================
+// Hold time-out after G passed L
+// ============================================================================
+
+localparam int unsigned HOLD_TIMEOUT = 3000;
+localparam int unsigned HOLD_SPACING = 200;
+
+// Bound on the commit of a fragment after its end word, and on the first
+// beat after a slot closes, both inside the latency target
+localparam int unsigned HOLD_LATENCY = 48;
+
+// Base L1ID with remainder 0 at N = 2 and N = 3
+localparam logic [L1ID_W-1:0] HOLD_BASE = 32'h0004_2000;
+
+function automatic logic [LINKS-1:0] links_but(int unsigned k);
+  return ~(LINKS'(1) << k);
+endfunction
+
+// One event on the links of mask, the n-th of them from cycle at + n x
+// stagger. The damaged link, if any, carries the L1ID wrong instead.
+function automatic void send_links(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
+                                   longint unsigned at, int unsigned stagger = 0,
+                                   int damaged_link = -1, logic [L1ID_W-1:0] wrong = '0);
+  logic [BCID_W-1:0] bcid;
+  logic [TTYPE_W-1:0] ttype;
+  int unsigned order;
+  bcid  = BCID_W'($urandom);
+  ttype = TTYPE_W'($urandom);
+  order = 0;
+  for (int k = 0; k < LINKS; k++) begin
+    lrb_frag frag;
+    if (!mask[k]) continue;
+    frag = make_frag(k, l1id, bcid, ttype, $urandom_range(12, 2), $urandom_range(2));
+    push_job(k, SJ_AT, no_words, at + order * stagger);
+    if (k == damaged_link) push_job(k, SJ_BAD_HEADER, frag.build(), 4, l1id ^ wrong);
+    else push_job(k, SJ_SEND, frag.build());
+    order++;
+  end
+endfunction
+
+task automatic wait_cycle(longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+task automatic wait_record(logic [L1ID_W-1:0] l1id, longint unsigned limit);
+  while (board.records_of(l1id) == 0 && cycle < limit) @(posedge clk);
+endtask
+
+// Latest first beat of a record whose fragment ended at finish, was held
+// for holds x TIMEOUT + 2 cycles and then opened a slot that timed out
+function automatic longint unsigned hold_upper(longint unsigned finish, int unsigned holds);
+  return finish + HOLD_LATENCY + holds * HOLD_TIMEOUT + 2 + HOLD_TIMEOUT + 2 * CFG.slots + 5 +
+      HOLD_LATENCY;
+endfunction
+
+function automatic longint unsigned hold_lower(longint unsigned finish, int unsigned holds);
+  return finish + holds * HOLD_TIMEOUT + 2 + HOLD_TIMEOUT;
+endfunction
+
+// One record from the owner with the TOUT, present links and EVMM links
+// given, and no other error bit
+function automatic void expect_record(logic [L1ID_W-1:0] l1id, bit tout, logic [LINKS-1:0] present,
+                                      logic [LINKS-1:0] evmm, string what);
+  sys_record_t entry;
+  logic [LINKS-1:0] evmm_seen;
+  logic [15:0] missing;
+  bit other_bits;
+  if (board.records_of(l1id) != 1) begin
+    board.fail($sformatf("%s: L1ID 0x%08h left %0d records", what, l1id, board.records_of(l1id)));
+    return;
+  end
+  entry = board.records[l1id][0];
+  evmm_seen = '0;
+  other_bits = 1'b0;
+  for (int k = 0; k < LINKS; k++) begin
+    logic [7:0] summary;
+    summary = entry.summary[8*k+:8];
+    evmm_seen[k] = summary[SYS_ES_EVMM];
+    if ((summary & ~(8'd1 << SYS_ES_EVMM)) != 0) other_bits = 1'b1;
+  end
+  missing = tout ? board.link_mask & ~16'(present) : '0;
+  $display(
+      "sys: %s: L1ID 0x%08h from chip %0d, TOUT %0b, present 0x%0h, EVMM 0x%0h, first beat %0d",
+      what, l1id, entry.chip, entry.header.tout, entry.header.present, evmm_seen,
+      entry.first_valid);
+  board.check(entry.chip == owner_of(l1id, CHIPS), $sformatf(
+              "%s: L1ID 0x%08h from chip %0d", what, l1id, entry.chip));
+  board.check(
+      entry.header.tout == tout && entry.header.present == 16'(present) &&
+          entry.header.missing == missing && evmm_seen == evmm && !other_bits,
+      $sformatf(
+      "%s: L1ID 0x%08h TOUT %0b present 0x%0h missing 0x%0h EVMM 0x%0h summary 0x%08h, expected TOUT %0b present 0x%0h EVMM 0x%0h",
+      what,
+      l1id,
+      entry.header.tout,
+      entry.header.present,
+      entry.header.missing,
+      evmm_seen,
+      entry.summary[31:0],
+      tout,
+      present,
+      evmm
+      ));
+endfunction
+
+function automatic void expect_hold_time(logic [L1ID_W-1:0] l1id, longint unsigned finish,
+                                         int unsigned holds, string what);
+  longint unsigned first;
+  if (board.records_of(l1id) == 0) return;
+  first = board.records[l1id][0].first_valid;
+  figure($sformatf("%s_cycles", what), $sformatf("%0d", first - finish));
+  board.check(first >= hold_lower(finish, holds) && first <= hold_upper(finish, holds), $sformatf(
+              "%s: first beat of L1ID 0x%08h %0d cycles after the held end word, bounds %0d to %0d",
+              what,
+              l1id,
+              first - finish,
+              hold_lower(
+                  finish, holds
+              ) - finish,
+              hold_upper(
+                  finish, holds
+              ) - finish
+              ));
+endfunction
+
+// Event 0 on every link, and once it has left events 1 to 4. Returns the
+// cycle at which event 4 was sent.
+task automatic hold_prologue(logic [L1ID_W-1:0] base, output longint unsigned last);
+  timeout_cycles = HOLD_TIMEOUT;
+  board.strict   = 1'b0;
+  bring_up();
+  send_links(base, '1, cycle + 10);
+  wait_record(base, cycle + 20_000);
+  board.check(board.records_of(base) == 1, "event 0 never left");
+  last = cycle;
+  for (int i = 1; i <= 4; i++) begin
+    last += HOLD_SPACING;
+    send_links(base + 32'(i), '1, last);
+  end
+endtask
+
+// Complete events after the silence leave complete from their owners only
+// if every chip judged the links' fragments alike
+task automatic hold_epilogue(logic [L1ID_W-1:0] first);
+  longint unsigned at;
+  at = cycle + 10;
+  for (int i = 0; i < 3 * CHIPS; i++) begin
+    send_links(first + 32'(i), '1, at);
+    at += HOLD_SPACING;
+  end
+  drain();
+  for (int i = 0; i < 3 * CHIPS; i++)
+    expect_record(first + 32'(i), 1'b0, '1, '0, "after the holds");
+endtask
+
+// Event 5 without link 0, then event 6 on link 0 alone, which is held
+// while G is newer than its L
+task automatic test_hold_g_newer();
+  longint unsigned at;
+  longint unsigned finish;
+  hold_prologue(HOLD_BASE, at);
+  send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
+  send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.frags[HOLD_BASE+6][0].finish;
+  wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
+  expect_record(HOLD_BASE + 6, 1'b1, LINKS'(1), LINKS'(1), "event 6");
+  expect_hold_time(HOLD_BASE + 6, finish, 2, "event6");
+  hold_epilogue(HOLD_BASE + 7);
+  system_checks(1'b1);
+endtask
+
+// Event 6 without link 1, held on links 0, 2 and 3 in that order. Link 1
+// then sends 5, which moves G, and 7, which is held with G at its L.
+task automatic test_hold_g_moved();
+  longint unsigned at;
+  longint unsigned finish_6;
+  longint unsigned finish_7;
+  hold_prologue(HOLD_BASE, at);
+  send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
+  send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
+  send_links(HOLD_BASE + 7, LINKS'(2), at + 2 * HOLD_SPACING + 300);
+  while (links_busy()) @(posedge clk);
+  finish_6 = board.frags[HOLD_BASE+6][0].finish;
+  finish_7 = board.frags[HOLD_BASE+7][1].finish;
+  wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
+  expect_record(HOLD_BASE + 7, 1'b1, LINKS'(2), '0, "event 7");
+  expect_hold_time(HOLD_BASE + 7, finish_7, 1, "event7");
+
+  // Only the hold time-out of link 0 acts, and links 2 and 3 follow it
+  expect_record(HOLD_BASE + 6, 1'b1, links_but(1), LINKS'(1), "event 6");
+  expect_hold_time(HOLD_BASE + 6, finish_6, 2, "event6");
+  hold_epilogue(HOLD_BASE + 8);
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
+// Mark of L after a three-quarter release on the owner only
+// ============================================================================
+
+// Link 0 loses event lost and sends lost + 1 with the other links, which
+// it holds while G is newer than its L. Every link then pauses. The owner
+// of lost + 1 places it by the three-quarter release and leaves L unmarked,
+// and every other chip places it by the hold time-out at 2 x TIMEOUT and
+// marks L.
+task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
+  longint unsigned finish;
+  longint unsigned opened;
+  send_links(lost, links_but(0), at);
+  send_links(lost + 1, '1, at + HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.frags[lost+1][0].finish;
+  opened = board.frags[lost+1][1].finish;
+  for (int k = 2; k < LINKS; k++)
+    if (board.frags[lost+1][k].finish < opened) opened = board.frags[lost+1][k].finish;
+  wait_cycle(finish + HOLD_LATENCY + 2 * HOLD_TIMEOUT + 2 + HOLD_SPACING);
+  expect_record(lost, 1'b1, links_but(0), '0, "lost event");
+  expect_record(lost + 1, 1'b0, '1, '0, "event after the lost one");
+  if (board.records_of(lost + 1) == 1) begin
+    board.check(board.records[lost+1][0].first_valid >= opened + 3 * HOLD_TIMEOUT / 4, $sformatf(
+                "L1ID 0x%08h left %0d cycles after its slot opened, before three quarters of TIMEOUT",
+                lost + 1,
+                board.records[lost+1][0].first_valid - opened
+                ));
+  end
+endtask
+
+task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned index,
+                                   int unsigned expected, string name);
+  logic [31:0] value;
+  read_reg(c, SYS_REG_LINK_CNT + 16'(64 * k + 4 * index), value);
+  $display("sys: chip %0d link %0d %s reads %0d", c, k, name, value);
+  board.check(value == 32'(expected), $sformatf(
+              "chip %0d link %0d: %s reads %0d, expected %0d", c, k, name, value, expected));
+endtask
+
+// After the divergence, link 0 sends a fragment behind its L twice: a late
+// copy of the lost event followed by L + 1, and then a copy of L + 1
+// damaged to name an L1ID before the run, followed by L + 2. Chips that
+// marked L place both at their own L1IDs by the slot rules, so the copy is
+// late and the damaged one opens an event of its own. The owner of the held
+// event, like a single chip, holds them as damage: the first is dropped in
+// WINDOW and the second placed at L + 1 with EVMM.
+task automatic test_hold_mark();
+  longint unsigned at;
+  int unsigned released_by;
+  logic [L1ID_W-1:0] wrong;
+  hold_prologue(HOLD_BASE, at);
+  released_by = owner_of(HOLD_BASE + 6, CHIPS);
+  wrong = HOLD_BASE - 1;
+  board.check(owner_of(HOLD_BASE + 12, CHIPS) == released_by && (CHIPS == 1 || owner_of(wrong, CHIPS
+              ) != released_by), "events 6 and 12 of one chip, and the damaged L1ID of another");
+
+  // Late copy of event 5
+  hold_diverge(HOLD_BASE + 5, at + HOLD_SPACING);
+  board.ignore(HOLD_BASE + 5);
+  at = cycle + 10;
+  send_links(HOLD_BASE + 5, LINKS'(1), at);
+  send_links(HOLD_BASE + 7, '1, at + HOLD_SPACING);
+  send_links(HOLD_BASE + 8, '1, at + 2 * HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  wait_record(HOLD_BASE + 8, cycle + 2 * HOLD_TIMEOUT);
+  expect_record(HOLD_BASE + 7, 1'b0, '1, '0, "after the late copy");
+  expect_record(HOLD_BASE + 8, 1'b0, '1, '0, "after the late copy");
+
+  // Copy of event 13 damaged to name an L1ID that no event carries
+  at = cycle + 10;
+  send_links(HOLD_BASE + 9, '1, at);
+  send_links(HOLD_BASE + 10, '1, at + HOLD_SPACING);
+  hold_diverge(HOLD_BASE + 11, at + 2 * HOLD_SPACING);
+  if (CHIPS == 1) board.ignore(wrong);
+  at = cycle + 10;
+  send_links(HOLD_BASE + 13, '1, at, 0, 0, wrong);
+  send_links(HOLD_BASE + 14, '1, at + HOLD_SPACING);
+  send_links(HOLD_BASE + 15, '1, at + 2 * HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  wait_cycle(cycle + 2 * HOLD_TIMEOUT);
+  if (CHIPS == 1) begin
+    expect_record(HOLD_BASE + 13, 1'b0, '1, LINKS'(1), "damaged copy");
+    board.check(board.records_of(wrong) == 0, "a record of the damaged L1ID at N = 1");
+  end else begin
+    expect_record(HOLD_BASE + 13, 1'b1, links_but(0), '0, "damaged copy");
+    expect_record(wrong, 1'b1, LINKS'(1), '0, "damaged L1ID");
+  end
+  expect_record(HOLD_BASE + 14, 1'b0, '1, '0, "after the damaged copy");
+  expect_record(HOLD_BASE + 15, 1'b0, '1, '0, "after the damaged copy");
+  hold_epilogue(HOLD_BASE + 16);
+
+  // Link 0 as each chip judged it
+  for (int c = 0; c < CHIPS; c++) begin
+    bit late;
+    late = c != released_by && owner_of(HOLD_BASE + 5, CHIPS) == c;
+    expect_link_counter(c, 0, SYS_LC_WINDOW, c == released_by, "WINDOW");
+    expect_link_counter(c, 0, SYS_LC_LATE, late, "LATE");
+    expect_link_counter(c, 0, SYS_LC_EVMM, CHIPS == 1, "EVMM");
+    expect_link_counter(c, 0, SYS_LC_DUP, 0, "DUP");
+  end
+  system_checks(1'b0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -708,6 +1010,13 @@ task automatic run_test(string name);
     "sys_empty_max_n2":       test_corner_empty_max();
     "sys_link_masked_n2":     test_corner_mask();
     "sys_l1id_wrap_n2":       test_corner_wrap();
+    "sys_hold_g_newer_n2":    test_hold_g_newer();
+    "sys_hold_g_newer_n3":    test_hold_g_newer();
+    "sys_hold_g_moved_n2":    test_hold_g_moved();
+    "sys_hold_g_moved_n3":    test_hold_g_moved();
+    "sys_hold_mark_n1":       test_hold_mark();
+    "sys_hold_mark_n2":       test_hold_mark();
+    "sys_hold_mark_n3":       test_hold_mark();
     default:                  board.fail($sformatf("no test %s", name));
   endcase
 endtask
