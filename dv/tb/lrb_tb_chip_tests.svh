@@ -542,13 +542,225 @@ task automatic test_chip_reserve();
 endtask
 
 // ============================================================================
+// top_chip_hold_n3
+// ============================================================================
+
+localparam logic [31:0] CHIP_HOLD_TIMEOUT = 32'd3000;
+localparam longint unsigned CHIP_HOLD_SPACING = 200;
+
+// Commit after the end word, and first beat after the close, each within
+// the latency target
+localparam longint unsigned CHIP_HOLD_LATENCY = 48;
+
+typedef struct {
+  logic [L1ID_W-1:0] l1id;
+  bit                tout;
+  logic [LINKS-1:0]  present;
+  logic [LINKS-1:0]  evmm;
+  longint unsigned   finish;
+  int unsigned       holds;
+} chip_hold_expect_t;
+
+function automatic longint unsigned chip_hold_now();
+  return g_link[0].u_bfm.cycles;
+endfunction
+
+// One event on the links of mask at link cycle at, with link 0 sent lead
+// cycles ahead of the others
+function automatic void chip_hold_event(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
+                                        longint unsigned at, int unsigned lead = 0);
+  logic [ BCID_W-1:0] bcid;
+  logic [TTYPE_W-1:0] ttype;
+  bcid  = BCID_W'($urandom);
+  ttype = TTYPE_W'($urandom);
+  for (int k = 0; k < LINKS; k++) begin
+    lrb_frag frag;
+    if (!mask[k]) continue;
+    frag = event_frag(k, l1id, bcid, ttype, fixed_opts(8, 2, 0));
+    push_plain(k, JOB_AT, int'((k == 0) ? at : at + lead));
+    push_job(k, JOB_SEND, frag.build());
+  end
+endfunction
+
+function automatic chip_hold_expect_t chip_hold_complete(logic [L1ID_W-1:0] l1id);
+  chip_hold_expect_t e;
+  e.l1id    = l1id;
+  e.tout    = 1'b0;
+  e.present = ALL_LINKS;
+  e.evmm    = '0;
+  e.finish  = 0;
+  e.holds   = 0;
+  return e;
+endfunction
+
+function automatic chip_hold_expect_t chip_hold_tout(
+    logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] present, logic [LINKS-1:0] evmm = '0,
+    longint unsigned finish = 0, int unsigned holds = 0);
+  chip_hold_expect_t e;
+  e.l1id    = l1id;
+  e.tout    = 1'b1;
+  e.present = present;
+  e.evmm    = evmm;
+  e.finish  = finish;
+  e.holds   = holds;
+  return e;
+endfunction
+
+// The record of an owned L1ID as expected, and none of another chip's.
+// A record placed by a hold time-out starts no earlier than its slot's
+// timeout after the hold, and within the closure bound and two latencies.
+function automatic void chip_hold_check(chip_hold_expect_t e, int unsigned index, string what);
+  rec_info_t   info;
+  int unsigned count;
+  count = 0;
+  foreach (model.records[i]) if (model.records[i].l1id == e.l1id) count++;
+  if (e.l1id % 3 != index) begin
+    tb_check(count == 0, $sformatf("%s: record of 0x%08h on chip %0d", what, e.l1id, index));
+    return;
+  end
+  if (count != 1 || !find_record(e.l1id, info)) begin
+    model.fail($sformatf("%s: %0d records of 0x%08h on chip %0d", what, count, e.l1id, index));
+    return;
+  end
+  $display("tb: %s: 0x%08h TOUT %0b present 0x%04h EVMM link 0 %0b", what, e.l1id, info.tout,
+           info.present, info.summary[0][ES_EVMM]);
+  tb_check(
+      info.tout == e.tout && LINKS'(info.present) == e.present &&
+               LINKS'(info.missing) == (e.tout ? ~e.present : '0),
+      $sformatf(
+      "%s: 0x%08h TOUT %0b present 0x%04h missing 0x%04h, expected TOUT %0b present 0x%04h",
+      what,
+      e.l1id,
+      info.tout,
+      info.present,
+      info.missing,
+      e.tout,
+      e.present
+      ));
+  for (int k = 0; k < LINKS; k++) begin
+    tb_check(info.summary[k] == (e.evmm[k] ? 8'(1 << ES_EVMM) : 8'h00), $sformatf(
+             "%s: 0x%08h link %0d summary 0x%02h, EVMM expected %0b",
+             what,
+             e.l1id,
+             k,
+             info.summary[k],
+             e.evmm[k]
+             ));
+  end
+  if (e.holds > 0 && rec_first_valid.exists(e.l1id)) begin
+    longint unsigned lower;
+    longint unsigned upper;
+    longint unsigned first;
+    first = rec_first_valid[e.l1id];
+    lower = e.finish + (e.holds + 1) * CHIP_HOLD_TIMEOUT + 2;
+    upper = e.finish + CHIP_HOLD_LATENCY + (e.holds + 1) * CHIP_HOLD_TIMEOUT + 2 + 2 * CFG.slots +
+        5 + CHIP_HOLD_LATENCY;
+    tb_check(first >= lower && first <= upper, $sformatf(
+             "%s: first beat of 0x%08h %0d cycles after the held end word, bounds %0d to %0d",
+             what,
+             e.l1id,
+             first - e.finish,
+             lower - e.finish,
+             upper - e.finish
+             ));
+  end
+endfunction
+
+// Events 0 to 4, 1 to 4 once 0 has left its owner, which takes at most the
+// latency target. Returns the link cycle of event 4.
+task automatic chip_hold_prologue(logic [L1ID_W-1:0] base, output longint unsigned last);
+  chip_hold_event(base, ALL_LINKS, chip_hold_now() + 10);
+  wait_links();
+  repeat (4 * CHIP_HOLD_LATENCY) @(posedge clk);
+  last = chip_hold_now();
+  for (int i = 1; i <= 4; i++) begin
+    last += CHIP_HOLD_SPACING;
+    chip_hold_event(base + 32'(i), ALL_LINKS, last);
+  end
+endtask
+
+task automatic chip_hold_wait(longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+// At N 3 each chip runs both cases. Event 5 goes without link 0 and event 6
+// on link 0 alone, which holds it with G newer than its L. Then event 6 goes
+// without link 1, held on link 0 first, and link 1 sends 5, moving G, and 7,
+// held with G at its L. Each chip places every hold by the hold time-out, at
+// 2 x TIMEOUT after G passed L and at TIMEOUT otherwise.
+task automatic test_chip_hold_n3();
+  read_foreign = 1'b1;
+  for (int index = 0; index < 3; index++) begin
+    chip_hold_expect_t expected[$];
+    logic [L1ID_W-1:0] base;
+    longint unsigned at;
+    longint unsigned finish_6;
+    longint unsigned finish_7;
+    set_straps(3, index);
+    reset_block();
+    enable_nodes(8);
+    apb_write(REG_TIMEOUT, CHIP_HOLD_TIMEOUT);
+    model.records.delete();
+
+    // G newer than L at the hold. Every run takes L1IDs of its own, because
+    // the model keeps the end words of earlier runs.
+    base = 32'h0000_3000 + 32'(index) * 32'h300;
+    chip_hold_prologue(base, at);
+    chip_hold_event(base + 5, ~LINKS'(1), at + CHIP_HOLD_SPACING);
+    chip_hold_event(base + 6, LINKS'(1), at + 2 * CHIP_HOLD_SPACING);
+    while (!model.end_seen.exists(base + 6)) @(posedge clk);
+    finish_6 = model.end_seen[base+6];
+    chip_hold_wait(finish_6 + 4 * CHIP_HOLD_TIMEOUT);
+    for (int i = 0; i <= 4; i++) expected.push_back(chip_hold_complete(base + 32'(i)));
+    expected.push_back(chip_hold_tout(base + 5, ~LINKS'(1)));
+    expected.push_back(chip_hold_tout(base + 6, LINKS'(1), LINKS'(1), finish_6, 2));
+    at = chip_hold_now() + 10;
+    for (int i = 7; i < 13; i++) begin
+      chip_hold_event(base + 32'(i), ALL_LINKS, at);
+      expected.push_back(chip_hold_complete(base + 32'(i)));
+      at += CHIP_HOLD_SPACING;
+    end
+    drain();
+    foreach (expected[i]) chip_hold_check(expected[i], index, "G newer");
+    expected.delete();
+    check_quiet_registers();
+
+    // G moved after the hold
+    base = 32'h0000_3C00 + 32'(index) * 32'h300;
+    model.records.delete();
+    chip_hold_prologue(base, at);
+    chip_hold_event(base + 6, ~LINKS'(2), at + CHIP_HOLD_SPACING, 30);
+    chip_hold_event(base + 5, LINKS'(2), at + CHIP_HOLD_SPACING + 300);
+    chip_hold_event(base + 7, LINKS'(2), at + 2 * CHIP_HOLD_SPACING + 300);
+    while (!model.end_seen.exists(base + 6)) @(posedge clk);
+    finish_6 = model.end_seen[base+6];
+    while (!model.end_seen.exists(base + 7)) @(posedge clk);
+    finish_7 = model.end_seen[base+7];
+    chip_hold_wait(finish_6 + 4 * CHIP_HOLD_TIMEOUT);
+    for (int i = 0; i <= 4; i++) expected.push_back(chip_hold_complete(base + 32'(i)));
+    expected.push_back(chip_hold_tout(base + 5, LINKS'(2)));
+    expected.push_back(chip_hold_tout(base + 6, ~LINKS'(2), LINKS'(1), finish_6, 2));
+    expected.push_back(chip_hold_tout(base + 7, LINKS'(2), '0, finish_7, 1));
+    at = chip_hold_now() + 10;
+    for (int i = 8; i < 14; i++) begin
+      chip_hold_event(base + 32'(i), ALL_LINKS, at);
+      expected.push_back(chip_hold_complete(base + 32'(i)));
+      at += CHIP_HOLD_SPACING;
+    end
+    drain();
+    foreach (expected[i]) chip_hold_check(expected[i], index, "G moved");
+    check_quiet_registers();
+  end
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
 function automatic bit is_chip_test(string name);
   return name inside {"top_chip_reg", "top_chip_reg_r", "top_chip_barrier", "top_chip_barrier_r",
                       "top_chip_foreign_n2", "top_chip_foreign_n3", "top_chip_foreign_n3_r",
-                      "top_chip_latency_n3", "top_chip_reserve"};
+                      "top_chip_latency_n3", "top_chip_reserve", "top_chip_hold_n3"};
 endfunction
 
 task automatic run_chip_test(string name);
@@ -559,6 +771,7 @@ task automatic run_chip_test(string name);
     "top_chip_foreign_n3", "top_chip_foreign_n3_r": test_chip_foreign(3);
     "top_chip_latency_n3":                          test_chip_latency_n3();
     "top_chip_reserve":                             test_chip_reserve();
+    "top_chip_hold_n3":                             test_chip_hold_n3();
     default:                                        $fatal(1, "tb: no chip test named %s", name);
   endcase
 endtask
