@@ -742,9 +742,10 @@ function automatic longint unsigned hold_lower(longint unsigned finish, int unsi
 endfunction
 
 // One record from the owner with the TOUT, present links and EVMM links
-// given, and no other error bit
+// given, and no other error bit outside the loose links
 function automatic void expect_record(logic [L1ID_W-1:0] l1id, bit tout, logic [LINKS-1:0] present,
-                                      logic [LINKS-1:0] evmm, string what);
+                                      logic [LINKS-1:0] evmm, string what,
+                                      logic [LINKS-1:0] loose = '0);
   sys_record_t entry;
   logic [LINKS-1:0] evmm_seen;
   logic [15:0] missing;
@@ -760,7 +761,7 @@ function automatic void expect_record(logic [L1ID_W-1:0] l1id, bit tout, logic [
     logic [7:0] summary;
     summary = entry.summary[8*k+:8];
     evmm_seen[k] = summary[SYS_ES_EVMM];
-    if ((summary & ~(8'd1 << SYS_ES_EVMM)) != 0) other_bits = 1'b1;
+    if (!loose[k] && (summary & ~(8'd1 << SYS_ES_EVMM)) != 0) other_bits = 1'b1;
   end
   missing = tout ? board.link_mask & ~16'(present) : '0;
   $display(
@@ -984,39 +985,78 @@ task automatic test_hold_mark();
   system_checks(1'b0);
 endtask
 
+// Link 0 sends event 5 damaged to name 6 and then pauses while the other
+// links send 5 and 6. The owner of 6 places the copy there by the
+// three-quarter release. Link 0's real 6 follows after that release but
+// before 2 x TIMEOUT, so every other chip still holds the copy and places
+// it at L + 1 with EVMM, where the owner of 5 takes it into event 5. A
+// single chip drops the real 6 as a duplicate of L and leaves event 5
+// without link 0.
+task automatic test_hold_two_records();
+  longint unsigned at;
+  longint unsigned opened;
+  int unsigned released_by;
+  hold_prologue(HOLD_BASE, at);
+  released_by = owner_of(HOLD_BASE + 6, CHIPS);
+  board.mark_damaged(HOLD_BASE + 6, 0);
+  at += HOLD_SPACING;
+  send_links(HOLD_BASE + 5, '1, at, 0, 0, HOLD_BASE + 6);
+  send_links(HOLD_BASE + 6, links_but(0), at + HOLD_SPACING);
+  opened = at + HOLD_SPACING;
+  send_links(HOLD_BASE + 6, LINKS'(1), opened + 3 * HOLD_TIMEOUT / 4 + 3 * HOLD_SPACING / 2);
+  send_links(HOLD_BASE + 7, '1, opened + 3 * HOLD_TIMEOUT / 4 + 5 * HOLD_SPACING / 2);
+  send_links(HOLD_BASE + 8, '1, opened + 3 * HOLD_TIMEOUT / 4 + 7 * HOLD_SPACING / 2);
+  while (links_busy()) @(posedge clk);
+  wait_cycle(cycle + 2 * HOLD_TIMEOUT);
+  expect_record(HOLD_BASE + 6, 1'b0, '1, '0, "copy of 5 named 6", LINKS'(1));
+  if (CHIPS == 1) expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
+  else expect_record(HOLD_BASE + 5, 1'b0, '1, LINKS'(1), "event 5");
+  expect_record(HOLD_BASE + 7, 1'b0, '1, '0, "after the copy");
+  expect_record(HOLD_BASE + 8, 1'b0, '1, '0, "after the copy");
+  hold_epilogue(HOLD_BASE + 9);
+  for (int c = 0; c < CHIPS; c++) begin
+    expect_link_counter(c, 0, SYS_LC_DUP, c == released_by, "DUP");
+    expect_link_counter(c, 0, SYS_LC_WINDOW, 0, "WINDOW");
+  end
+  system_checks(1'b0);
+endtask
+
 // ============================================================================
 // Dispatch
 // ============================================================================
 
 task automatic run_test(string name);
   case (name)
-    "sys_harness_n1":         test_harness();
-    "sys_model_n1":           test_harness();
-    "sys_basic_n2":           test_basic(300);
-    "sys_basic_n3":           test_basic(300);
-    "sys_basic_n16":          test_basic(320);
-    "sys_ecr_wrap_n3":        test_ecr_wrap();
-    "sys_ecr_wrap_n16":       test_ecr_wrap();
-    "sys_change_n":           test_change_n();
-    "sys_reset_one_n3":       test_reset_one();
-    "sys_throughput_n3":      test_throughput();
-    "sys_throughput_n3_long": test_throughput();
-    "sys_robust_n3":          test_robust();
-    "sys_robust_n3_long":     test_robust();
-    "sys_damage_first_n16":   test_damage_first();
-    "sys_latency_n3":         test_latency();
-    "sys_timed_out_n2":       test_corner_timed_out();
-    "sys_pages_n2":           test_corner_pages();
-    "sys_empty_max_n2":       test_corner_empty_max();
-    "sys_link_masked_n2":     test_corner_mask();
-    "sys_l1id_wrap_n2":       test_corner_wrap();
-    "sys_hold_g_newer_n2":    test_hold_g_newer();
-    "sys_hold_g_newer_n3":    test_hold_g_newer();
-    "sys_hold_g_moved_n2":    test_hold_g_moved();
-    "sys_hold_g_moved_n3":    test_hold_g_moved();
-    "sys_hold_mark_n1":       test_hold_mark();
-    "sys_hold_mark_n2":       test_hold_mark();
-    "sys_hold_mark_n3":       test_hold_mark();
-    default:                  board.fail($sformatf("no test %s", name));
+    "sys_harness_n1":          test_harness();
+    "sys_model_n1":            test_harness();
+    "sys_basic_n2":            test_basic(300);
+    "sys_basic_n3":            test_basic(300);
+    "sys_basic_n16":           test_basic(320);
+    "sys_ecr_wrap_n3":         test_ecr_wrap();
+    "sys_ecr_wrap_n16":        test_ecr_wrap();
+    "sys_change_n":            test_change_n();
+    "sys_reset_one_n3":        test_reset_one();
+    "sys_throughput_n3":       test_throughput();
+    "sys_throughput_n3_long":  test_throughput();
+    "sys_robust_n3":           test_robust();
+    "sys_robust_n3_long":      test_robust();
+    "sys_damage_first_n16":    test_damage_first();
+    "sys_latency_n3":          test_latency();
+    "sys_timed_out_n2":        test_corner_timed_out();
+    "sys_pages_n2":            test_corner_pages();
+    "sys_empty_max_n2":        test_corner_empty_max();
+    "sys_link_masked_n2":      test_corner_mask();
+    "sys_l1id_wrap_n2":        test_corner_wrap();
+    "sys_hold_g_newer_n2":     test_hold_g_newer();
+    "sys_hold_g_newer_n3":     test_hold_g_newer();
+    "sys_hold_g_moved_n2":     test_hold_g_moved();
+    "sys_hold_g_moved_n3":     test_hold_g_moved();
+    "sys_hold_mark_n1":        test_hold_mark();
+    "sys_hold_mark_n2":        test_hold_mark();
+    "sys_hold_mark_n3":        test_hold_mark();
+    "sys_hold_two_records_n1": test_hold_two_records();
+    "sys_hold_two_records_n2": test_hold_two_records();
+    "sys_hold_two_records_n3": test_hold_two_records();
+    default:                   board.fail($sformatf("no test %s", name));
   endcase
 endtask
