@@ -885,6 +885,15 @@ endtask
 // Mark of L after a three-quarter release on the owner only
 // ============================================================================
 
+task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned index,
+                                   int unsigned expected, string name);
+  logic [31:0] value;
+  read_reg(c, SYS_REG_LINK_CNT + 16'(64 * k + 4 * index), value);
+  $display("sys: chip %0d link %0d %s reads %0d", c, k, name, value);
+  board.check(value == 32'(expected), $sformatf(
+              "chip %0d link %0d: %s reads %0d, expected %0d", c, k, name, value, expected));
+endtask
+
 // Link 0 loses event lost and sends lost + 1 with the other links, which
 // it holds while G is newer than its L. Every link then pauses. The owner
 // of lost + 1 places it by the three-quarter release and leaves L unmarked,
@@ -893,6 +902,7 @@ endtask
 task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
   longint unsigned finish;
   longint unsigned opened;
+  logic [31:0] foreign_before[CHIPS];
   send_links(lost, links_but(0), at);
   send_links(lost + 1, '1, at + HOLD_SPACING);
   while (links_busy()) @(posedge clk);
@@ -900,6 +910,9 @@ task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
   opened = board.frags[lost+1][1].finish;
   for (int k = 2; k < LINKS; k++)
     if (board.frags[lost+1][k].finish < opened) opened = board.frags[lost+1][k].finish;
+  repeat (HOLD_LATENCY) @(posedge clk);
+  for (int c = 0; c < CHIPS; c++)
+    read_reg(c, SYS_REG_LINK_CNT + 16'(4 * SYS_LC_FOREIGN), foreign_before[c]);
   wait_cycle(finish + HOLD_LATENCY + 2 * HOLD_TIMEOUT + 2 + HOLD_SPACING);
   expect_record(lost, 1'b1, links_but(0), '0, "lost event");
   expect_record(lost + 1, 1'b0, '1, '0, "event after the lost one");
@@ -910,15 +923,13 @@ task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
                 board.records[lost+1][0].first_valid - opened
                 ));
   end
-endtask
 
-task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned index,
-                                   int unsigned expected, string name);
-  logic [31:0] value;
-  read_reg(c, SYS_REG_LINK_CNT + 16'(64 * k + 4 * index), value);
-  $display("sys: chip %0d link %0d %s reads %0d", c, k, name, value);
-  board.check(value == 32'(expected), $sformatf(
-              "chip %0d link %0d: %s reads %0d, expected %0d", c, k, name, value, expected));
+  // The other chips placed link 0's fragment as foreign during the pause
+  for (int c = 0; c < CHIPS; c++) begin
+    if (c != owner_of(lost + 1, CHIPS)) begin
+      expect_link_counter(c, 0, SYS_LC_FOREIGN, foreign_before[c] + 1, "FOREIGN after the pause");
+    end
+  end
 endtask
 
 // After the divergence, link 0 sends a fragment behind its L twice: a late
