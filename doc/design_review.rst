@@ -18,9 +18,9 @@ Rows 50 to 54 come from the review of the dispatcher's node scan (sixteen
 nodes a cycle), made on its specification before its RTL. Rows 55 to 59 come
 from the review of several chips splitting the events by L1ID modulo N, made
 on the architecture before its RTL. Rows 60 and 61 are faults found in the
-assembler's sequence rules after that work, and rows 62 to 64 faults found
-at the ports of the link receiver, the timeout sweep and the reset release. Each fault that
-was shown is listed in the table below with its failing case, its severity,
+assembler's sequence rules after that work, rows 62 to 64 faults found at
+the ports of the link receiver, the timeout sweep and the reset release,
+and row 65 a further fault of the hold time-out. Each fault that was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
 
@@ -215,11 +215,15 @@ it. The status column gives the result of the make target named in it.
        arrives, so every real fragment of that event is dropped as late.
      - high
      - A held fragment waits for its link's next fragment, or is placed
-       when an open slot with the held L1ID nears its own timeout. The hold
-       time-out of row 60 acts only while G has not passed the link's L,
-       which it has in this case.
+       when an open slot with the held L1ID nears its own timeout. G has
+       passed the link's L in this case, so the hold time-out of rows 60
+       and 65 waits ``2 x TIMEOUT``, and a next fragment within that time
+       places the damaged fragment at L + 1 with EVMM. Only a link silent
+       for ``2 x TIMEOUT`` after the damaged L1ID still opens the future
+       event, and L is then marked (section 5.3).
      - ``assemble_seq_aged``, ``assemble_seq_hold_kept``,
-       ``top_seq_hold_lowrate``
+       ``assemble_seq_late_resolved``, ``top_seq_hold_lowrate``,
+       ``top_seq_moved_next``
      - passed (``make test``)
    * - 15
      - After a flush and a run restart, a decision from the old run can
@@ -835,8 +839,8 @@ it. The status column gives the result of the make target named in it.
        newer than L then and has not moved since, and every other link
        holding the same L1ID is placed with it. The event closes within
        ``TIMEOUT`` + slots + 16 cycles of its first commit (section 5.3). A
-       next fragment within ``TIMEOUT`` resolves the hold as before, and a
-       G that has passed L keeps row 14's outcome.
+       next fragment within ``TIMEOUT`` resolves the hold as before. A hold
+       after G passed L or moved times out at ``2 x TIMEOUT`` (row 65).
      - ``assemble_seq_lost_all``, ``assemble_seq_lost_all16``,
        ``assemble_seq_lost_all_formal``, ``assemble_seq_lost_one``,
        ``assemble_seq_hold_kept``, ``top_seq_hold_timeout``,
@@ -906,4 +910,29 @@ it. The status column gives the result of the make target named in it.
        rise with a 1 at its input, and the datapath always leaves a pin
        reset three cycles after the registers (section 11).
      - ``top_reset_release``, ``top_reset_release_r``
+     - passes (``make test``)
+   * - 65
+     - ``TIMEOUT`` 3,000, every link sends events 1 to 4 together. (a) Every
+       link but link 0 sends 5, and link 0 alone sends 6. (b) Every link but
+       link 1 sends 6, link 1 then sends 5 and 7. No link word follows. The
+       hold of 6 begins with G newer than L in (a), and G moves under it in
+       (b), so the hold time-out of row 60 never acts. No slot of 6 opens,
+       and the fragments of 6 are held until the links' next fragments or
+       the flush discards them, though in (b) all but one arrived.
+     - high
+     - Such a hold times out at ``2 x TIMEOUT`` after its decision, the
+       second ``TIMEOUT`` counted from the end of the first. The fragment is
+       placed at its own L1ID with EVMM and L is marked, and every other link
+       holding the same L1ID is placed with it without EVMM. A next fragment
+       or an open slot of the L1ID within that time resolves the hold as
+       before. The event then closes within ``2 x TIMEOUT`` + slots + 16
+       cycles of its first commit, or by its own timeout when a link is
+       missing (section 5.3).
+     - ``assemble_seq_late_*`` (13 tests), ``top_seq_moved_alone``,
+       ``top_seq_moved_joint``, ``top_seq_moved_next``,
+       ``top_seq_moved_mark``, ``top_seq_moved_write`` (each on every
+       build), ``top_seq_moved_trials_reduced``, ``top_bound_*``,
+       ``top_chip_hold_n3``, ``sys_hold_g_newer_n2``, ``sys_hold_g_moved_n2``
+       and their N = 3 forms, ``sys_hold_mark_n*``,
+       ``sys_hold_two_records_n*``
      - passes (``make test``)
