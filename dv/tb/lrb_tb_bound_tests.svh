@@ -9,8 +9,10 @@
 
 // Cycles allowed past the bounds of the specification before the block is
 // judged. They cover the commit of the last fragments, held fragments of
-// other links sent first, dispatch and the record stream at full readiness.
-localparam longint unsigned BOUND_MARGIN = 2048;
+// other links sent first, closes and releases in the slot pipeline, and one
+// record per link queued on the stream. The margin must stay well below
+// TIMEOUT, or a hold time-out one TIMEOUT late would still pass.
+localparam longint unsigned BOUND_MARGIN = 512;
 
 // First record beat after the event's slot closes, record stream idle
 localparam longint unsigned BOUND_RECORD_LATENCY = 48;
@@ -418,14 +420,16 @@ endtask
 // closure of the slot that the held fragment opens (section 5.4) and the
 // record latency, then judge from the ports. The output streams are ready
 // throughout the wait. With +tail_timeout_write, TIMEOUT is written half
-// way through the first TIMEOUT of the holds, and the larger value sets the
-// bound. The new value is at least four fifths of the old one, so that no
-// hold, three-quarter release or slot falls due at the write itself. With +tail_disable, one link that holds a fragment is disabled
-// then, and enabled again after the judgment.
-task automatic bound_judge(longint unsigned timeout_cycles);
+// way through the first TIMEOUT of the holds, or with second set half way
+// through the second, which then counts from the end of the first at the
+// new value. The new value is at least four fifths of the old one, so that
+// no hold, three-quarter release or slot falls due at the write itself.
+// With +tail_disable, one link that holds a fragment is disabled half way
+// through the first TIMEOUT, and enabled again after the judgment.
+task automatic bound_judge(longint unsigned timeout_cycles, bit second = 1'b0);
   longint unsigned stop;
   longint unsigned limit;
-  longint unsigned longest;
+  longint unsigned held;
   longint unsigned written;
   int unsigned ready[4];
   int disabled;
@@ -438,17 +442,11 @@ task automatic bound_judge(longint unsigned timeout_cycles);
   u_req_sink.ready_pct = 100;
   u_dec_sink.ready_pct = 100;
 
-  longest = timeout_cycles;
   written = timeout_cycles;
+  held = 2 * timeout_cycles;
   disabled = -1;
   if ($test$plusargs("tail_timeout_write") || $test$plusargs("tail_disable")) begin
     while (cycle < stop + timeout_cycles / 2) @(posedge clk);
-  end
-  if ($test$plusargs("tail_timeout_write")) begin
-    written = timeout_cycles * 4 / 5 + $urandom_range(timeout_cycles * 7 / 10);
-    if (written > longest) longest = written;
-    $display("tb: bound: TIMEOUT written to %0d at %0d", written, cycle);
-    apb_write(REG_TIMEOUT, 32'(written));
   end
   if ($test$plusargs("tail_disable") && bound_holders != '0) begin
     for (int k = LINKS - 1; k >= 0; k--) if (bound_holders[k]) disabled = k;
@@ -456,9 +454,21 @@ task automatic bound_judge(longint unsigned timeout_cycles);
              cycle);
     set_links(ALL_LINKS & ~(LINKS'(1) << disabled));
   end
+  if ($test$plusargs("tail_timeout_write")) begin
+    written = timeout_cycles * 4 / 5 + $urandom_range(timeout_cycles * 7 / 10);
+    if (second) begin
+      while (cycle < stop + timeout_cycles + timeout_cycles / 2) @(posedge clk);
+      held = timeout_cycles + written;
+    end else begin
+      held = 2 * written;
+    end
+    $display("tb: bound: TIMEOUT written to %0d at %0d, in the %s TIMEOUT of the holds", written,
+             cycle, second ? "second" : "first");
+    apb_write(REG_TIMEOUT, 32'(written));
+  end
 
-  limit = stop + 2 * longest + 2 + longest + 2 * CFG.slots + 5 + BOUND_RECORD_LATENCY +
-      BOUND_MARGIN;
+  limit = stop + BOUND_RECORD_LATENCY + held + 2 + written + 2 * CFG.slots + 5 +
+      BOUND_RECORD_LATENCY + BOUND_MARGIN;
   $display("tb: bound: last link word at %0d, judged at %0d", stop, limit);
   while (cycle < limit) @(posedge clk);
   for (int c = 0; c < BOUND_KINDS; c++) begin
@@ -474,7 +484,7 @@ task automatic bound_judge(longint unsigned timeout_cycles);
     logic [31:0] free_pages;
     int unsigned packets;
     packets = u_rec_sink.queued_packets;
-    while (cycle < limit + 8 * longest) @(posedge clk);
+    while (cycle < limit + 8 * (timeout_cycles + written)) @(posedge clk);
     apb_read(REG_SLOTS_USED, slots_used);
     apb_read(REG_FREE_PAGES, free_pages);
     $display(
@@ -664,7 +674,7 @@ task automatic test_bound();
   end
 
   bound_tail(l1id, at, period, step, opts);
-  bound_judge(timeout_cycles);
+  bound_judge(timeout_cycles, 1'b1);
 
   // The reference model's own checks, as in every test
   drain(20000 + 8 * timeout_cycles);
