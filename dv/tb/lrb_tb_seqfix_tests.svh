@@ -395,17 +395,17 @@ task automatic seqfix_moved_setup();
   apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT);
 endtask
 
-// Event 0 on every link, then once it has left events 1 to 4. Returns the
-// link cycle SEQFIX_STEP after event 4 starts.
-task automatic seqfix_moved_start(output longint unsigned next);
+// Event base on every link, then once it has left events base + 1 to
+// base + 4. Returns the link cycle SEQFIX_STEP after the last starts.
+task automatic seqfix_moved_start(output longint unsigned next, input logic [L1ID_W-1:0] base = '0);
   longint unsigned start;
-  seqfix_event(L1ID_W'(0), seqfix_now() + 100, ALL_LINKS);
+  seqfix_event(base, seqfix_now() + 100, ALL_LINKS);
   start = cycle;
-  while (seqfix_count(L1ID_W'(0)) == 0 && cycle < start + 20000) @(posedge clk);
-  seqfix_expect("first event", L1ID_W'(0), ALL_LINKS);
+  while (seqfix_count(base) == 0 && cycle < start + 20000) @(posedge clk);
+  seqfix_expect("first event", base, ALL_LINKS);
   start = seqfix_now() + 100;
   for (int i = 1; i <= 4; i++) begin
-    seqfix_event(L1ID_W'(i), start + SEQFIX_STEP * (i - 1), ALL_LINKS);
+    seqfix_event(base + L1ID_W'(i), start + SEQFIX_STEP * (i - 1), ALL_LINKS);
   end
   next = start + SEQFIX_STEP * 4;
 endtask
@@ -605,6 +605,97 @@ task automatic test_seq_moved_joint();
   check_quiet_registers(1'b0);
 endtask
 
+// Event base + 6 on every link but link 1, the links of late sent
+// SEQFIX_LAG cycles after the rest, and link 1's base + 5 after every
+// hold decision, so that it moves G under all of them. Returns the first
+// and the last end word of base + 6 and the end word of base + 5.
+localparam longint unsigned SEQFIX_LAG = 100;
+
+task automatic seqfix_moved_staggered(logic [L1ID_W-1:0] base, longint unsigned at,
+                                      logic [LINKS-1:0] late, output longint unsigned first_end,
+                                      output longint unsigned last_end,
+                                      output longint unsigned ended5);
+  logic [LINKS-1:0] holders;
+  holders = ALL_LINKS & ~seqfix_link(1);
+  seqfix_event(base + 6, at, holders & ~late);
+  seqfix_event(base + 6, at + SEQFIX_LAG, holders & late);
+  seqfix_event(base + 5, at + SEQFIX_LAG + SEQFIX_STEP, seqfix_link(1));
+  while (!model.end_seen.exists(base + 6)) @(posedge clk);
+  first_end = model.end_seen[base+6];
+  while (!model.end_seen.exists(base + 5)) @(posedge clk);
+  last_end = model.end_seen[base+6];
+  ended5   = model.end_seen[base+5];
+  tb_check(last_end >= first_end + SEQFIX_LAG / 2, $sformatf(
+           "order: fragments of 0x%08h ended %0d cycles apart, sent %0d apart",
+           base + 6,
+           last_end - first_end,
+           SEQFIX_LAG
+           ));
+endtask
+
+// Two joint holds at 2 x TIMEOUT. In the first, the highest link holds
+// SEQFIX_LAG cycles before the rest, so its time-out falls due first and
+// it alone carries EVMM. In the second, link 0 holds last, and TIMEOUT is
+// then written below the age of every hold in its second TIMEOUT, so all
+// fall due in one cycle and link 0, the lowest, is sent first with EVMM.
+localparam logic [31:0] SEQFIX_TIMEOUT_SHORT = SEQFIX_TIMEOUT / 3;
+
+task automatic test_seq_moved_order();
+  longint unsigned evmm_before[LINKS];
+  longint unsigned at;
+  longint unsigned first_end;
+  longint unsigned last_end;
+  longint unsigned ended5;
+  longint unsigned written_from;
+  longint unsigned written_to;
+  logic [LINKS-1:0] holders;
+  logic [L1ID_W-1:0] base;
+  int leader;
+  holders = ALL_LINKS & ~seqfix_link(1);
+  leader  = LINKS - 1;
+
+  // Earliest hold first
+  seqfix_moved_setup();
+  seqfix_moved_start(at);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+  seqfix_moved_staggered(L1ID_W'(0), at, holders & ~seqfix_link(leader), first_end, last_end,
+                         ended5);
+  seqfix_expect_start("earliest", L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  seqfix_expect_start("earliest", L1ID_W'(6), first_end + 3 * model.timeout(), seqfix_latest(
+                      first_end, 2 * model.timeout()));
+  drain(40000);
+  for (int i = 0; i <= 4; i++) seqfix_expect("earliest", L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("earliest", L1ID_W'(5), seqfix_link(1));
+  seqfix_expect_tout("earliest", L1ID_W'(6), holders, seqfix_link(leader));
+  seqfix_expect_evmm("earliest", evmm_before, seqfix_link(leader));
+  check_quiet_registers(1'b0);
+
+  // Lowest link first when all fall due together
+  base = L1ID_W'(32'h100);
+  seqfix_moved_setup();
+  seqfix_moved_start(at, base);
+  wait_links();
+  seqfix_read_evmm(evmm_before);
+  seqfix_moved_staggered(base, at, seqfix_link(0), first_end, last_end, ended5);
+  seqfix_expect_start("together", base + 5, ended5 + model.timeout(), seqfix_latest(ended5, 0));
+  while (cycle < last_end + SEQFIX_TIMEOUT + SEQFIX_TIMEOUT / 2) @(posedge clk);
+  written_from = cycle;
+  apb_write(REG_TIMEOUT, SEQFIX_TIMEOUT_SHORT);
+  written_to = cycle;
+  repeat (GRACE) @(posedge clk);
+  tb_check(model.timeout() == SEQFIX_TIMEOUT_SHORT, "together: TIMEOUT not taken by the model");
+  seqfix_expect_start("together", base + 6, written_from + SEQFIX_TIMEOUT_SHORT,
+                      written_to + 2 + SEQFIX_SEND_MARGIN + SEQFIX_TIMEOUT_SHORT + 2 * CFG.slots +
+                      5 + SEQFIX_RECORD_LATENCY);
+  drain(40000);
+  for (int i = 0; i <= 4; i++) seqfix_expect("together", base + L1ID_W'(i), ALL_LINKS);
+  seqfix_expect_tout("together", base + 5, seqfix_link(1));
+  seqfix_expect_tout("together", base + 6, holders, seqfix_link(0));
+  seqfix_expect_evmm("together", evmm_before, seqfix_link(0));
+  check_quiet_registers(1'b0);
+endtask
+
 // ============================================================================
 // top_seq_moved_trials
 // ============================================================================
@@ -676,11 +767,23 @@ task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
   ended = model.end_seen[base+1];
 
   if (kind == TRIAL_NEXT) begin
+    longint unsigned ended_next;
+
     // The links that kept base send base + 2 and then base + 3 with the rest
     wait_links();
+    ended_next = model.end_seen[base+2];
+    tb_check(
+        ended_next > ended + model.timeout() + SEQFIX_RECORD_LATENCY &&
+                 ended_next + SEQFIX_RECORD_LATENCY < ended + 2 * model.timeout(),
+        $sformatf(
+        "%s: base + 2 sent %0d cycles after base + 1, not between TIMEOUT and 2 x TIMEOUT",
+        what,
+        ended_next - ended
+        ));
     at = seqfix_now() + 100;
     seqfix_event(base + 2, at, rest);
     seqfix_event(base + 3, at + SEQFIX_STEP, ALL_LINKS);
+    seqfix_expect_start(what, base + 1, ended_next + model.timeout(), seqfix_latest(ended_next, 0));
     drain(40000);
     seqfix_expect_tout(what, base, rest);
     seqfix_expect_tout(what, base + 1, lost);
@@ -739,17 +842,33 @@ task automatic test_seq_moved_trials();
   $display(
       "tb: %0d hold time-outs at 2 x TIMEOUT, %0d of them first on another link than the model's",
       model.holds_doubled, model.holds_settled);
+
+  // Every kind drawn, and the model timed out exactly the holds of the
+  // lone and joint trials at 2 x TIMEOUT
+  if (trials >= 8) begin
+    foreach (count[i]) begin
+      seqfix_trial_e kind;
+      kind = seqfix_trial_e'(i);
+      tb_check(count[i] > 0, $sformatf("no %s trial in %0d", kind.name(), trials));
+    end
+  end
+  tb_check(model.holds_doubled == count[TRIAL_ALONE] + count[TRIAL_JOINT], $sformatf(
+           "%0d hold time-outs at 2 x TIMEOUT in the model, %0d lone and joint trials",
+           model.holds_doubled,
+           count[TRIAL_ALONE] + count[TRIAL_JOINT]
+           ));
   check_quiet_registers(1'b0);
 endtask
 
 // Base name of a test of the moved G, whose suffix names its build, or an
 // empty string
 function automatic string seqfix_moved_base(string name);
-  string bases[6] = '{
+  string bases[7] = '{
       "top_seq_moved_alone",
       "top_seq_moved_joint",
       "top_seq_moved_next",
       "top_seq_moved_mark",
+      "top_seq_moved_order",
       "top_seq_moved_trials",
       "top_seq_moved_write"
   };
@@ -797,6 +916,7 @@ task automatic run_seqfix_test(string name);
     "top_seq_moved_joint":      test_seq_moved_joint();
     "top_seq_moved_next":       test_seq_moved_next();
     "top_seq_moved_mark":       test_seq_moved_mark();
+    "top_seq_moved_order":      test_seq_moved_order();
     "top_seq_moved_trials":     test_seq_moved_trials();
     "top_seq_moved_write":      test_seq_moved_write();
     default:                    $fatal(1, "tb: no sequence test named %s", name);
