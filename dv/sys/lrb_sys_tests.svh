@@ -808,6 +808,39 @@ function automatic void expect_hold_time(logic [L1ID_W-1:0] l1id, longint unsign
               ));
 endfunction
 
+// FOREIGN of the holding links on every chip that does not own l1id
+task automatic hold_foreign_read(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] holders,
+                                 output logic [31:0] counts[CHIPS][LINKS]);
+  for (int c = 0; c < CHIPS; c++) begin
+    for (int k = 0; k < LINKS; k++) begin
+      counts[c][k] = '0;
+      if (c == owner_of(l1id, CHIPS) || !holders[k]) continue;
+      read_reg(c, SYS_REG_LINK_CNT + 16'(64 * k + 4 * SYS_LC_FOREIGN), counts[c][k]);
+    end
+  end
+endtask
+
+// One TIMEOUT after a hold that must last 2 x TIMEOUT, the chips that do
+// not own l1id still hold it, so their FOREIGN counts have not moved
+task automatic hold_foreign_same(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] holders,
+                                 logic [31:0] counts_before[CHIPS][LINKS], string what);
+  logic [31:0] counts_now[CHIPS][LINKS];
+  hold_foreign_read(l1id, holders, counts_now);
+  for (int c = 0; c < CHIPS; c++) begin
+    for (int k = 0; k < LINKS; k++) begin
+      if (c == owner_of(l1id, CHIPS) || !holders[k]) continue;
+      board.check(counts_now[c][k] == counts_before[c][k], $sformatf(
+                  "%s: chip %0d link %0d FOREIGN rose from %0d to %0d before 2 x TIMEOUT",
+                  what,
+                  c,
+                  k,
+                  counts_before[c][k],
+                  counts_now[c][k]
+                  ));
+    end
+  end
+endtask
+
 // Event 0 on every link, and once it has left events 1 to 4. Returns the
 // cycle at which event 4 was sent.
 task automatic hold_prologue(logic [L1ID_W-1:0] base, output longint unsigned last);
@@ -843,11 +876,16 @@ endtask
 task automatic test_hold_g_newer();
   longint unsigned at;
   longint unsigned finish;
+  logic [31:0] foreign_before[CHIPS][LINKS];
   hold_prologue(HOLD_BASE, at);
   send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
   send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
   while (links_busy()) @(posedge clk);
   finish = board.frags[HOLD_BASE+6][0].finish;
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, LINKS'(1), foreign_before);
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  hold_foreign_same(HOLD_BASE + 6, LINKS'(1), foreign_before, "event 6");
   wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
   expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
   expect_record(HOLD_BASE + 6, 1'b1, LINKS'(1), LINKS'(1), "event 6");
@@ -862,6 +900,7 @@ task automatic test_hold_g_moved();
   longint unsigned at;
   longint unsigned finish_6;
   longint unsigned finish_7;
+  logic [31:0] foreign_before[CHIPS][LINKS];
   hold_prologue(HOLD_BASE, at);
   send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
   send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
@@ -869,6 +908,10 @@ task automatic test_hold_g_moved();
   while (links_busy()) @(posedge clk);
   finish_6 = board.frags[HOLD_BASE+6][0].finish;
   finish_7 = board.frags[HOLD_BASE+7][1].finish;
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, links_but(1), foreign_before);
+  wait_cycle(finish_6 + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  hold_foreign_same(HOLD_BASE + 6, links_but(1), foreign_before, "event 6");
   wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
   expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
   expect_record(HOLD_BASE + 7, 1'b1, LINKS'(2), '0, "event 7");
@@ -913,6 +956,14 @@ task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
   repeat (HOLD_LATENCY) @(posedge clk);
   for (int c = 0; c < CHIPS; c++)
     read_reg(c, SYS_REG_LINK_CNT + 16'(4 * SYS_LC_FOREIGN), foreign_before[c]);
+
+  // Still held on the other chips after one TIMEOUT
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  for (int c = 0; c < CHIPS; c++) begin
+    if (c != owner_of(lost + 1, CHIPS)) begin
+      expect_link_counter(c, 0, SYS_LC_FOREIGN, foreign_before[c], "FOREIGN after one TIMEOUT");
+    end
+  end
   wait_cycle(finish + HOLD_LATENCY + 2 * HOLD_TIMEOUT + 2 + HOLD_SPACING);
   expect_record(lost, 1'b1, links_but(0), '0, "lost event");
   expect_record(lost + 1, 1'b0, '1, '0, "event after the lost one");
