@@ -685,12 +685,12 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
 over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
-ci``. On the present sources the same target covered 836 of 842 line points
-(99.3 %) and 1,257 of 1,271 branch points (98.9 %) over 362 tests, with the
-18 system tests left out (``KNOWN_ISSUES.txt``), and every cover point was
-hit, in a clean clone under ``make ci``. The files below 100 % are listed
+ci``. On the present sources the same target covered 837 of 843 line points
+(99.3 %) and 1,265 of 1,279 branch points (98.9 %) over 411 tests, with the
+28 system tests left out (``KNOWN_ISSUES.txt``), and every cover point was
+hit. The files below 100 % are listed
 for release 1.0. On the present sources they are the same files, with
-``lrb_assemble_seq.sv`` at 72 of 73 line and 87 of 88 branch points and
+``lrb_assemble_seq.sv`` at 73 of 74 line and 95 of 96 branch points and
 ``lrb_link_rx.sv`` at 58 of 59 line and 90 of 90 branch points.
 
 .. list-table:: Line and branch coverage of the RTL
@@ -2389,9 +2389,9 @@ outcome compare, on the edited text.
 13.4 Whole table
 ----------------
 
-The table holds 57 rows. Their results in one run of ``make mutants`` on
-the present sources, eight rows at a time, are given in the following
-table. The run took about eight minutes.
+The table holds 63 rows. Their results in one run of ``make mutants`` on
+the present sources, three rows at a time, are given in the following
+table. The run took 15 minutes on a loaded machine.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -2401,7 +2401,7 @@ table. The run took about eight minutes.
      - Rows
      - Row ids
    * - Killed
-     - 54
+     - 60
      - every row not named below
    * - Survived, waived as equivalent
      - 1
@@ -2793,8 +2793,12 @@ sequence and slot rules (section 7.1). The model marks a fragment held ahead
 of L + 1 as due once ``TIMEOUT`` cycles have passed since the decision that
 held it, if G was not newer than L then and has not moved since, allowing a
 move of G decided in the last two cycles (interface specification section
-5.3). The bench fails a held fragment that the assembler sends back before
-the model marks it due, or with another L1ID. The model also places a
+5.3). Otherwise it marks the fragment due once a second ``TIMEOUT`` has
+passed from the end of the first, to be placed with EVMM and with L marked,
+and takes the other links that hold the same L1ID with it without EVMM. The
+bench fails a held fragment that the assembler sends back before the model
+marks it due, or with another L1ID, EVMM bit or mark, and a due fragment
+that is not sent within the spacing that section 5.3 allows. The model also places a
 damaged fragment at E, the first L1ID after the next ECR from L, when the
 link's next fragment carries E + 1. The scenarios below run at ``TIMEOUT``
 3,000, at the reduced size unless a name ends in 16 (full size) or
@@ -2825,11 +2829,11 @@ records.
        event. With the next fragment 300 cycles after the time-out, the held
        fragment is placed at its own L1ID within ``TIMEOUT`` + 16 cycles of
        being sent and before the next fragment is taken. Every link: link 1's
-       copy of one event is damaged forward and the link pauses for twice
-       ``TIMEOUT`` while the others move G past its L. No hold time-out acts,
-       the damaged L1ID never opens an event, and the copy is placed at
-       L + 1, where it is late because that event has timed out. The next
-       event leaves complete
+       copy of one event is damaged forward and the link pauses while the
+       others move G past its L, then sends its next fragment 200 cycles
+       before ``2 x TIMEOUT``. The damaged L1ID never opens an event, and the
+       copy is placed at L + 1, where it is late because that event has timed
+       out. The next event leaves complete
    * - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``
      - Every link sends 0x0100_0000 to 0x0100_0008. Link 5 (link 1 at the
        reduced size) sends 0x1200_0000 for 0x0200_0000, outside the window.
@@ -2851,8 +2855,55 @@ records.
      - The same on chip 0. E belongs to another chip, and the damaged copy
        is placed there as foreign
 
+The tests of the hold time-out at ``2 x TIMEOUT`` are listed below
+(``dv/unit/assemble/lrb_assemble_tb_late_tests.svh``).
+
+.. list-table:: Unit tests of the hold time-out at 2 x TIMEOUT
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``assemble_seq_late_lost``, ``assemble_seq_late_lost16``
+     - Event 5 on every link but link 0, then event 6 on link 0 alone, held
+       with G newer than its L. It is sent at ``2 x TIMEOUT`` + 2 and placed
+       at 6 with EVMM, and L is marked. Its own 5, sent late, then meets the
+       slot rules at once
+   * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
+     - Event 6 on every link but link 1, held with G at L, then link 1's 5
+       moves G and its 7 is held with G at its L. The first link's 6 goes at
+       ``2 x TIMEOUT`` with EVMM and takes the others along without EVMM.
+       Link 1's 7 goes at ``TIMEOUT`` without EVMM
+   * - ``assemble_seq_late_mark``
+     - A forward-damaged L1ID held after G passed L is placed by the hold
+       time-out with EVMM and marks L, so the link's undamaged fragments
+       behind it join their events at their own L1IDs
+   * - ``assemble_seq_late_joint``
+     - Links 0 and 1 lose event 5. Link 0's hold goes with EVMM and link 1's,
+       held 50 cycles later, right after it without EVMM and with L unmarked
+   * - ``assemble_seq_late_again``
+     - G moves twice more during the second ``TIMEOUT``. The hold does not
+       restart
+   * - ``assemble_seq_late_resolved``
+     - A next fragment 100 cycles before ``2 x TIMEOUT`` resolves one link's
+       hold as a skip without EVMM, while another link's hold times out
+   * - ``assemble_seq_late_unmoved``
+     - G moves at decisions a few cycles before ``TIMEOUT`` + 2. A move in
+       the last two cycles leaves the hold at ``TIMEOUT`` + 2 without EVMM,
+       and one four or more cycles earlier puts it off to ``2 x TIMEOUT`` + 2
+       with EVMM
+   * - ``assemble_seq_late_spacing``, ``assemble_seq_late_spacing16``
+     - Every link but one holds a different L1ID after G moved, and a lower
+       ``TIMEOUT`` makes all of them due at once. They are sent one a cycle
+       in link order, each with EVMM
+   * - ``assemble_seq_late_random_reduced``, ``assemble_seq_late_random_full``
+     - Random events with lost and damaged fragments, events lost on every
+       link and pauses of up to three timeouts, judged by the model
+
 The compare stage asserts ``a_cmp_past`` and ``a_cmp_ecr_next`` (section
-6.2) in every test that contains the assembler.
+6.2) in every test that contains the assembler. The sequence stage asserts
+``a_late_moved``, ``a_late_span``, ``a_late_evmm_only`` and ``a_late_mark``
+on the hold time-out at ``2 x TIMEOUT``.
 
 16.2 Top-level tests
 --------------------
@@ -2896,6 +2947,83 @@ damaged link. The tests are listed below.
    * - ``top_seq_fix_reduced_r``
      - ``top_seq_hold_timeout`` and then ``top_seq_ecr_damage`` (on link 1)
        on the reduced RoIB-R build
+   * - ``top_seq_moved_alone``
+     - Nodes 0 to 3 with 64 credits. Events 0 to 4 on every link, event 5 on
+       every link but link 0, then event 6 on link 0 alone and no link word
+       for three timeouts. Event 5 leaves with TOUT and link 0 missing. Event
+       6 leaves with TOUT, link 0 present with EVMM, and its first beat must
+       fall between ``2 x TIMEOUT`` after the hold and the latest start that
+       the hold bound, the closure bound of section 5.4 and the record
+       latency allow. No flush or further word brings it out
+   * - ``top_seq_moved_joint``
+     - Event 6 on every link but link 1, then link 1 sends 5 and 7. Events 5
+       and 7 leave with TOUT and link 1 alone present, and event 6 with TOUT
+       and link 1 missing, EVMM on exactly one link, within the same bound.
+       The ``EVMM`` counters read from the block rise on that link alone
+   * - ``top_seq_moved_next``
+     - As ``top_seq_moved_alone``, with link 0's 7 sent between ``TIMEOUT``
+       and ``2 x TIMEOUT`` after its hold. Event 6 is placed as a skip
+       without EVMM, and no hold time-out acts
+   * - ``top_seq_moved_mark``
+     - After the hold time-out at ``2 x TIMEOUT``, link 0 sends 0xFFFF_FFFF,
+       behind its marked L. It opens that event at its own L1ID, and the
+       link's 7 and 8 are in sequence
+   * - ``top_seq_moved_write``
+     - ``TIMEOUT`` written to 4,000 during the second ``TIMEOUT`` of link 0's
+       hold, which then ends 3,000 + 4,000 cycles after its decision
+   * - ``top_seq_moved_trials_reduced``
+     - Twelve trials with random sets of links that lose an event, in the
+       orders of ``top_seq_moved_alone``, ``top_seq_moved_joint`` and
+       ``top_seq_moved_next``, each with its time bound, and the model's
+       count of hold time-outs at ``2 x TIMEOUT``. The long runs
+       ``top_seq_moved_trials`` and
+       ``top_seq_moved_trials_reduced_r`` (``make test-long``) run 100 each
+
+   * - ``top_seq_moved_order``
+     - The highest link holds the event 100 cycles before the others, so
+       its own time-out places it with EVMM. Then link 0 holds last and
+       ``TIMEOUT`` is written below the age of every hold in its second
+       ``TIMEOUT``, so all fall due in one cycle and link 0, the lowest,
+       carries EVMM
+
+Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
+``top_seq_moved_next``, ``top_seq_moved_mark``, ``top_seq_moved_write`` and
+``top_seq_moved_order``
+also runs on RoIB-R, the reduced build and the reduced RoIB-R build (names
+ending in ``_r``, ``_reduced`` and ``_reduced_r``).
+
+The bound tests (``dv/tb/lrb_tb_bound_tests.svh``) check that no fragment
+stays in the block once the links stop. Random traffic with the damage and
+loss of the specification ends in a tail in which links hold their last
+fragment ahead of L + 1 after G moved, end on a fragment held behind L or on
+a lapsing candidate. After the hold time-out at ``2 x TIMEOUT`` + 2, the
+closure bound, the record latency and a margin of 512 cycles (the commit, one
+cycle for each held fragment sent first and for each slot close or release,
+and one queued record per link), every fragment sent on an enabled link
+must be in exactly one record or in one of the drop counters read from the
+block, every opened slot must have left and every page must be free. The
+tests ``top_bound_d``, ``top_bound_r``, ``top_bound_reduced`` and
+``top_bound_reduced_r`` run each build, with a second seed (``_s2``),
+``top_bound_reduced_t72000`` and ``top_bound_d_t130048`` run at a TIMEOUT of
+72,000 and at the largest, whose double passes the 17-bit stamps,
+``top_bound_*_tdisable`` disable a holding link and ``top_bound_*_twrite``
+write TIMEOUT during the holds, in their second TIMEOUT at the last
+judgment. The long runs ``top_bound_*_long`` send
+3,000 events (``make test-long``).
+
+At N = 3, ``top_chip_hold_n3`` runs both cases on each chip of the full-size
+build and requires each record from its owner alone, placed by the hold
+time-out at ``2 x TIMEOUT`` after G passed L and at ``TIMEOUT`` otherwise.
+The system tests ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``,
+``sys_hold_g_moved_n2`` and ``sys_hold_g_moved_n3`` run the two cases on
+shared links, and require the ``FOREIGN`` count of the chips that do not own
+the event to be unchanged one ``TIMEOUT`` after the hold. ``sys_hold_mark_n1`` to ``_n3`` check the mark of L that
+differs between the owner of the held L1ID, which places it by the
+three-quarter release, and the other chips, which place it by the hold
+time-out (interface specification section 16.6), through each chip's
+``WINDOW``, ``LATE`` and ``EVMM`` counters. ``sys_hold_two_records_n1`` to
+``_n3`` drive a damaged copy that the owner places at its damaged L1ID and
+the other chips at L + 1, so that at N above 1 it is in two records.
 
 16.3 Results
 ------------
@@ -2965,6 +3093,9 @@ fragment sent back by the assembler.
      - 22 records. Event 6 started 3,026 cycles after its last end word
        (bound 3,128)
      - 1,212
+
+The tests of the hold time-out at ``2 x TIMEOUT`` listed in sections 16.1
+and 16.2 pass (``make test``).
 
 17 Timeout sweep order and closure
 ==================================
