@@ -406,6 +406,92 @@ task automatic t_late_spacing();
   drain(20000);
 endtask
 
+// Two links lose event 5 and hold 6 in adjacent cycles, after G passed
+// their L. Both fall due at twice the time-out one cycle apart. The
+// first goes with EVMM and marks its L, and the second, although its own
+// time-out is due in that cycle, goes right after it as a joint release,
+// without EVMM and with its L unmarked. Links 0 and 1 are held in both
+// orders.
+task automatic late_adjacent(logic [31:0] base, int first_link, int second_link);
+  string                 what;
+  longint                start;
+  longint                held;
+  longint                held_second;
+  int                    late_before;
+  int                    complete;
+  int                    with_evmm;
+  sent_log_t             first;
+  sent_log_t             second;
+  logic      [Links-1:0] lost;
+  what        = $sformatf("adjacent, link %0d first", first_link);
+  lost        = ((Links)'(1) << first_link) | ((Links)'(1) << second_link);
+  late_before = seq_count("late release");
+  start       = cycle + 10;
+  late_preamble(base, start);
+  send_event(base + 5, link_en & ~lost, start + 1000);
+  send(first_link, base + 6, start + 1200);
+  send(second_link, base + 6, start + 1201);
+  late_wait_hold(first_link, held);
+  late_wait_hold(second_link, held_second);
+  check(held_second - held == 1, $sformatf(
+        "%s: hold decisions %0d cycles apart, expected 1", what, held_second - held));
+  check(
+      m_moved_at[first_link] == m_hold_at[first_link] &&
+            m_moved_at[second_link] == m_hold_at[second_link],
+      $sformatf("%s: G not newer than L at both hold decisions", what));
+
+  // Nothing goes at the first time-out
+  wait_until(held + longint'(timeout) + 20);
+  check(
+      m_hold_kind[first_link] == H_AHEAD && m_hold_kind[second_link] == H_AHEAD && sent.size() == 0,
+      $sformatf("%s: held fragment sent at the first time-out", what));
+
+  // Release order and cycles
+  wait_until(held_second + 2 * longint'(timeout) + 40);
+  late_expect_sent(first_link, base + 6, 2 * longint'(timeout) + 2, 1'b1, what);
+  void'(late_sent(first_link, base + 6, first));
+  void'(late_sent(second_link, base + 6, second));
+  check(
+      sent.size() == 2 && second.at == first.at + 1 && !second.evmm && !second.timed &&
+            second.after == 2 * longint'(timeout) + 2,
+      $sformatf(
+      "%s: second link sent %0d cycles after the first, %0d after its hold, own time-out %b, EVMM %b",
+      what,
+      second.at - first.at,
+      second.after,
+      second.timed,
+      second.evmm
+      ));
+  check(seq_count("late release") - late_before == 1, $sformatf(
+        "%s: not one placement by the late hold time-out", what));
+
+  // Placement and marks
+  drain(20000, 1'b0);
+  expect_placed(first_link, base + 6, base + 6, 1'b1, what);
+  expect_placed(second_link, base + 6, base + 6, 1'b0, what);
+  check(result_of(first_link, base + 6) == int'(R_OPEN), $sformatf(
+        "%s: first link did not open event 6", what));
+  check(result_of(second_link, base + 6) == int'(R_JOIN), $sformatf(
+        "%s: second link did not join event 6", what));
+  late_expect_mark(first_link, 1'b1, what);
+  late_expect_mark(second_link, 1'b0, what);
+
+  // The other links complete event 6
+  send_event(base + 6, link_en & ~lost, cycle + 10);
+  drain(20000);
+  check(closes_of(base + 5) == 1 && closes_of(base + 6) == 1, $sformatf(
+        "%s: events 5 and 6 not closed once", what));
+  record_range(base + 6, 1, complete, with_evmm);
+  check(complete == 1 && with_evmm == 1, $sformatf(
+        "%s: event 6 complete %0d, %0d fragments with EVMM", what, complete, with_evmm));
+endtask
+
+task automatic t_late_adjacent();
+  late_adjacent(32'h3300_0000, 0, 1);
+  fresh('1);
+  late_adjacent(32'h3300_0100, 1, 0);
+endtask
+
 // Random events with lost and corrupted fragments, events lost on every
 // link and pauses of up to three timeouts, so that holds run into both hold time-outs, the three-quarter
 // release and the joint release
@@ -450,7 +536,8 @@ function automatic bit late_scenario_known(string name);
                       "assemble_seq_late_moved", "assemble_seq_late_joint",
                       "assemble_seq_late_again", "assemble_seq_late_resolved",
                       "assemble_seq_late_unmoved", "assemble_seq_late_spacing",
-                      "assemble_seq_late_random_reduced", "assemble_seq_late_random_full"};
+                      "assemble_seq_late_adjacent", "assemble_seq_late_random_reduced",
+                      "assemble_seq_late_random_full"};
 endfunction
 
 task automatic run_late_scenario(string name);
@@ -463,6 +550,7 @@ task automatic run_late_scenario(string name);
     "assemble_seq_late_resolved":       t_late_resolved();
     "assemble_seq_late_unmoved":        t_late_unmoved();
     "assemble_seq_late_spacing":        t_late_spacing();
+    "assemble_seq_late_adjacent":       t_late_adjacent();
     "assemble_seq_late_random_reduced": t_late_random(600);
     "assemble_seq_late_random_full":    t_late_random(300);
     default:                            check(1'b0, {"unknown scenario ", name});
