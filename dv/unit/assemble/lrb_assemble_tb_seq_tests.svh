@@ -1,6 +1,6 @@
 // ============================================================================
 // lrb_assemble_tb_seq_tests.svh
-// Hold time-out and ECR placement scenarios
+// Hold time-out, ECR and half-range scenarios
 // ============================================================================
 
 // Cycle in which the first commit of each L1ID was taken
@@ -318,25 +318,77 @@ task automatic t_seq_ecr_behind();
   seq_expect_ecr(32'h0200_0000, 32'h0100_0002, "behind L");
 endtask
 
+// Ten events on every link, with link 1's fragment of event 4 replaced by
+// the one given and followed by a fragment exactly 2^31 ahead of the link's
+// L, base + 3
+function automatic void seq_half_stream(logic [31:0] base, logic [31:0] fourth);
+  longint start;
+  start = cycle + 10;
+  for (int e = 0; e < 10; e++) begin
+    for (int k = 0; k < Links; k++) begin
+      if (k == 1 && e == 4) begin
+        send(k, fourth, start + 30 * e + k);
+        send(k, base + 3 + 32'h8000_0000, start + 30 * e + k + 10);
+      end else begin
+        send(k, base + e, start + 30 * e + k);
+      end
+    end
+  end
+endfunction
+
+// Link 1's replaced fragment takes event 4 with EVMM, the fragment 2^31
+// ahead is dropped, and every event leaves complete
+function automatic void seq_expect_half(logic [31:0] base, logic [31:0] fourth, string what);
+  int complete;
+  int with_evmm;
+  expect_placed(1, fourth, base + 4, 1'b1, what);
+  placed_as_none(1, base + 3 + 32'h8000_0000);
+  for (int e = 5; e < 10; e++) expect_placed(1, base + e, base + e, 1'b0, what);
+  check(closes_of(fourth) == 0 && closes_of(base + 3 + 32'h8000_0000) == 0, $sformatf(
+        "%s: event opened at a damaged L1ID", what));
+  record_range(base, 10, complete, with_evmm);
+  check(complete == 10 && with_evmm == 1, $sformatf(
+        "%s: %0d of 10 events complete, %0d with EVMM", what, complete, with_evmm));
+  check(seq_count("drop") == 1, $sformatf("%s: stale candidate not dropped once", what));
+  check(seq_count("window drop") == 0, $sformatf("%s: fragment dropped outside the window", what));
+endfunction
+
+// Link 1 holds a candidate outside the window when its next fragment comes
+// exactly 2^31 after L. That is newer than L + 1, so the candidate is not
+// stale and is placed at L + 1 with EVMM. The fragment 2^31 ahead becomes a
+// candidate itself and is dropped as stale when the link's L + 1 follows.
+task automatic t_seq_edge_half_range();
+  logic [31:0] base;
+  logic [31:0] fourth;
+  base   = 32'h3400_0100;
+  fourth = (base ^ 32'h0040_0000) + 4;
+  seq_half_stream(base, fourth);
+  drain(20000, 1'b0);
+  check(seq_count("unvote") == 2 && seq_count("step") == 1,
+        "candidate not judged again and placed at L + 1");
+  seq_expect_half(base, fourth, "candidate before a fragment 2^31 ahead");
+endtask
+
 // Returns 1 when the scenario is one of this file's
 function automatic bit seq_scenario_known(string name);
   return name inside {"assemble_seq_lost_all", "assemble_seq_lost_one", "assemble_seq_hold_kept",
                       "assemble_seq_ecr_candidate", "assemble_seq_ecr_held",
                       "assemble_seq_ecr_behind", "assemble_seq_ecr_chips3",
-                      "assemble_seq_ecr_foreign3"};
+                      "assemble_seq_ecr_foreign3", "assemble_seq_edge_half_range"};
 endfunction
 
 task automatic run_seq_scenario(string name);
   case (name)
-    "assemble_seq_lost_all":      t_seq_lost_all();
-    "assemble_seq_lost_one":      t_seq_lost_one();
-    "assemble_seq_hold_kept":     t_seq_hold_kept();
-    "assemble_seq_ecr_candidate": t_seq_ecr_candidate();
-    "assemble_seq_ecr_held":      t_seq_ecr_held();
-    "assemble_seq_ecr_behind":    t_seq_ecr_behind();
+    "assemble_seq_lost_all":        t_seq_lost_all();
+    "assemble_seq_lost_one":        t_seq_lost_one();
+    "assemble_seq_hold_kept":       t_seq_hold_kept();
+    "assemble_seq_ecr_candidate":   t_seq_ecr_candidate();
+    "assemble_seq_ecr_held":        t_seq_ecr_held();
+    "assemble_seq_ecr_behind":      t_seq_ecr_behind();
     // 0x0200_0000 mod 3 is 2, so the step back from E + 1 wraps the remainder
-    "assemble_seq_ecr_chips3":    t_seq_ecr_candidate(3, 2);
-    "assemble_seq_ecr_foreign3":  t_seq_ecr_candidate(3, 0);
-    default:                      check(1'b0, {"unknown scenario ", name});
+    "assemble_seq_ecr_chips3":      t_seq_ecr_candidate(3, 2);
+    "assemble_seq_ecr_foreign3":    t_seq_ecr_candidate(3, 0);
+    "assemble_seq_edge_half_range": t_seq_edge_half_range();
+    default:                        check(1'b0, {"unknown scenario ", name});
   endcase
 endtask
