@@ -369,12 +369,28 @@ task automatic t_seq_edge_half_range();
   seq_expect_half(base, fourth, "candidate before a fragment 2^31 ahead");
 endtask
 
+// The same with link 1's fragment of event 4 behind L. It is held, and the
+// next fragment 2^31 after L is newer than L + 1, so the held one goes to
+// L + 1 with EVMM.
+task automatic t_seq_edge_half_back();
+  logic [31:0] base;
+  logic [31:0] fourth;
+  base   = 32'h3500_0100;
+  fourth = base - 7;
+  seq_half_stream(base, fourth);
+  drain(20000, 1'b0);
+  check(seq_count("behind hold") == 1 && seq_count("back") == 1 && seq_count("back extra") == 0,
+        "fragment behind L not held and placed at L + 1");
+  seq_expect_half(base, fourth, "behind L before a fragment 2^31 ahead");
+endtask
+
 // Returns 1 when the scenario is one of this file's
 function automatic bit seq_scenario_known(string name);
   return name inside {"assemble_seq_lost_all", "assemble_seq_lost_one", "assemble_seq_hold_kept",
                       "assemble_seq_ecr_candidate", "assemble_seq_ecr_held",
                       "assemble_seq_ecr_behind", "assemble_seq_ecr_chips3",
-                      "assemble_seq_ecr_foreign3", "assemble_seq_edge_half_range"};
+                      "assemble_seq_ecr_foreign3", "assemble_seq_edge_half_range",
+                      "assemble_seq_edge_half_back"};
 endfunction
 
 task automatic run_seq_scenario(string name);
@@ -389,6 +405,7 @@ task automatic run_seq_scenario(string name);
     "assemble_seq_ecr_chips3":      t_seq_ecr_candidate(3, 2);
     "assemble_seq_ecr_foreign3":    t_seq_ecr_candidate(3, 0);
     "assemble_seq_edge_half_range": t_seq_edge_half_range();
+    "assemble_seq_edge_half_back":  t_seq_edge_half_back();
     default:                        check(1'b0, {"unknown scenario ", name});
   endcase
 endtask
