@@ -384,13 +384,61 @@ task automatic t_seq_edge_half_back();
   seq_expect_half(base, fourth, "behind L before a fragment 2^31 ahead");
 endtask
 
+// Link 0 ends at L = Q + 2 inside the window through the value G had before
+// a step of its top byte, and then sends X = L + 2^31 inside the window
+// around the new G. X is newer than L + 1, so it is held ahead and resolved
+// as a skip by X + 1. Its slot still holds the tag L, exactly 2^31 from X,
+// so X is late there, and X + 1 follows in sequence.
+task automatic t_seq_edge_half_ahead();
+  logic   [31:0] base;
+  logic   [31:0] q;
+  logic   [31:0] x;
+  longint        start;
+  base      = 32'h3600_0100;
+  q         = base + 7 + 32'h8000_0000;
+  x         = q + 2 + 32'h8000_0000;
+  timeout   = STAMP_W'(3000);
+  use_sweep = 1'b1;
+  start     = cycle + 10;
+  for (int e = 0; e <= 4; e++) send_event(base + e, link_en, start + 200 * e);
+  drain(20000);
+
+  // Links 0 to 2 take G to Q by the vote, and link 3 stays at base + 4
+  start = cycle + 10;
+  for (int e = 0; e <= 2; e++) send_event(q + e, link_en & (Links)'(7), start + 200 * e);
+  drain(20000);
+  check(m_ref_valid && m_ref == q + 2 && m_last[0] == q + 2 && m_last[3] == base + 4,
+        "G and L not at Q + 2 and base + 4");
+
+  // Link 3's L + 1 lies 2^31 - 4 after G and moves it across the top byte
+  send(3, base + 5, cycle + 10);
+  wait_decided(3);
+  wait_cycles(8);
+  check(m_ref == base + 5 && m_ref_old_valid && m_ref_old == q + 2 && x - m_ref == 4,
+        "G not moved to base + 5 with Q + 2 before it");
+
+  // X, then X + 1
+  send(0, x, cycle + 10);
+  wait_decided(0);
+  wait_cycles(8);
+  check(m_hold_kind[0] == H_AHEAD && m_hold[0].l1id == x, "X not held ahead of L + 1");
+  send(0, x + 1, cycle + 10);
+  drain(20000, 1'b0);
+  check(seq_count("skip") == 1 && seq_count("behind hold") == 0, "X not resolved as a skip");
+  check(seq_count("drop") == 0 && seq_count("window drop") == 0, "fragment of link 0 dropped");
+  check(result_of(0, x) == int'(R_LATE), "X not late in the slot of its L");
+  expect_placed(0, x + 1, x + 1, 1'b0, "after X");
+  check(m_last[0] == x + 1 && !m_mark[0], "L of link 0 not X + 1");
+  drain(20000);
+endtask
+
 // Returns 1 when the scenario is one of this file's
 function automatic bit seq_scenario_known(string name);
   return name inside {"assemble_seq_lost_all", "assemble_seq_lost_one", "assemble_seq_hold_kept",
                       "assemble_seq_ecr_candidate", "assemble_seq_ecr_held",
                       "assemble_seq_ecr_behind", "assemble_seq_ecr_chips3",
                       "assemble_seq_ecr_foreign3", "assemble_seq_edge_half_range",
-                      "assemble_seq_edge_half_back"};
+                      "assemble_seq_edge_half_back", "assemble_seq_edge_half_ahead"};
 endfunction
 
 task automatic run_seq_scenario(string name);
@@ -406,6 +454,7 @@ task automatic run_seq_scenario(string name);
     "assemble_seq_ecr_foreign3":    t_seq_ecr_candidate(3, 0);
     "assemble_seq_edge_half_range": t_seq_edge_half_range();
     "assemble_seq_edge_half_back":  t_seq_edge_half_back();
+    "assemble_seq_edge_half_ahead": t_seq_edge_half_ahead();
     default:                        check(1'b0, {"unknown scenario ", name});
   endcase
 endtask
