@@ -3,17 +3,19 @@ Verification
 ============
 
 The unit and top-level testbenches are described with their tests in the
-manifests ``dv/**/tests.txt``. This document covers the formal proofs of
-``make formal``, which check at the formal configuration (2 links, 4 slots,
-8 pages, 2 nodes, 4 decision entries) the properties that simulation misses
-most easily, the line and branch coverage of ``make coverage``, and the
-tests of decision forwarding under load, register wait states, the decision
-sweep's pass time, the assertions of the top level and the assembler, the
-directed checks of the window edges and the error log, the drain bound
-of the request builder, the decision input, including the windows in
-which the reference model accepts either order of a decision and a retry or
-an allocation, the node choice of the dispatcher and the identification
-register.
+manifests ``dv/**/tests.txt``, whose counts and make targets are given in
+section 19. This document covers the formal proofs of ``make formal``, which
+check at the formal configuration (2 links, 4 slots, 8 pages, 2 nodes, 4
+decision entries) the properties that simulation misses most easily, the
+line and branch coverage of ``make coverage``, and the tests of decision
+forwarding under load, register wait states, the decision sweep's pass time,
+the assertions of the top level and the assembler, the directed checks of
+the window edges and the error log, the drain bound of the request builder,
+the decision input, including the windows in which the reference model
+accepts either order of a decision and a retry or an allocation, the node
+choice of the dispatcher, the identification register, the split across
+several chips, the skid margin, the hold time-out with the fragments left
+once the links stop, the timeout sweep and the release from the pin reset.
 
 1 Formal proofs
 ===============
@@ -2490,6 +2492,18 @@ chips, counting them in ``FOREIGN``.
    * - ``top_chip_reserve``
      - At N = 2 the store is run down to the reserve, and slow foreign
        fragments never take a reserve page
+   * - ``top_chip_hold_n3``
+     - At N = 3 on each chip in turn, with ``TIMEOUT`` at 3,000, two cases
+       of the hold time-out (interface specification section 5.3). In the
+       first, event 5 goes without link 0 and event 6 on link 0 alone, held
+       with G newer than its L. In the second, event 6 goes without link 1,
+       link 1's 5 moves G under the holds and its 7 is held with G at its
+       L. Each chip leaves records of its own L1IDs only, each with TOUT,
+       the present and missing links of its case and EVMM on link 0 alone
+       for event 6. The first beat of event 6 lies between 3 x ``TIMEOUT`` +
+       2 cycles after its end word and that plus 48 + 2 x slots + 5 + 48,
+       and that of event 7 one ``TIMEOUT`` earlier. Six complete events
+       follow each case
 
 14.3 System testbench
 ---------------------
@@ -2505,7 +2519,11 @@ links, and one decision per record, excused only for a record whose decision
 had not left when its chip's flush or reset began. At the end every counter
 of every chip, ``FOREIGN`` included, is compared with that chip's model.
 Every test brings the chips up with the sequence of specification section
-16.4.
+16.4. The hold tests (``sys_hold_*``) run at a ``TIMEOUT`` of 3,000 and judge
+the present links, TOUT and error bits of each record against the outcome
+that the test names, instead of requiring every link present. Their first
+beats are bounded as in ``top_chip_hold_n3`` (section 14.2). The system tests
+are listed below.
 
 .. list-table:: System tests
    :header-rows: 1
@@ -2535,8 +2553,54 @@ Every test brings the chips up with the sequence of specification section
      - The corner cases of the requirements at N = 2
    * - ``sys_harness_n1``, ``sys_model_n1``
      - One chip at N = 1, the harness without and with the model
+   * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``
+     - Events 0 to 4 on every link, event 5 without link 0 and event 6 on
+       link 0 alone, held with G newer than its L on every chip. Event 5
+       leaves with link 0 missing, and event 6 leaves from its owner with
+       link 0 alone present and carrying EVMM, after the hold time-out at
+       ``2 x TIMEOUT``. One ``TIMEOUT`` after the hold, link 0's ``FOREIGN``
+       counter has not moved on the chips that do not own event 6. Then 3N
+       events leave complete, each from its owner
+   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``
+     - Event 6 on links 0, 2 and 3, 30 cycles apart, then link 1's 5, which
+       moves G under their holds, and its 7, held with G at its L. Events 5
+       and 7 leave with link 1 alone present, 7 after the hold time-out at
+       ``TIMEOUT``. Event 6 leaves with link 1 missing and EVMM on link 0
+       alone, so links 2 and 3 were taken along. The ``FOREIGN`` counters of
+       the holding links stay unchanged for one ``TIMEOUT`` on the chips that
+       do not own event 6
+   * - ``sys_hold_mark_n1``, ``sys_hold_mark_n2``, ``sys_hold_mark_n3``
+     - Twice, link 0 loses an event and sends the next one with the other
+       links, which it holds with G newer than its L, and every link then
+       pauses. The owner of the held event places it by the three-quarter
+       release, and its record leaves complete no earlier than three
+       quarters of ``TIMEOUT`` after the slot opened. Every other chip places
+       it as foreign by the hold time-out at ``2 x TIMEOUT`` and marks L
+       (interface specification section 16.6), and its ``FOREIGN`` count of
+       link 0 rises only after the first ``TIMEOUT``. After the first pause
+       link 0 sends a late copy of the lost event, and after the second a
+       copy of a later event damaged to name an L1ID before the run. Where L
+       is marked, the copy is late on the owner of the lost event and the
+       damaged fragment opens an event of its own, which leaves with TOUT
+       and link 0 alone. On the owner of the held event, as on a single
+       chip, both are held behind L, so the copy is dropped in ``WINDOW``
+       and the damaged fragment is placed at L + 1 with EVMM. At N = 1 that
+       event leaves complete with EVMM on link 0. Link 0's ``WINDOW``,
+       ``LATE``, ``EVMM`` and ``DUP`` counters are read on every chip
+   * - ``sys_hold_two_records_n1``, ``sys_hold_two_records_n2``,
+       ``sys_hold_two_records_n3``
+     - Link 0 sends event 5 damaged to name 6 and pauses while the other
+       links send 5 and 6. The owner of 6 places the copy there by the
+       three-quarter release. Link 0's real 6 follows after that release
+       but before ``2 x TIMEOUT``, so every other chip still holds the copy
+       and places it at L + 1 with EVMM. Event 6 leaves complete. At N above
+       1 event 5 also leaves complete, with EVMM on link 0, so the copy is
+       in two records, a weakness listed in ``KNOWN_ISSUES.txt``. A single
+       chip leaves event 5 with link 0 missing. Link 0's ``DUP`` counter
+       reads 1 on the owner of 6, where the real 6 equals L, and 0 on every
+       other chip, and ``WINDOW`` reads 0 on every chip
 
-The runs are reduced so that the set takes about six minutes of simulation.
+The runs are reduced to at most 1,000 events each.
 The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
 events) and ``sys_robust_n3_long`` (10,000 events). The system tests are
 left out of ``make coverage`` (``KNOWN_ISSUES.txt``).
@@ -2568,6 +2632,20 @@ The figures of the split are listed below.
    * - ``sys_latency_n3``, reduced build, three chips
      - at most 24 cycles, 19.6 on average
      - ``make test``
+   * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``, first beat of
+       event 6 after its end word
+     - 9,070 and 9,073 cycles (bounds 9,002 to 9,231)
+     - ``make test``
+   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``, first beats after
+       the end words
+     - 9,083 and 9,076 cycles for event 6 (bounds as above), 6,082 and
+       6,074 for event 7 (bounds 6,002 to 6,231)
+     - ``make test``
+   * - ``sys_hold_mark_n2``, ``sys_hold_mark_n3``, link 0 counters
+     - ``WINDOW`` 1 on chip 0, the owner of the held events, and ``LATE`` 1
+       on the owner of the first lost event (chip 1 at N = 2, chip 2 at
+       N = 3), every other count 0
+     - ``make test``
    * - Slot harness with N free of 1 or 2 (``slots_prove``,
        ``close_assembler``, ``slots_cover``)
      - pass, the first two unbounded
@@ -2575,6 +2653,10 @@ The figures of the split are listed below.
    * - Fault rows M54 to M67
      - 12 killed, M58 and M62 proved equivalent
      - ``make mutants``
+
+The 28 system tests took 304 s of simulation in all, three at a time, in a
+run of ``scripts/run_tests`` (the runner of ``make test``) on the present
+sources.
 
 15 Skid margin
 ==============
@@ -2791,19 +2873,20 @@ popped.
 The assembler bench judges every decision against its own model of the
 sequence and slot rules (section 7.1). The model marks a fragment held ahead
 of L + 1 as due once ``TIMEOUT`` cycles have passed since the decision that
-held it, if G was not newer than L then and has not moved since, allowing a
-move of G decided in the last two cycles (interface specification section
-5.3). Otherwise it marks the fragment due once a second ``TIMEOUT`` has
-passed from the end of the first, to be placed with EVMM and with L marked,
-and takes the other links that hold the same L1ID with it without EVMM. The
-bench fails a held fragment that the assembler sends back before the model
-marks it due, or with another L1ID, EVMM bit or mark, and a due fragment
-that is not sent within the spacing that section 5.3 allows. The model also places a
-damaged fragment at E, the first L1ID after the next ECR from L, when the
-link's next fragment carries E + 1. The scenarios below run at ``TIMEOUT``
-3,000, at the reduced size unless a name ends in 16 (full size) or
-``_formal`` (formal size). Each also states its own expected placements and
-records.
+held it, if G was not newer than L at that decision and no move of G has
+counted since. A move of G decided in the three cycles before ``TIMEOUT`` + 2
+does not count (interface specification section 5.3). Any other hold falls due
+once ``2 x TIMEOUT`` cycles have passed, with the ``TIMEOUT`` in effect, and
+its fragment is then placed at its own L1ID with EVMM and with L marked. When
+a hold is sent by its own time-out, every other link that holds the same L1ID
+may follow it, without EVMM and with L unmarked. The bench fails a held
+fragment that the assembler sends back before the model marks it due, or with
+another L1ID, EVMM bit or mark, and a due fragment that is still held 2 x
+slots + 64 cycles after it fell due. The model also places a damaged fragment
+at E, the first L1ID after the next ECR from L, when the link's next fragment
+carries E + 1. The scenarios below run at ``TIMEOUT`` 3,000, at the reduced
+size (4 links) unless a name ends in 16 (full size) or ``_formal`` (formal
+size). Each also states its own expected placements and records.
 
 .. list-table:: Unit tests of the hold time-out and of placement at E
    :header-rows: 1
@@ -2855,8 +2938,12 @@ records.
      - The same on chip 0. E belongs to another chip, and the damaged copy
        is placed there as foreign
 
-The tests of the hold time-out at ``2 x TIMEOUT`` are listed below
-(``dv/unit/assemble/lrb_assemble_tb_late_tests.svh``).
+The scenarios of the hold time-out at ``2 x TIMEOUT`` are listed below
+(``dv/unit/assemble/lrb_assemble_tb_late_tests.svh``). Each starts with events
+0 to 4 on every link, 200 cycles apart. A hold that a scenario names as sent
+by its own time-out must be sent exactly ``TIMEOUT`` + 2 or ``2 x TIMEOUT`` +
+2 cycles after its hold decision, and the bench reads the mark of L from the
+design as well as from the model.
 
 .. list-table:: Unit tests of the hold time-out at 2 x TIMEOUT
    :header-rows: 1
@@ -2866,39 +2953,61 @@ The tests of the hold time-out at ``2 x TIMEOUT`` are listed below
      - Stimulus and expected outcome
    * - ``assemble_seq_late_lost``, ``assemble_seq_late_lost16``
      - Event 5 on every link but link 0, then event 6 on link 0 alone, held
-       with G newer than its L. It is sent at ``2 x TIMEOUT`` + 2 and placed
-       at 6 with EVMM, and L is marked. Its own 5, sent late, then meets the
-       slot rules at once
-   * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
-     - Event 6 on every link but link 1, held with G at L, then link 1's 5
-       moves G and its 7 is held with G at its L. The first link's 6 goes at
-       ``2 x TIMEOUT`` with EVMM and takes the others along without EVMM.
-       Link 1's 7 goes at ``TIMEOUT`` without EVMM
+       with G newer than its L. It is still held 20 cycles after ``TIMEOUT``,
+       is sent at ``2 x TIMEOUT`` + 2, opens event 6 with EVMM and marks L.
+       Link 0's own 5, sent after the other links' 6, meets the slot rules
+       at once and is late. Events 5 and 6 close once each, and event 6
+       leaves complete with EVMM on link 0
    * - ``assemble_seq_late_mark``
-     - A forward-damaged L1ID held after G passed L is placed by the hold
-       time-out with EVMM and marks L, so the link's undamaged fragments
-       behind it join their events at their own L1IDs
+     - Link 0 sends event 20 in place of event 6 after the other links' 5.
+       The hold time-out places it at 20 with EVMM and marks L. Link 0's 6
+       and 7, behind its L, then go to the slot rules at their own L1IDs,
+       and both events leave complete without EVMM
+   * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
+     - Event 6 on every link but link 1, held while G equals L, then link
+       1's 5, which moves G, and its 7, held with G at its L. Link 0's 6 is
+       sent at ``2 x TIMEOUT`` + 2 with EVMM and a marked L, every other
+       holder of 6 follows within one cycle per link without EVMM and with
+       L unmarked, and link 1's 7 is sent at ``TIMEOUT`` + 2 without EVMM.
+       Event 6 closes once
    * - ``assemble_seq_late_joint``
-     - Links 0 and 1 lose event 5. Link 0's hold goes with EVMM and link 1's,
-       held 50 cycles later, right after it without EVMM and with L unmarked
+     - Links 0 and 1 lose event 5 and hold 6, 50 cycles apart. Link 0's hold
+       is sent at ``2 x TIMEOUT`` + 2 with EVMM and link 1's within four
+       cycles after it, without EVMM and with L unmarked. A late copy of 5 on
+       each link then meets the slot rules on link 0, whose L is marked, and
+       is held behind L on link 1
    * - ``assemble_seq_late_again``
-     - G moves twice more during the second ``TIMEOUT``. The hold does not
-       restart
+     - As ``assemble_seq_late_lost``, with the other links' 6 and 7 moving G
+       twice during the hold. Their slot of 6 opens late enough that its
+       three-quarter release falls after the hold time-out. The hold does
+       not restart, and link 0's 6 joins event 6 with EVMM at ``2 x
+       TIMEOUT`` + 2
    * - ``assemble_seq_late_resolved``
-     - A next fragment 100 cycles before ``2 x TIMEOUT`` resolves one link's
-       hold as a skip without EVMM, while another link's hold times out
+     - Links 0 and 2 lose event 5 and hold 6 after G passed L. Link 0's 7
+       arrives 100 cycles before ``2 x TIMEOUT`` and resolves its hold as a
+       skip without EVMM. Link 2 sends nothing more, and its hold is sent at
+       ``2 x TIMEOUT`` + 2 with EVMM
    * - ``assemble_seq_late_unmoved``
-     - G moves at decisions a few cycles before ``TIMEOUT`` + 2. A move in
-       the last two cycles leaves the hold at ``TIMEOUT`` + 2 without EVMM,
-       and one four or more cycles earlier puts it off to ``2 x TIMEOUT`` + 2
-       with EVMM
+     - Five runs in which link 0 holds 6 with G at its L and link 1's 5
+       moves G by a decision one to five cycles before ``TIMEOUT`` + 2. At
+       one and two cycles the hold is sent at ``TIMEOUT`` + 2 without EVMM,
+       and at four and five at ``2 x TIMEOUT`` + 2 with EVMM and a marked L.
+       At three cycles the scenario accepts either, and the model's rule
+       above requires ``TIMEOUT`` + 2
    * - ``assemble_seq_late_spacing``, ``assemble_seq_late_spacing16``
-     - Every link but one holds a different L1ID after G moved, and a lower
-       ``TIMEOUT`` makes all of them due at once. They are sent one a cycle
-       in link order, each with EVMM
+     - Every link but the last holds a different L1ID after G passed its L
+       (3 links at the reduced size, 15 at full size), and none is sent 100
+       cycles after ``TIMEOUT``. ``TIMEOUT`` is then lowered to 50, so every
+       hold falls due at once. Each is sent by its own time-out with EVMM,
+       one per cycle in link order
    * - ``assemble_seq_late_random_reduced``, ``assemble_seq_late_random_full``
-     - Random events with lost and damaged fragments, events lost on every
-       link and pauses of up to three timeouts, judged by the model
+     - 600 and 300 random events at a ``TIMEOUT`` of the slot count plus 30
+       to 70, with 8 % of fragments lost, 3 % with one of the five low L1ID
+       bits flipped, 4 % of events lost on every link and a gap of half a
+       ``TIMEOUT`` to three timeouts before one event in five, under random
+       readiness of the close queue and random release delays. The run must
+       contain at least one placement by the hold time-out at ``2 x
+       TIMEOUT`` and one three-quarter release
 
 The compare stage asserts ``a_cmp_past`` and ``a_cmp_ecr_next`` (section
 6.2) in every test that contains the assembler. The sequence stage asserts
@@ -2910,9 +3019,9 @@ on the hold time-out at ``2 x TIMEOUT``.
 
 The top-level tests (``dv/tb/lrb_tb_seqfix_tests.svh``) run at ``TIMEOUT``
 3,000. The reference model applies the hold time-out and the placement at E
-and checks every record. Each test also requires one record per L1ID named,
-present on exactly the links sent, without TOUT, and with EVMM exactly on the
-damaged link. The tests are listed below.
+and checks every record. Each of the tests below also requires one record
+per L1ID named, present on exactly the links sent, without TOUT, and with
+EVMM exactly on the damaged link.
 
 .. list-table:: Top-level tests of the hold time-out and of placement at E
    :header-rows: 1
@@ -2947,91 +3056,205 @@ damaged link. The tests are listed below.
    * - ``top_seq_fix_reduced_r``
      - ``top_seq_hold_timeout`` and then ``top_seq_ecr_damage`` (on link 1)
        on the reduced RoIB-R build
-   * - ``top_seq_moved_alone``
-     - Nodes 0 to 3 with 64 credits. Events 0 to 4 on every link, event 5 on
-       every link but link 0, then event 6 on link 0 alone and no link word
-       for three timeouts. Event 5 leaves with TOUT and link 0 missing. Event
-       6 leaves with TOUT, link 0 present with EVMM, and its first beat must
-       fall between ``2 x TIMEOUT`` after the hold and the latest start that
-       the hold bound, the closure bound of section 5.4 and the record
-       latency allow. No flush or further word brings it out
-   * - ``top_seq_moved_joint``
-     - Event 6 on every link but link 1, then link 1 sends 5 and 7. Events 5
-       and 7 leave with TOUT and link 1 alone present, and event 6 with TOUT
-       and link 1 missing, EVMM on exactly one link, within the same bound.
-       The ``EVMM`` counters read from the block rise on that link alone
-   * - ``top_seq_moved_next``
-     - As ``top_seq_moved_alone``, with link 0's 7 sent between ``TIMEOUT``
-       and ``2 x TIMEOUT`` after its hold. Event 6 is placed as a skip
-       without EVMM, and no hold time-out acts
-   * - ``top_seq_moved_mark``
-     - After the hold time-out at ``2 x TIMEOUT``, link 0 sends 0xFFFF_FFFF,
-       behind its marked L. It opens that event at its own L1ID, and the
-       link's 7 and 8 are in sequence
-   * - ``top_seq_moved_write``
-     - ``TIMEOUT`` written to 4,000 during the second ``TIMEOUT`` of link 0's
-       hold, which then ends 3,000 + 4,000 cycles after its decision
-   * - ``top_seq_moved_trials_reduced``
-     - Twelve trials with random sets of links that lose an event, in the
-       orders of ``top_seq_moved_alone``, ``top_seq_moved_joint`` and
-       ``top_seq_moved_next``, each with its time bound, and the model's
-       count of hold time-outs at ``2 x TIMEOUT``. The long runs
-       ``top_seq_moved_trials`` and
-       ``top_seq_moved_trials_reduced_r`` (``make test-long``) run 100 each
 
+The reference model times a hold from the end word of its fragment and
+places it at ``TIMEOUT`` or at ``2 x TIMEOUT`` by the rule of interface
+specification section 5.3, with the second ``TIMEOUT`` counted from the end
+of the first at the ``TIMEOUT`` in effect. Links that hold one L1ID and fall
+due at ``2 x TIMEOUT`` within 64 cycles of each other are not told apart at
+the ports. The model then takes the link that carries EVMM in the record as
+the one whose own time-out acted, and moves its counts, its error log entry
+and its mark of L to that link.
+
+The tests of the hold time-out at ``2 x TIMEOUT`` share one set-up. Four
+nodes with 64 credits answer at once, and event 0 is sent on every link and
+must leave before events 1 to 4 follow, 200 cycles apart, on every link.
+Events 0 to 4 must leave complete. A record whose slot opens with a fragment
+that ended at cycle e must start no earlier than e + ``TIMEOUT`` and no later
+than e + 48 + ``TIMEOUT`` + 2 x slots + 5 + 48, the latency bound before the
+opening and after the close around the closure bound of section 5.4. For a
+fragment held for h cycles, h is added to the earliest start and h + 2 + 16
+to the latest, where 16 cycles cover the placement after the send time of
+section 5.3. No flush or further link word may bring the record out. Each
+record with TOUT must be the only record of its L1ID, with the links named
+present, the others missing and EVMM exactly on the links named. Read from
+the block at the end of every test but the trials, every link's ``EVMM``
+counter must equal the model's. The tests are listed below.
+
+.. list-table:: Top-level tests of the hold time-out at 2 x TIMEOUT
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_seq_moved_alone``
+     - Event 5 on every link but link 0, then event 6 on link 0 alone, held
+       with G newer than its L. Event 5 leaves with link 0 missing. Event 6
+       leaves with link 0 alone present and carrying EVMM, with h = ``2 x
+       TIMEOUT``. Link 0's ``EVMM`` counter rises by one and no other moves
+   * - ``top_seq_moved_joint``
+     - Event 6 on every link but link 1, then link 1's 5, which moves G
+       under the holds of 6, and its 7, held with G at its L. Event 5 leaves
+       with h = 0 and event 7 with h = ``TIMEOUT``, both with link 1 alone
+       present and without EVMM. Event 6 leaves with h = ``2 x TIMEOUT``,
+       link 1 missing and EVMM on exactly one link, and the ``EVMM``
+       counters rise on that link alone
+   * - ``top_seq_moved_next``
+     - As ``top_seq_moved_alone``, with link 0's 7 ending between
+       ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles after its 6. The hold
+       is resolved as a skip, events 6 and 7 leave with link 0 alone and no
+       EVMM, both timed from the end of 7, and no ``EVMM`` counter moves
+   * - ``top_seq_moved_mark``
+     - As ``top_seq_moved_alone``, then link 0 sends 0xFFFF_FFFF, behind its
+       marked L, followed by events 7 and 8 on every link. The fragment goes
+       to the slot rules at its own L1ID and opens that event, which leaves
+       with link 0 alone. Link 0's ``WINDOW`` counter does not move, and 7
+       and 8 leave complete
+   * - ``top_seq_moved_write``
+     - As ``top_seq_moved_alone``, with ``TIMEOUT`` written to 4,000 1,000
+       cycles into the second ``TIMEOUT`` of link 0's hold. The second
+       ``TIMEOUT`` then counts 4,000 cycles from the end of the first, so h
+       is 7,000 and event 6 times out 4,000 cycles after it opens
    * - ``top_seq_moved_order``
-     - The highest link holds the event 100 cycles before the others, so
-       its own time-out places it with EVMM. Then link 0 holds last and
-       ``TIMEOUT`` is written below the age of every hold in its second
-       ``TIMEOUT``, so all fall due in one cycle and link 0, the lowest,
-       carries EVMM
+     - Two joint holds of event 6 on every link but link 1, with link 1's 5
+       sent after every hold decision. In the first the highest link holds
+       100 link cycles before the others, so its time-out falls due first
+       and it alone carries EVMM. In the second link 0 holds 100 cycles after
+       the others, and ``TIMEOUT`` is written to 1,000 half way through the
+       second ``TIMEOUT`` of that hold, below the age of every hold. All
+       fall due in one cycle, link 0, the lowest, carries EVMM, and the
+       record starts no earlier than 1,000 cycles after the write and no
+       later than 2 + 16 + 1,000 + 2 x slots + 5 + 48 cycles after it
+   * - ``top_seq_moved_trials_reduced``
+     - Twelve trials on the reduced build, each of four kinds drawn at
+       random. A clean trial sends one complete event. In the other three a
+       random set of links, neither none nor all, loses an event. In a lone
+       trial those links send the next event 100 to 400 cycles after the
+       others sent the lost one, and in a joint trial before it, so that the
+       others' fragments move G under their holds. Both must leave the next
+       event with h = ``2 x TIMEOUT``, those links present and EVMM on
+       exactly one of them. In a next trial those links send the event after
+       it between ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles later, and
+       the held event leaves as a skip, timed from that fragment. Every link
+       then meets again at two events that leave complete. With eight trials
+       or more every kind must be drawn, and the model's count of hold
+       time-outs at ``2 x TIMEOUT`` must equal the number of lone and joint
+       trials
 
 Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
 ``top_seq_moved_next``, ``top_seq_moved_mark``, ``top_seq_moved_write`` and
-``top_seq_moved_order``
-also runs on RoIB-R, the reduced build and the reduced RoIB-R build (names
-ending in ``_r``, ``_reduced`` and ``_reduced_r``).
+``top_seq_moved_order`` runs on RoIB-D at full size and also on RoIB-R, the
+reduced build and the reduced RoIB-R build (names ending in ``_r``,
+``_reduced`` and ``_reduced_r``). The long runs ``top_seq_moved_trials``
+(RoIB-D at full size) and ``top_seq_moved_trials_reduced_r`` run 100 trials
+each in ``make test-long``. The chip and system tests of the hold time-out,
+and of the mark of L that differs between chips, are listed in sections 14.2
+and 14.3.
+
+16.3 Fragments once the links stop
+----------------------------------
 
 The bound tests (``dv/tb/lrb_tb_bound_tests.svh``) check that no fragment
-stays in the block once the links stop. Random traffic with the damage and
-loss of the specification ends in a tail in which links hold their last
-fragment ahead of L + 1 after G moved, end on a fragment held behind L or on
-a lapsing candidate. After the hold time-out at ``2 x TIMEOUT`` + 2, the
-closure bound, the record latency and a margin of 512 cycles (the commit, one
-cycle for each held fragment sent first and for each slot close or release,
-and one queued record per link), every fragment sent on an enabled link
-must be in exactly one record or in one of the drop counters read from the
-block, every opened slot must have left and every page must be free. The
-tests ``top_bound_d``, ``top_bound_r``, ``top_bound_reduced`` and
-``top_bound_reduced_r`` run each build, with a second seed (``_s2``),
-``top_bound_reduced_t72000`` and ``top_bound_d_t130048`` run at a TIMEOUT of
-72,000 and at the largest, whose double passes the 17-bit stamps,
-``top_bound_*_tdisable`` disable a holding link and ``top_bound_*_twrite``
-write TIMEOUT during the holds, in their second TIMEOUT at the last
-judgment. The long runs ``top_bound_*_long`` send
-3,000 events (``make test-long``).
+stays in the block once the links stop. Every fragment sent carries a serial
+tag in its detector event type word, so that each fragment found in a record
+is matched to the one sent. The traffic runs at a ``TIMEOUT`` drawn from
+2,000 to 4,000, with 600 events by default, fragments of 0 to 24 data words
+and 0 to 3 status words, a skew of up to 6 cycles, 16 nodes of 3 credits,
+and random readiness on every output stream. It holds two ECRs and two
+windows in which one or two links are disabled for 4 to 16 events. A link
+damages or loses 3 % of its fragments, with at least four events between
+two faults of one link, in the kinds listed below.
 
-At N = 3, ``top_chip_hold_n3`` runs both cases on each chip of the full-size
-build and requires each record from its owner alone, placed by the hold
-time-out at ``2 x TIMEOUT`` after G passed L and at ``TIMEOUT`` otherwise.
-The system tests ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``,
-``sys_hold_g_moved_n2`` and ``sys_hold_g_moved_n3`` run the two cases on
-shared links, and require the ``FOREIGN`` count of the chips that do not own
-the event to be unchanged one ``TIMEOUT`` after the hold. ``sys_hold_mark_n1`` to ``_n3`` check the mark of L that
-differs between the owner of the held L1ID, which places it by the
-three-quarter release, and the other chips, which place it by the hold
-time-out (interface specification section 16.6), through each chip's
-``WINDOW``, ``LATE`` and ``EVMM`` counters. ``sys_hold_two_records_n1`` to
-``_n3`` drive a damaged copy that the owner places at its damaged L1ID and
-the other chips at L + 1, so that at N above 1 it is in two records.
+* Lost
+* Forward inside the window, 2 to slots / 8 ahead
+* Outside the window, with one L1ID bit from log2(slots) + 2 to 23 flipped
+* Backward, 2 to slots / 8 behind
+* The previous L1ID
+* Duplicated
 
-16.3 Results
+Besides, 3 % of events are lost on every link and 3 % on every link but
+one. Events around an ECR, a mask change and the ends of the run carry no
+fault.
+
+The traffic ends in a tail of five events. One link ends on a forward-damaged
+L1ID of the fourth, and another skips it and sends the fifth alone, so both
+hold a fragment ahead of L + 1 after G moved. Other links may do the same, end
+on a backward-damaged L1ID held behind L, or end on a far L1ID whose candidate
+lapses. At least one link ends clean. In one tail in three the third event is
+lost everywhere, so that G stays at L. Every link then stops, and the block is
+judged at the cycle below, counted from the last link word, with every output
+stream ready.
+
+``48 + H + 2 + T + 2 x slots + 5 + 48 + 512``
+
+H is the length of the holds, ``2 x TIMEOUT`` unless ``TIMEOUT`` was written
+during them, and T is the ``TIMEOUT`` in effect. The sum is the send time of
+the hold time-out (interface specification section 5.3), the closure bound
+of section 5.4, the latency bound before the opening and after the close,
+and a margin of 512 cycles for the commit, the held fragments of other links
+sent first, closes and releases in the slot pipeline and one record per link
+queued on the stream. The margin stays well below ``TIMEOUT``, so a hold
+time-out that acted one ``TIMEOUT`` late fails. The judgment requires every
+point below, each read from the ports.
+
+* Each record's fragments are fragments sent, word for word, on the link
+  that sent them, none of them sent while the link was disabled, and no
+  fragment is in more records than the times it was sent.
+* Each L1ID has at most one record, and ``RECORDS`` equals the records on
+  the stream, with no record left open.
+* For every link, ``FRAGS`` equals its fragments found in records, and the
+  fragments it sent while enabled equal those found in records plus
+  ``DUP``, ``LATE``, ``WINDOW``, ``SHORT`` and ``FOREIGN``.
+* ``SLOTS_USED`` reads 0 and ``FREE_PAGES`` the page count.
+
+The block is judged twice in each test, once in a tail just before the
+second ECR, after which the traffic resumes, and once at the end. The
+reference model then drains the block and checks every record and counter
+as in every top-level test. The tests are listed below.
+
+.. list-table:: Bound tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Build and variant
+   * - ``top_bound_d``, ``top_bound_d_s2``
+     - RoIB-D at full size, two seeds
+   * - ``top_bound_r``, ``top_bound_r_s2``
+     - RoIB-R at full size, two seeds
+   * - ``top_bound_reduced``, ``top_bound_reduced_s2``
+     - Reduced RoIB-D, two seeds
+   * - ``top_bound_reduced_r``, ``top_bound_reduced_r_s2``
+     - Reduced RoIB-R, two seeds
+   * - ``top_bound_reduced_t72000``
+     - Reduced RoIB-D at ``TIMEOUT`` 72,000, the reset value, with 400
+       events
+   * - ``top_bound_d_t130048``
+     - RoIB-D at ``TIMEOUT`` 130,048, the largest, so that ``2 x TIMEOUT``
+       passes the 17-bit stamps, with 400 events or more
+   * - ``top_bound_d_tdisable``, ``top_bound_reduced_tdisable``
+     - The lowest link that holds a fragment in the tail is disabled half
+       way through the first ``TIMEOUT`` of the holds, and enabled again
+       after the judgment
+   * - ``top_bound_r_twrite``, ``top_bound_reduced_r_twrite``
+     - ``TIMEOUT`` is written to 0.8 to 1.5 times its value half way
+       through the first ``TIMEOUT`` of the holds at the first judgment, and
+       half way through the second at the last
+   * - ``top_bound_d_long``, ``top_bound_r_long``,
+       ``top_bound_reduced_long``, ``top_bound_reduced_r_long``
+     - The four builds with 3,000 events each, in ``make test-long``
+
+The tests at the largest and reset ``TIMEOUT`` and the variants keep the
+third event of the tail.
+
+16.4 Results
 ------------
 
-Every test of this section passes (``make test``). The figures below were
-measured by ``make test JOBS=3`` on the simulator. In the unit tests the
-count of hold time-outs is that of the bench's model, which judges each
-fragment sent back by the assembler.
+Every test of this section passes (``make test``), and the long runs pass
+(``make test-long``). The figures below were measured on the present sources
+by ``make test JOBS=4`` and ``make test-long JOBS=3`` on the simulator. In
+the unit tests the counts of hold time-outs are those of the bench's model,
+which judges each fragment sent back by the assembler.
 
 .. list-table:: Results of the unit tests of section 16
    :header-rows: 1
@@ -3042,19 +3265,19 @@ fragment sent back by the assembler.
      - Checks
    * - ``assemble_seq_lost_all``
      - 4 links placed by their own hold time-out
-     - 210,356
+     - 210,364
    * - ``assemble_seq_lost_all16``
      - 11 links placed by their own hold time-out, 5 with another link's
-     - 571,062
+     - 571,112
    * - ``assemble_seq_lost_all_formal``
      - 2 links placed by their own hold time-out
-     - 150,240
+     - 150,244
    * - ``assemble_seq_lost_one``
      - 2 hold time-outs, no placement as damaged
-     - 290,846
+     - 290,850
    * - ``assemble_seq_hold_kept``
      - 1 hold time-out, 2 placements at L + 1 as damaged, 1 late
-     - 328,251
+     - 324,327
    * - ``assemble_seq_ecr_candidate``, ``assemble_seq_ecr_candidate16``
      - 1 candidate placed at E in each
      - 52,026 and 140,966
@@ -3067,6 +3290,72 @@ fragment sent back by the assembler.
    * - ``assemble_seq_ecr_chips3``, ``assemble_seq_ecr_foreign3``
      - 1 candidate placed at E in each, foreign on chip 0
      - 51,865 and 50,872
+
+The placements by the hold time-outs in the scenarios of the hold time-out
+at ``2 x TIMEOUT`` are listed below. A placement is counted as taken along
+when another link's hold time-out sent it, at either length.
+
+.. list-table:: Results of the unit tests of the hold time-out at 2 x TIMEOUT
+   :header-rows: 1
+   :widths: 34 14 14 14 24
+
+   * - Test
+     - Sent by its own time-out at ``2 x TIMEOUT``
+     - Taken along
+     - Fallen due at ``TIMEOUT``
+     - Checks
+   * - ``assemble_seq_late_lost``, ``assemble_seq_late_lost16``
+     - 1 and 1
+     - 0 and 0
+     - 0 and 0
+     - 169,549 and 439,335
+   * - ``assemble_seq_late_mark``
+     - 1
+     - 0
+     - 0
+     - 240,002
+   * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
+     - 1 and 1
+     - 2 and 14
+     - 1 and 1
+     - 247,204 and 622,167
+   * - ``assemble_seq_late_joint``
+     - 1
+     - 1
+     - 0
+     - 240,049
+   * - ``assemble_seq_late_again``
+     - 1
+     - 0
+     - 0
+     - 206,807
+   * - ``assemble_seq_late_resolved``
+     - 1
+     - 0
+     - 0
+     - 244,987
+   * - ``assemble_seq_late_unmoved``
+     - 2
+     - 0
+     - 3
+     - 974,721
+   * - ``assemble_seq_late_spacing``, ``assemble_seq_late_spacing16``
+     - 3 and 15
+     - 0 and 0
+     - 0 and 0
+     - 188,947 and 540,554
+   * - ``assemble_seq_late_random_reduced``,
+       ``assemble_seq_late_random_full``
+     - 3 and 3
+     - 8 and 30
+     - 9 and 9
+     - 734,108 and 1,710,146
+
+In the random runs 44 and 99 held fragments were placed by the three-quarter
+release, and 194 and 348 were resolved as skips.
+
+The top-level tests of the hold time-out at ``TIMEOUT`` and of placement at E
+gave the results below.
 
 .. list-table:: Results of the top-level tests of section 16
    :header-rows: 1
@@ -3094,8 +3383,203 @@ fragment sent back by the assembler.
        (bound 3,128)
      - 1,212
 
-The tests of the hold time-out at ``2 x TIMEOUT`` listed in sections 16.1
-and 16.2 pass (``make test``).
+The records of the held events in the top-level tests of the hold time-out
+at ``2 x TIMEOUT`` are listed below. Each figure gives the cycles from the
+earliest allowed start to the first beat, of the cycles that the bounds of
+section 16.2 allow. RoIB-R gave the same figures as RoIB-D at each size.
+
+.. list-table:: Results of the top-level tests of the hold time-out at 2 x TIMEOUT
+   :header-rows: 1
+   :widths: 30 20 20 15 15
+
+   * - Test, record
+     - Full size
+     - Reduced
+     - Checks, full size
+     - Checks, reduced
+   * - ``top_seq_moved_alone``, event 6
+     - 103 of 631
+     - 66 of 247
+     - 1,408
+     - 500
+   * - ``top_seq_moved_joint``, events 7 and 6
+     - 244 and 47 of 631
+     - 79 and 74 of 247
+     - 1,454
+     - 534
+   * - ``top_seq_moved_next``, event 6
+     - 67 of 613
+     - 30 of 229
+     - 1,453
+     - 533
+   * - ``top_seq_moved_mark``, event 0xFFFF_FFFF
+     - 189 of 613
+     - 61 of 229
+     - 1,717
+     - 629
+   * - ``top_seq_moved_write``, event 6
+     - 151 of 631
+     - 50 of 247
+     - 1,409
+     - 501
+   * - ``top_seq_moved_order``, event 6 of each case
+     - 47 of 631 and 119 of 586
+     - 74 of 247 and 82 of 202
+     - 2,801
+     - 997
+
+The trials are listed below. A hold time-out counted as settled from the
+record is one in which another link than the model's first choice carried
+EVMM (section 16.2).
+
+.. list-table:: Results of the hold time-out trials
+   :header-rows: 1
+   :widths: 30 26 16 14 14
+
+   * - Test
+     - Trials (clean, lone, joint, next)
+     - Hold time-outs at ``2 x TIMEOUT``, settled from the record
+     - Checks
+     - Target
+   * - ``top_seq_moved_trials_reduced``
+     - 12 (2, 5, 2, 3)
+     - 7, 4
+     - 2,171
+     - ``make test``
+   * - ``top_seq_moved_trials``
+     - 100 (19, 34, 23, 24)
+     - 57, 41
+     - 38,706
+     - ``make test-long``
+   * - ``top_seq_moved_trials_reduced_r``
+     - 100 (24, 24, 30, 22)
+     - 54, 17
+     - 14,393
+     - ``make test-long``
+
+The bound tests are listed below. Of the two judgments of each test, the
+one with the smaller margin is given, as the cycles from the last link word
+to the last record beat and to the judgment. The records are those of the
+whole run.
+
+.. list-table:: Results of the bound tests
+   :header-rows: 1
+   :widths: 30 12 10 24 12 12
+
+   * - Test
+     - ``TIMEOUT``
+     - Records
+     - Last beat, judgment
+     - Checks
+     - Target
+   * - ``top_bound_d``
+     - 3,274
+     - 603
+     - 10,137, 10,949
+     - 139,020
+     - ``make test``
+   * - ``top_bound_d_s2``
+     - 2,835
+     - 606
+     - 5,985, 9,632
+     - 133,749
+     - ``make test``
+   * - ``top_bound_r``
+     - 3,290
+     - 611
+     - 10,056, 10,997
+     - 133,052
+     - ``make test``
+   * - ``top_bound_r_s2``
+     - 2,832
+     - 602
+     - 8,811, 9,623
+     - 166,649
+     - ``make test``
+   * - ``top_bound_reduced``
+     - 2,063
+     - 597
+     - 6,233, 6,932
+     - 47,537
+     - ``make test``
+   * - ``top_bound_reduced_s2``
+     - 3,394
+     - 602
+     - 10,286, 10,925
+     - 50,456
+     - ``make test``
+   * - ``top_bound_reduced_r``
+     - 2,130
+     - 601
+     - 6,492, 7,133
+     - 48,377
+     - ``make test``
+   * - ``top_bound_reduced_r_s2``
+     - 2,863
+     - 602
+     - 8,683, 9,332
+     - 51,287
+     - ``make test``
+   * - ``top_bound_reduced_t72000``
+     - 72,000
+     - 406
+     - 216,086, 216,743
+     - 33,095
+     - ``make test``
+   * - ``top_bound_d_t130048``
+     - 130,048
+     - 713
+     - 390,384, 391,271
+     - 195,951
+     - ``make test``
+   * - ``top_bound_d_tdisable``
+     - 3,917
+     - 602
+     - 12,083, 12,878
+     - 159,038
+     - ``make test``
+   * - ``top_bound_reduced_tdisable``
+     - 2,061
+     - 599
+     - 6,263, 6,926
+     - 41,571
+     - ``make test``
+   * - ``top_bound_r_twrite``
+     - 3,835, written to 5,634 and 4,942
+     - 609
+     - 14,039, 14,846
+     - 135,047
+     - ``make test``
+   * - ``top_bound_reduced_r_twrite``
+     - 3,507, written to 3,982 and 5,174
+     - 602
+     - 13,951, 14,598
+     - 44,406
+     - ``make test``
+   * - ``top_bound_d_long``
+     - 3,097
+     - 2,954
+     - 9,603, 10,418
+     - 801,876
+     - ``make test-long``
+   * - ``top_bound_r_long``
+     - 2,708
+     - 2,953
+     - 8,470, 9,251
+     - 712,169
+     - ``make test-long``
+   * - ``top_bound_reduced_long``
+     - 3,816
+     - 2,949
+     - 11,544, 12,191
+     - 203,769
+     - ``make test-long``
+   * - ``top_bound_reduced_r_long``
+     - 3,254
+     - 2,949
+     - 9,836, 10,505
+     - 202,077
+     - ``make test-long``
 
 17 Timeout sweep order and closure
 ==================================
@@ -3312,3 +3796,86 @@ Over the three held releases the testbench's monitor of the held state
 watched 1,044 cycles in each build, with XOFF high on every link and BUSY
 high in every one. ``top_reset_release`` made 4,972 checks and
 ``top_reset_release_r`` 1,160.
+
+19 Test manifests
+=================
+
+Every test is one line of a manifest, which gives its file list, top module,
+options and seed. ``make test`` runs the tests of every ``dv/**/tests.txt``
+on the simulator, and ``make coverage`` runs the same tests in Verilator
+except those of ``dv/sys/tests.txt`` (section 2.4). ``make test-long`` runs
+the long runs of every ``dv/**/long_tests.txt``, which are not part of
+continuous integration. The tests of each manifest are counted as its lines
+that name a test once comments and blank lines are removed, as
+``scripts/run_tests --list`` reads them. The counts are listed below.
+
+.. list-table:: Tests per manifest
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Manifest
+     - Testbench
+     - Tests
+   * - ``dv/unit/assemble/tests.txt``
+     - Assembler
+     - 122
+   * - ``dv/unit/csr/tests.txt``
+     - Register block
+     - 16
+   * - ``dv/unit/decide/tests.txt``
+     - Decision table
+     - 40
+   * - ``dv/unit/dispatch/tests.txt``
+     - Dispatcher
+     - 14
+   * - ``dv/unit/link_rx/tests.txt``
+     - Link receiver
+     - 25
+   * - ``dv/unit/own/tests.txt``
+     - Ownership unit
+     - 2
+   * - ``dv/unit/page_buf/tests.txt``
+     - Page store
+     - 19
+   * - ``dv/unit/record/tests.txt``
+     - Record builder
+     - 9
+   * - ``dv/unit/robreq/tests.txt``
+     - Request builder
+     - 14
+   * - ``dv/unit/throttle/tests.txt``
+     - Throttle
+     - 2
+   * - ``dv/unit/wrappers/tests.txt``
+     - RAM and FIFO wrappers
+     - 4
+   * - ``dv/bfm/tests.txt``
+     - Bus-functional model self-test
+     - 1
+   * - ``dv/formal/tests.txt``
+     - Formal harnesses in simulation (section 1.6)
+     - 6
+   * - ``dv/tb/tests.txt``
+     - Top level (``lrb_tb_top``)
+     - 134
+   * - ``dv/perf/tests.txt``
+     - Latency, throughput and capacity benches
+     - 7
+   * - ``dv/sys/tests.txt``
+     - System testbench (section 14.3)
+     - 28
+   * - All ``tests.txt``, ``make test``
+     -
+     - 443
+   * - ``dv/tb/long_tests.txt``
+     - Top level (``lrb_tb_top``)
+     - 8
+   * - ``dv/perf/long_tests.txt``
+     - Throughput and capacity benches
+     - 3
+   * - ``dv/sys/long_tests.txt``
+     - System testbench
+     - 2
+   * - All ``long_tests.txt``, ``make test-long``
+     -
+     - 13
