@@ -3818,7 +3818,7 @@ that name a test once comments and blank lines are removed, as
      - Tests
    * - ``dv/unit/assemble/tests.txt``
      - Assembler
-     - 122
+     - 127
    * - ``dv/unit/csr/tests.txt``
      - Register block
      - 16
@@ -3866,7 +3866,7 @@ that name a test once comments and blank lines are removed, as
      - 28
    * - All ``tests.txt``, ``make test``
      -
-     - 443
+     - 448
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
