@@ -650,9 +650,8 @@ The rules are listed below, and the first row that matches applies.
 
 A link never steps backward, so an L1ID behind L is damage. L is marked as
 set by damage when a fragment is placed at its own L1ID with EVMM, which
-happens to a fragment held ahead and resolved by any other next L1ID, to one
-placed by a hold time-out at ``2 x TIMEOUT`` (below), and to a fragment ahead
-of L + 1 that is judged without a vote. Any other change of L
+happens to a fragment held ahead and resolved by any other next L1ID and to
+a fragment ahead of L + 1 that is judged without a vote. Any other change of L
 clears the mark. The mark keeps a forward-damaged L from pushing the link's
 undamaged fragments behind it onto L + 1, because those are placed at their
 own L1IDs until one of them follows L. Such a placement, a duplicate and a
@@ -670,8 +669,8 @@ damaged and the held fragment is placed at the link's next L1ID (L + 1 or E)
 with EVMM. Any other next L1ID places the held fragment at its own L1ID with
 EVMM, and the next fragment is then judged by these rules.
 
-A fragment held ahead of L + 1 is also placed at its own L1ID, with no next
-fragment, in two cases:
+A fragment held ahead of L + 1 is also let go with no next fragment, in two
+cases, and never with EVMM:
 
 * An open slot already holds that L1ID and reaches three quarters of its
   timeout (``TIMEOUT`` minus the slot count when a quarter of ``TIMEOUT`` is
@@ -680,10 +679,19 @@ fragment, in two cases:
   is placed without EVMM.
 * The hold time-out. It acts ``TIMEOUT`` cycles after the decision that held
   the fragment when G was not newer than L at that decision and no placement
-  has moved G since. It then places an event that every enabled link lost,
-  or that the one enabled link lost, without EVMM. Otherwise it acts
-  ``2 x TIMEOUT`` cycles after that decision, and the fragment is placed with
-  EVMM and L is marked as set by damage.
+  has moved G since, and otherwise ``2 x TIMEOUT`` cycles after that
+  decision. When another link holds the same L1ID ahead of its own L + 1 as
+  the fragment is sent, or no other link is enabled, the fragment is placed
+  at its own L1ID by the slot rules of section 5.1, like an event that every
+  enabled link lost or that the one enabled link lost. Otherwise the slot
+  rules apply at its L1ID except that it never opens a slot: it joins an
+  open slot that holds its L1ID (or is a duplicate or late there, or waits,
+  as section 5.1 says), and where it would open the slot it is dropped and
+  counted in ``WINDOW`` instead, with L and its mark unchanged. In every
+  other case L takes the held L1ID, unmarked, as for the three-quarter
+  release. With several chips, a chip that does not own the L1ID has no
+  slot to look at, and takes the fragment as one that an open slot holds
+  when its L1ID is not newer than G (section 16.6).
 
 The hold time-out sends the fragment back into the slot pipeline no earlier
 than ``TIMEOUT`` + 2 cycles, or ``2 x TIMEOUT`` + 2 cycles, after the decision
@@ -708,14 +716,12 @@ holds already running, and the second ``TIMEOUT`` of a hold that waits
 A G newer than L, or a move of G, shows that other links have sent events
 past the link's L, so the held L1ID is then more likely damaged, and the hold
 waits twice as long for the next fragment or an open slot. When the held
-L1ID is undamaged, the other links' fragments of it that arrive within
-``TIMEOUT`` of it open its slot, and the three-quarter release places it
-there without EVMM before ``2 x TIMEOUT`` has passed. A damaged L1ID placed
-in the future opens an event that times out before its real fragments
-arrive, and those are all late. That happens only when the link sends no
-fragment for ``2 x TIMEOUT`` after the damaged one and no other link sends
-the damaged L1ID in that time, and the mark then keeps the link's later
-fragments at their own L1IDs.
+L1ID is undamaged, the other links' fragments of it open its slot, and the
+three-quarter release or the hold time-out, whichever comes first, places it
+there without EVMM. A forward-damaged L1ID that no other link holds and no
+open slot holds is dropped by the hold time-out, so it never opens the slot
+of an event still to come, whose real fragments would then all be late, and
+the link's next fragments are judged against its L as before.
 
 A fragment held behind L is resolved by the link's next fragment as well.
 If that is newer than L + 1, the held fragment is placed at the link's next
@@ -930,7 +936,9 @@ word, except LRS, which is bit 1 of the second status word.
    * - 1
      - EVMM
      - the fragment was placed at another L1ID than its own, or at its own
-       out of sequence where section 5.3 says so
+       where its link's next fragment or a judgement without a vote shows
+       it out of sequence (section 5.3); never for a fragment let go by the
+       three-quarter release or the hold time-out
    * - 2
      - TOUT
      - never by the block (the event's TOUT is in beat 0)
@@ -2982,10 +2990,12 @@ the link's undamaged fragments behind L.
      - ``TIMEOUT`` cycles, and ``2 x TIMEOUT`` for a hold time-out after G
        was newer than L or moved
      - Unchanged. G moves on every chip alike, so every chip applies the
-       hold time-out to the same held fragments at the same time. A
-       fragment that the owner places by the three-quarter release leaves
-       L unmarked there, while a chip that places it by the hold time-out
-       at ``2 x TIMEOUT`` marks L
+       hold time-out to the same held fragments at the same time. Where no
+       other link holds the L1ID, the owner drops the fragment unless an
+       open slot of its own holds that L1ID, and every other chip drops it
+       when the L1ID is newer than G. Both place it at its own L1ID without
+       EVMM otherwise, so the chips agree when G has reached the L1ID
+       exactly when its slot was opened
    * - Owner and slot of a placement at E, the first L1ID after an ECR
        (section 5.3)
      - Those of the link's next fragment (E + 1) stepped back once. The
