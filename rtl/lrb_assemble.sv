@@ -88,6 +88,8 @@ module lrb_assemble
     logic      drop;
     logic      refcand;
     logic      lapsed;
+    logic      timed;
+    logic      lone;
     link_t     link;
     slot_t     slot;
     l1id_t     l1id;
@@ -109,6 +111,8 @@ module lrb_assemble
     logic      drop;
     logic      refcand;
     logic      lapsed;
+    logic      timed;
+    logic      lone;
   } entry_t;
 
   // Results of a decision, applied one cycle later
@@ -207,6 +211,8 @@ module lrb_assemble
   link_t                            held_link;
   entry_t                           held_entry;
   logic                             hold_ahead;
+  logic                             lone;
+  logic                             lone_drop;
 
   logic        [ FreeCountBits-1:0] free_count;
   logic        [CloseCountBits-1:0] close_count;
@@ -477,6 +483,8 @@ module lrb_assemble
       .tag_voted_i      (tag_voted),
       .act_i            (act),
       .evmm_i           (evmm),
+      .lone_i           (lone),
+      .lone_drop_o      (lone_drop),
       .tag_value_o      (tag_value),
       .is_commit_o      (is_commit),
       .is_close_o       (is_close),
@@ -598,15 +606,19 @@ module lrb_assemble
           novote: d_q.novote,
           drop: d_q.drop,
           refcand: d_q.refcand,
-          lapsed: d_q.lapsed
+          lapsed: d_q.lapsed,
+          timed: d_q.timed,
+          lone: d_q.lone
       }
       ),
       .dec_wait_i(dec_wait),
+      .dec_lone_drop_i(lone_drop),
       .dec_placed_i(placed),
       .dec_foreign_i(wb_d.evt.foreign),
       .chip_i(chip_q),
       .act_o(act),
       .evmm_o(evmm),
+      .lone_o(lone),
       .park_o(park),
       .park_ready_o(park_ready),
       .park_vote_o(park_vote),

@@ -100,6 +100,8 @@ module lrb_assemble_issue
       s0_o.drop    = back.drop;
       s0_o.refcand = back.refcand;
       s0_o.lapsed  = back.lapsed;
+      s0_o.timed   = back.timed;
+      s0_o.lone    = back.lone;
     end else if (take_commit_o) begin
       s0_valid_o             = 1'b1;
       s0_o.kind              = OP_COMMIT;

@@ -41,6 +41,9 @@ module lrb_assemble_rules
     input logic tag_voted_i,
     input act_e act_i,
     input logic evmm_i,
+    input logic lone_i,
+
+    output logic lone_drop_o,
 
     output logic [L1ID_W-1:0] tag_value_o,
     output logic              is_commit_o,
@@ -73,7 +76,8 @@ module lrb_assemble_rules
     OUT_JOIN,
     OUT_DUP,
     OUT_LATE,
-    OUT_WAIT
+    OUT_WAIT,
+    OUT_VOID
   } outcome_e;
 
   logic        prev_tag;
@@ -141,12 +145,16 @@ module lrb_assemble_rules
       // Opening this far behind would stretch the open slots over more
       // L1IDs than there are slots.
       outcome = OUT_LATE;
+    end else if (lone_i) begin
+      // A held fragment that its hold time-out sent alone never opens a slot
+      outcome = OUT_VOID;
     end else begin
       outcome = OUT_OPEN;
     end
   end
 
   assign opened_o = is_own && (outcome == OUT_OPEN);
+  assign lone_drop_o = is_own && (outcome == OUT_VOID);
   assign placed_o = opened_o || (is_own && (outcome == OUT_JOIN));
   assign link_bit = mask_t'(1) << op_i.link;
   assign new_present = opened_o ? link_bit : (present_i | (placed_o ? link_bit : '0));
@@ -189,7 +197,7 @@ module lrb_assemble_rules
     wb_d.close.present = MAX_LINKS'(new_present);
     wb_d.close.missing = MAX_LINKS'(missing);
     wb_d.close.tout = is_close_o && op_i.tout;
-    wb_d.free_push = ((is_own && (outcome inside {OUT_DUP, OUT_LATE})) || foreign ||
+    wb_d.free_push = ((is_own && (outcome inside {OUT_DUP, OUT_LATE, OUT_VOID})) || foreign ||
                       (is_commit_o && (act_i inside {ACT_DROP, ACT_DUP}))) && (op_i.desc.pages != '0);
     wb_d.evt.frag = placed_o;
     wb_d.evt.idte = placed_o && op_i.desc.err.idte;
@@ -197,7 +205,7 @@ module lrb_assemble_rules
     wb_d.evt.evmm = placed_o && (op_i.desc.err.evmm || evmm_i);
     wb_d.evt.dup = (is_own && (outcome == OUT_DUP)) || (is_commit_o && (act_i == ACT_DUP));
     wb_d.evt.late = is_own && (outcome == OUT_LATE);
-    wb_d.evt.window_drop = is_commit_o && (act_i == ACT_DROP);
+    wb_d.evt.window_drop = (is_commit_o && (act_i == ACT_DROP)) || lone_drop_o;
     wb_d.evt.foreign = foreign;
   end
 
@@ -207,7 +215,8 @@ module lrb_assemble_rules
   // Fields that the sequence rules judge
   /* verilator lint_off UNUSED */
   logic unused;
-  assign unused = ^{op_i.seq, op_i.novote, op_i.drop, op_i.refcand, op_i.lapsed};
+  assign unused = ^{op_i.seq, op_i.novote, op_i.drop, op_i.refcand, op_i.lapsed, op_i.timed,
+                    op_i.lone};
   /* verilator lint_on UNUSED */
 
   // ==========================================================================
@@ -228,7 +237,7 @@ module lrb_assemble_rules
 
 `ifdef LRB_CHECKS
   logic dropped;
-  logic [4:0] outcomes;
+  logic [5:0] outcomes;
   logic ok_reset_quiet;
   logic ok_one_outcome;
   logic ok_other_acts;
@@ -241,9 +250,10 @@ module lrb_assemble_rules
   logic ok_close;
   logic ok_close_state;
   logic ok_foreign;
+  logic ok_lone;
 
   assign dropped = wb_d.evt.dup || wb_d.evt.late || wb_d.evt.window_drop || wb_d.evt.foreign;
-  assign outcomes = {placed_o, wb_d.evt.dup, wb_d.evt.late, wait_o, wb_d.evt.foreign};
+  assign outcomes = {placed_o, wb_d.evt.dup, wb_d.evt.late, wait_o, wb_d.evt.foreign, lone_drop_o};
 
   assign ok_reset_quiet = !(wr_valid_o || wb_d.valid || placed_o || is_close_o || is_release_o ||
       wb_d.close_push || wb_d.free_push);
@@ -265,6 +275,7 @@ module lrb_assemble_rules
   assign ok_close = wb_d.close_push == (is_close_o || (placed_o && (missing == '0)));
   assign ok_foreign = !foreign || (!wr_valid_o && !wait_o && !wb_d.close_push && !wb_d.stamp &&
       !wb_d.tag_write && !set_ptr_o && !set_newest_o);
+  assign ok_lone = !lone_i || !opened_o;
   assign ok_close_state = (!is_close_o || (state_i == SLOT_OPEN)) && (!is_release_o ||
       (state_i == SLOT_QUEUED));
 
@@ -310,6 +321,9 @@ module lrb_assemble_rules
 
   f_rules_foreign :
   assert property (@(posedge clk_i) init_q || !rst_ni || ok_foreign);
+
+  f_rules_lone :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_lone);
 `else
   a_rules_reset_quiet :
   assert property (@(posedge clk_i) !rst_ni |=> ok_reset_quiet)
@@ -358,6 +372,10 @@ module lrb_assemble_rules
   a_rules_foreign :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_foreign)
   else $error("lrb_assemble_rules: placement of another chip touched a slot");
+
+  a_rules_lone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_lone)
+  else $error("lrb_assemble_rules: held fragment sent alone opened a slot");
 `endif
   `undef LRB_CHECKS
 `endif

@@ -35,10 +35,12 @@ module lrb_assemble_seq
     input  logic   [LinkBits-1:0] dec_link_i,
     input  entry_t                dec_entry_i,
     input  logic                  dec_wait_i,
+    input  logic                  dec_lone_drop_i,
     input  logic                  dec_placed_i,
     input  logic                  dec_foreign_i,
     output act_e                  act_o,
     output logic                  evmm_o,
+    output logic                  lone_o,
     output logic                  park_o,
     output logic                  park_ready_o,
     output logic                  park_vote_o,
@@ -92,7 +94,6 @@ module lrb_assemble_seq
   l1id_t                    release_write_value_q;
   own_t                     release_write_own_q;
   logic                     release_write_first_q;
-  logic                     release_write_mark_q;
   mask_t                    link_en_q;
   hold_kind_e               hold_kind_q           [Links];
   entry_t                   hold_q                [Links];
@@ -279,6 +280,8 @@ module lrb_assemble_seq
   entry_t     target;
   entry_t     op;
   link_t      link;
+  mask_t      shared_q;
+  logic       lone_now;
 
   assign op   = dec_entry_i;
   assign link = dec_link_i;
@@ -299,6 +302,11 @@ module lrb_assemble_seq
   always_ff @(posedge clk_i) begin
     link_hot_q <= mask_t'(1) << cmp_link_i;
   end
+
+  // A fragment sent by its hold time-out while no other link held its L1ID.
+  // Whether one did is known a cycle after the send, two before the decision.
+  assign lone_now = dec_valid_i && !dec_seq_i && op.lone && ((shared_q & link_hot_q) == '0);
+  assign lone_o   = lone_now;
 
   always_comb begin
     kind_bits  = '0;
@@ -528,6 +536,10 @@ module lrb_assemble_seq
           end
         end
       endcase
+    end else if (lone_now && !op.place.owner && ref_newer) begin
+      // The slot is another chip's. An L1ID that G has not reached has no
+      // open slot there.
+      act_o = ACT_DROP;
     end
 
     // Parking by this decision
@@ -585,6 +597,12 @@ module lrb_assemble_seq
       end
       default: ;
     endcase
+
+    // L follows a fragment sent by its hold time-out unless it was dropped
+    if (dec_valid_i && !dec_seq_i && op.timed && (act_o == ACT_SLOT) && !dec_wait_i &&
+        !dec_lone_drop_i) begin
+      set_last = 1'b1;
+    end
   end
 
   // A released tag outside the window is free for an L1ID inside it. A
@@ -623,7 +641,8 @@ module lrb_assemble_seq
   mask_t timed_q;
   mask_t late_q;
   mask_t matched_q;
-  mask_t late_evmm;
+  mask_t others_enabled;
+  link_t joint_link_q;
 
   always_comb begin
     aged_match = '0;
@@ -635,6 +654,7 @@ module lrb_assemble_seq
           (hold_q[k].l1id == joint_l1id_q);
       ready[k] = (release_q[k] && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK})) ||
           (hold_kind_q[k] inside {HOLD_TAKEN, HOLD_LAPSED});
+      others_enabled[k] = ((link_en_i & ~(mask_t'(1) << k)) != '0);
     end
     offer_mask = '0;
     if (offer_valid_i) offer_mask[offer_link_i] = 1'b1;
@@ -653,20 +673,22 @@ module lrb_assemble_seq
   assign rel_valid_o = rel_found;
   assign rel_link_o  = rel_link;
 
-  // A hold time-out in the late phase places the fragment with EVMM, unless
-  // an open slot or a joint release has let it go first. A joint release
-  // pulses in the cycle after the first fragment is sent, where a link that
-  // is due itself can already be taken, so it is looked at directly.
-  assign late_evmm   = late_q & timed_q & ~matched_q & ~joint_match;
-
+  // A fragment sent by its hold time-out goes alone unless an open slot or a
+  // joint release has let it go, or no other link is enabled. A joint
+  // release pulses in the cycle after the first fragment is sent, where a
+  // link that is due itself can already be taken, so it is looked at
+  // directly.
   always_comb begin
-    rel_entry_o               = hold_q[rel_link];
-    rel_entry_o.desc.err.evmm = hold_q[rel_link].desc.err.evmm | late_evmm[rel_link];
-    rel_entry_o.seq           = (hold_kind_q[rel_link] == HOLD_LAPSED);
-    rel_entry_o.novote        = (hold_kind_q[rel_link] == HOLD_LAPSED);
-    rel_entry_o.drop          = release_drop_q[rel_link] && (hold_kind_q[rel_link] == HOLD_BACK);
-    rel_entry_o.refcand       = 1'b0;
-    rel_entry_o.lapsed        = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o = hold_q[rel_link];
+    rel_entry_o.timed = timed_q[rel_link] && (hold_kind_q[rel_link] == HOLD_AHEAD);
+    rel_entry_o.seq = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.novote = (hold_kind_q[rel_link] == HOLD_LAPSED);
+    rel_entry_o.drop = release_drop_q[rel_link] && (hold_kind_q[rel_link] == HOLD_BACK);
+    rel_entry_o.refcand = 1'b0;
+    rel_entry_o.lapsed = (hold_kind_q[rel_link] == HOLD_LAPSED);
+
+    rel_entry_o.lone = rel_entry_o.timed && !matched_q[rel_link] && !joint_match[rel_link] &&
+        others_enabled[rel_link];
   end
 
   // ==========================================================================
@@ -737,6 +759,8 @@ module lrb_assemble_seq
       matched_q       <= '0;
       joint_q         <= 1'b0;
       joint_l1id_q    <= '0;
+      joint_link_q    <= '0;
+      shared_q        <= '0;
       wake            <= '0;
     end else begin
       link_en_q   <= link_en_i;
@@ -762,6 +786,8 @@ module lrb_assemble_seq
       // fragment held at the same L1ID with it
       joint_q <= rel_take_i && (hold_kind_q[rel_link] == HOLD_AHEAD) && timed_q[rel_link];
       joint_l1id_q <= hold_q[rel_link].l1id;
+      joint_link_q <= rel_link;
+      if (joint_q) shared_q[joint_link_q] <= (joint_match != '0);
       ref_set_q <= set_ref || acquire;
       acquired_q <= acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
@@ -778,11 +804,12 @@ module lrb_assemble_seq
         mark_q[last_write_link_q] <= last_write_mark_q;
         if (last_write_first_q) first_q[last_write_link_q] <= 1'b0;
       end
-      release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED) && !rel_entry_o.drop;
+      release_write_q <= rel_take_i && (hold_kind_q[rel_link] != HOLD_LAPSED) &&
+          !rel_entry_o.drop && !rel_entry_o.timed;
       if (release_write_q) begin
         last_q[release_write_link_q] <= release_write_value_q;
         last_own_q[release_write_link_q] <= release_write_own_q;
-        mark_q[release_write_link_q] <= release_write_mark_q;
+        mark_q[release_write_link_q] <= 1'b0;
         if (release_write_first_q) first_q[release_write_link_q] <= 1'b0;
       end
 
@@ -885,7 +912,6 @@ module lrb_assemble_seq
     release_write_value_q <= hold_q[rel_link].l1id;
     release_write_own_q <= hold_q[rel_link].place;
     release_write_first_q <= !enabled_rise[rel_link];
-    release_write_mark_q <= late_evmm[rel_link];
   end
 
   always_ff @(posedge clk_i) begin
@@ -1054,21 +1080,15 @@ module lrb_assemble_seq
         hold_span_q[rel_link]
     );
 
-  a_late_evmm_only :
+  a_lone_timed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rel_valid_o && rel_entry_o.desc.err.evmm && !hold_q[rel_link].desc.err.evmm |->
-      (hold_kind_q[rel_link] == HOLD_AHEAD) && timed_q[rel_link] && late_q[rel_link])
-  else $error("lrb_assemble_seq: held fragment of link %0d sent with EVMM", rel_link);
+      rel_valid_o && rel_entry_o.lone |-> rel_entry_o.timed && (hold_kind_q[rel_link] == HOLD_AHEAD))
+  else $error("lrb_assemble_seq: link %0d sent alone without a hold time-out", rel_link);
 
-  a_late_mark :
+  a_shared_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_write_q && release_write_mark_q |-> $past(
-      rel_entry_o.desc.err.evmm
-  ))
-  else
-    $error(
-        "lrb_assemble_seq: L of link %0d marked by a release without EVMM", release_write_link_q
-    );
+      dec_valid_i && !dec_seq_i && op.timed |-> !(joint_q && (joint_link_q == link)))
+  else $error("lrb_assemble_seq: link %0d decided before its joint release was seen", link);
 
   a_back_drop_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
