@@ -20,7 +20,7 @@ from the review of several chips splitting the events by L1ID modulo N, made
 on the architecture before its RTL. Rows 60 and 61 are faults found in the
 assembler's sequence rules after that work, rows 62 to 64 faults found at
 the ports of the link receiver, the timeout sweep and the reset release,
-and row 65 a further fault of the hold time-out. Each fault that was shown is listed in the table below with its failing case, its severity,
+and rows 65 and 66 further faults of the hold time-out. Each fault that was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
 
@@ -218,9 +218,9 @@ it. The status column gives the result of the make target named in it.
        when an open slot with the held L1ID nears its own timeout. G has
        passed the link's L in this case, so the hold time-out of rows 60
        and 65 waits ``2 x TIMEOUT``, and a next fragment within that time
-       places the damaged fragment at L + 1 with EVMM. Only a link silent
-       for ``2 x TIMEOUT`` after the damaged L1ID still opens the future
-       event, and L is then marked (section 5.3).
+       places the damaged fragment at L + 1 with EVMM. On a link silent
+       for longer the hold time-out drops it, because no other link and no
+       open slot holds its L1ID (row 66, section 5.3).
      - ``assemble_seq_aged``, ``assemble_seq_hold_kept``,
        ``assemble_seq_late_resolved``, ``top_seq_hold_lowrate``,
        ``top_seq_moved_next``
@@ -922,8 +922,9 @@ it. The status column gives the result of the make target named in it.
      - high
      - Such a hold times out at ``2 x TIMEOUT`` after its decision, the
        second ``TIMEOUT`` counted from the end of the first. The fragment is
-       placed at its own L1ID with EVMM and L is marked, and every other link
-       holding the same L1ID is placed with it without EVMM. A next fragment
+       placed at its own L1ID, and every other link holding the same L1ID is
+       placed with it. Row 66 takes the EVMM and the mark of L off this
+       placement and drops a fragment that no other link holds. A next fragment
        or an open slot of the L1ID within that time resolves the hold as
        before. The event then closes within ``2 x TIMEOUT`` + slots + 16
        cycles of its first commit, or by its own timeout when a link is
