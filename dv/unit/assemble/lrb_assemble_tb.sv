@@ -197,7 +197,8 @@ module lrb_assemble_tb
     R_DUP,
     R_LATE,
     R_WAIT,
-    R_FOREIGN
+    R_FOREIGN,
+    R_WINDOW
   } result_e;
 
   typedef enum int {
@@ -219,6 +220,7 @@ module lrb_assemble_tb
     bit          drop;
     bit          refcand;
     bit          lapsed;
+    bit          noopen;
     logic [31:0] own;
     rx_check_t   check;
     longint      issue;
@@ -302,6 +304,10 @@ module lrb_assemble_tb
   bit                     m_timed         [Links];
   bit                     m_late          [Links];
   bit                     m_matched       [Links];
+  bit                     m_undo          [Links];
+  logic       [     31:0] m_undo_last     [Links];
+  bit                     m_undo_mark     [Links];
+  bit                     m_undo_first    [Links];
   logic       [     31:0] m_joint_l1id;
   longint                 m_joint_at;
   bit                     m_voted;
@@ -336,6 +342,7 @@ module lrb_assemble_tb
     o.drop = 1'b0;
     o.refcand = 1'b0;
     o.lapsed = 1'b0;
+    o.noopen = 1'b0;
     o.own = '0;
     o.check = '0;
     o.issue = cycle;
@@ -423,6 +430,7 @@ module lrb_assemble_tb
       m_timed[k]     = 1'b0;
       m_late[k]      = 1'b0;
       m_matched[k]   = 1'b0;
+      m_undo[k]      = 1'b0;
       m_moved_at[k]  = -1;
     end
     m_joint_l1id    = '0;
@@ -941,6 +949,34 @@ module lrb_assemble_tb
     m_place(op);
   endfunction
 
+  // A fragment sent by its own hold time-out that would open its slot alone
+  // is dropped into WINDOW, and its link keeps L and the mark it had
+  function automatic void m_hold_drop(mop_t op);
+    asm_evt_t want;
+    int       k;
+    k                = op.link;
+    want             = '0;
+    want.window_drop = 1'b1;
+    check(evt[k] == want, $sformatf(
+          "link %0d L1ID %08h: events %b, hold time-out drop wants %b", k, op.l1id, evt[k], want));
+    check_rpt(k, op.own, op.check, want);
+    check(open_valid == 1'b0, "open reported for a hold time-out drop");
+    m_count("timeout drop");
+    outcomes.push_back('{l1id: op.l1id, link: k, result: R_WINDOW, at: cycle, evmm: 1'b0,
+                       own: op.own});
+    if (op.desc.pages != '0) begin
+      exp_free.push_back('{head: op.desc.head, pages: op.desc.pages});
+    end
+    if (m_undo[k]) begin
+      m_last[k]  = m_undo_last[k];
+      m_mark[k]  = m_undo_mark[k];
+      m_first[k] = m_undo_first[k];
+    end
+    m_undo[k] = 1'b0;
+    if (m_hold_kind[k] == H_NEXT) m_next(k);
+    else m_busy[k] = 1'b0;
+  endfunction
+
   function automatic void m_place(mop_t op);
     result_e              r;
     int                   s;
@@ -955,6 +991,14 @@ module lrb_assemble_tb
     k     = op.link;
     bit_k = (Links)'(1) << k;
     got   = evt[k];
+
+    // Another chip takes a lone held fragment as one that an open slot
+    // holds only when its L1ID is not newer than G
+    if (!owned(op.l1id) && op.noopen && m_ref_valid && newer(op.l1id, m_ref)) begin
+      m_hold_drop(op);
+      return;
+    end
+    if (!owned(op.l1id)) m_undo[k] = 1'b0;
 
     // A placement of another chip is dropped and takes no part in the slot
     // rules, but moves the reference as a placement does
@@ -990,11 +1034,18 @@ module lrb_assemble_tb
 
     // The design may wait where the model opens only while its pointer lags
     lagged   = 1'b0;
-    if (r == R_OPEN && !got.frag && !got.dup && !got.late && lag_wait(op.l1id)) begin
+    if (r == R_OPEN && !got.frag && !got.dup && !got.late && !got.window_drop &&
+        lag_wait(op.l1id)) begin
       r = R_WAIT;
       lagged = 1'b1;
       n_window_lag++;
     end
+
+    if (op.noopen && r == R_OPEN) begin
+      m_hold_drop(op);
+      return;
+    end
+    if (r != R_WAIT) m_undo[k] = 1'b0;
 
     want      = '0;
     want.frag = (r == R_OPEN) || (r == R_JOIN);
@@ -1306,9 +1357,12 @@ module lrb_assemble_tb
       for (int k = 0; k < Links; k++) begin
         check(commit_block[k] == m_busy[k], $sformatf(
               "commit block %b on link %0d, model %b", commit_block[k], k, m_busy[k]));
-        check(u_assemble.u_seq.last_now[k] == m_last[k], $sformatf(
-              "last L1ID %08h on link %0d, model %08h", u_assemble.u_seq.last_now[k], k, m_last[k]
-              ));
+        // L of a lone held fragment is settled by its slot decision
+        check(
+            u_assemble.u_seq.last_now[k] == m_last[k] ||
+              (m_undo[k] && u_assemble.u_seq.last_now[k] == m_undo_last[k]),
+            $sformatf(
+            "last L1ID %08h on link %0d, model %08h", u_assemble.u_seq.last_now[k], k, m_last[k]));
       end
       begin
         bit          valid;
@@ -1414,7 +1468,8 @@ module lrb_assemble_tb
       // Held fragment sent back by the design
       if (u_assemble.take_held) begin
         int k;
-        bit late_place;
+        bit lone;
+        bit shared;
         k = int'(u_assemble.held_link);
         if (m_hold_kind[k] == H_AHEAD && m_hold[k].l1id == m_joint_l1id &&
             cycle - m_joint_at <= 4) begin
@@ -1432,16 +1487,28 @@ module lrb_assemble_tb
         op.drop    = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
         op.lapsed  = (m_hold_kind[k] == H_LAPSED);
         op.issue   = cycle;
-        // Placed by its own time-out in the late phase: EVMM, and L marked
-        late_place = m_hold_kind[k] == H_AHEAD && m_timed[k] && m_late[k] && !m_matched[k];
-        if (late_place) op.desc.err.evmm = 1'b1;
+        // Sent by its own time-out with no other link holding its L1ID, and
+        // another link enabled: it never opens its slot
+        shared = 1'b0;
+        for (int j = 0; j < Links; j++) begin
+          if (j != k && m_hold_kind[j] == H_AHEAD && m_hold[j].l1id == op.l1id) shared = 1'b1;
+        end
+        lone = m_hold_kind[k] == H_AHEAD && m_timed[k] && !m_matched[k] && !shared &&
+            (m_en_hist[0] & ~((Links)'(1) << k)) != '0;
+        op.noopen = lone;
+        if (lone) begin
+          m_undo[k]       = 1'b1;
+          m_undo_last[k]  = m_last[k];
+          m_undo_mark[k]  = m_mark[k];
+          m_undo_first[k] = m_first[k];
+        end
         if (m_hold_kind[k] == H_AHEAD) begin
           sent.push_back('{link: k, l1id: op.l1id, at: cycle, after: cycle - m_hold_cycle[k],
                          evmm: op.desc.err.evmm, timed: m_timed[k] && !m_matched[k]});
         end
         check(
             u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc &&
-                u_assemble.held_entry.drop == op.drop,
+                (lone || u_assemble.held_entry.drop == op.drop),
             $sformatf(
             "held fragment of link %0d is %08h, model %08h", k, u_assemble.held_entry.l1id, op.l1id
             ));
@@ -1461,9 +1528,10 @@ module lrb_assemble_tb
         end else if (m_hold_kind[k] != H_LAPSED) begin
           m_last[k]  = op.l1id;
           m_first[k] = 1'b0;
-          m_mark[k]  = late_place;
+          m_mark[k]  = 1'b0;
           m_count(
-              late_place ? "late release" :
+              (m_hold_kind[k] == H_AHEAD && m_timed[k] && m_late[k] && !m_matched[k]) ?
+                  "late release" :
               (m_hold_kind[k] == H_AHEAD && m_timed[k]) ? "timeout release" :
                   m_hold_kind[k] == H_AHEAD ? "aged release" :
                   m_hold_kind[k] == H_BACK ? "aged back release" : "taken release");
