@@ -746,14 +746,17 @@ task automatic t_timeout_shared();
 endtask
 
 // Event e on every link but link j, then e + 1 on every link, with the
-// other links' e + 1 opening its slot shortly before link j's hold falls
-// due at twice TIMEOUT. Link j's e + 1 joins without EVMM, and its L is
-// e + 1, unmarked, whichever of the hold time-out and the three-quarter
-// release lets it go. At least one trial goes by the hold time-out.
+// other links' e + 1 taken 8 to 18 cycles before link j's hold falls due at
+// twice TIMEOUT. Link j's e + 1 goes to the slot that they opened without
+// EVMM, whichever of the hold time-out and the three-quarter release lets
+// it go, and its L is e + 1, unmarked. It joins, or is late where the
+// slot has already closed. At least one trial joins by the hold time-out.
 task automatic timeout_open(logic [31:0] base, int tmo, int link);
   logic      [31:0] e;
   longint           held;
+  bit               evmm;
   int               by_timeout;
+  int               result;
   sent_log_t        r;
   string            what;
   timeout    = STAMP_W'(tmo);
@@ -769,17 +772,23 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
     wait_cycles(4 * Links + 20);
     send(link, e + 1, cycle + 10);
     late_wait_hold(link, held);
+    check(m_moved_at[link] == m_hold_at[link], $sformatf(
+          "%s: G not newer than L at the hold decision", what));
     for (int k = 0; k < Links; k++) begin
-      if (k != link && link_en[k]) send(k, e + 1, held + 2 * longint'(tmo) - 2 * trial - 3);
+      if (k != link && link_en[k]) send(k, e + 1, held + 2 * longint'(tmo) - 8 - 2 * trial);
     end
     drain(20000);
-    expect_placed(link, e + 1, e + 1, 1'b0, what);
+    result = result_of(link, e + 1);
+    evmm   = 1'b0;
+    foreach (outcomes[i]) begin
+      if (outcomes[i].link == link && outcomes[i].own == e + 1) evmm = outcomes[i].evmm;
+    end
+    check((result == int'(R_JOIN) || result == int'(R_LATE)) && !evmm, $sformatf(
+          "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
     late_expect_last(link, e + 1, what);
     late_expect_mark(link, 1'b0, what);
     check(closes_of(e + 1) == 1, $sformatf("%s: event e + 1 not left once", what));
-    if (late_sent(link, e + 1, r) >= 0 && r.timed && result_of(link, e + 1) == int'(R_JOIN)) begin
-      by_timeout++;
-    end
+    if (late_sent(link, e + 1, r) >= 0 && r.timed && result == int'(R_JOIN)) by_timeout++;
   end
   check(by_timeout > 0, $sformatf(
         "TIMEOUT %0d: no trial joined the open slot by the hold time-out", tmo));
