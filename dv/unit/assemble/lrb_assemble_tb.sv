@@ -1510,7 +1510,12 @@ module lrb_assemble_tb
             u_assemble.held_entry.l1id == op.l1id && u_assemble.held_entry.desc == op.desc &&
                 (lone || u_assemble.held_entry.drop == op.drop),
             $sformatf(
-            "held fragment of link %0d is %08h, model %08h", k, u_assemble.held_entry.l1id, op.l1id
+            "held fragment of link %0d is %08h EVMM %b, model %08h EVMM %b",
+            k,
+            u_assemble.held_entry.l1id,
+            u_assemble.held_entry.desc.err.evmm,
+            op.l1id,
+            op.desc.err.evmm
             ));
         if (m_hold_kind[k] == H_AHEAD && m_timed[k]) begin
           m_joint_l1id = op.l1id;
