@@ -1357,7 +1357,7 @@ module lrb_assemble_tb
       for (int k = 0; k < Links; k++) begin
         check(commit_block[k] == m_busy[k], $sformatf(
               "commit block %b on link %0d, model %b", commit_block[k], k, m_busy[k]));
-        // L of a lone held fragment is settled by its slot decision
+        // L of a fragment let go ahead of L + 1 is settled by its slot decision
         check(
             u_assemble.u_seq.last_now[k] == m_last[k] ||
               (m_undo[k] && u_assemble.u_seq.last_now[k] == m_undo_last[k]),
@@ -1496,7 +1496,8 @@ module lrb_assemble_tb
         lone = m_hold_kind[k] == H_AHEAD && m_timed[k] && !m_matched[k] && !shared &&
             (m_en_hist[0] & ~((Links)'(1) << k)) != '0;
         op.noopen = lone;
-        if (lone) begin
+        // The link is blocked until the slot decision, so L may follow then
+        if (m_hold_kind[k] == H_AHEAD) begin
           m_undo[k]       = 1'b1;
           m_undo_last[k]  = m_last[k];
           m_undo_mark[k]  = m_mark[k];
