@@ -575,8 +575,9 @@ task automatic t_late_adjacent();
 endtask
 
 // Random events with lost and corrupted fragments, events lost on every
-// link and pauses of up to three timeouts, so that holds run into both hold time-outs, the three-quarter
-// release and the joint release
+// link and pauses of up to three timeouts, so that holds run into both hold
+// time-outs, the three-quarter release, the joint release and the drop of a
+// lone held fragment
 task automatic t_late_random(int events);
   logic   [31:0] base;
   logic   [31:0] id;
@@ -601,15 +602,15 @@ task automatic t_late_random(int events);
     end
   end
   drain(400000);
-  check(seq_count("late release") > 0 && seq_count("aged release") > 0, $sformatf(
-        "%0d placements by the late hold time-out, %0d by an open slot",
-        seq_count(
-            "late release"
-        ),
-        seq_count(
-            "aged release"
-        )
-        ));
+  check(
+      seq_count("late release") > 0 && seq_count("aged release") > 0 &&
+          seq_count("timeout drop") > 0,
+      $sformatf(
+      "%0d releases by the late hold time-out, %0d by an open slot, %0d drops by a hold time-out",
+      seq_count("late release"),
+      seq_count("aged release"),
+      seq_count("timeout drop")
+      ));
 endtask
 
 // Lone held fragments
