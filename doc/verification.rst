@@ -2876,13 +2876,19 @@ of L + 1 as due once ``TIMEOUT`` cycles have passed since the decision that
 held it, if G was not newer than L at that decision and no move of G has
 counted since. A move of G decided in the three cycles before ``TIMEOUT`` + 2
 does not count (interface specification section 5.3). Any other hold falls due
-once ``2 x TIMEOUT`` cycles have passed, with the ``TIMEOUT`` in effect, and
-its fragment is then placed at its own L1ID with EVMM and with L marked. When
-a hold is sent by its own time-out, every other link that holds the same L1ID
-may follow it, without EVMM and with L unmarked. The bench fails a held
-fragment that the assembler sends back before the model marks it due, or with
-another L1ID, EVMM bit or mark, and a due fragment that is still held 2 x
-slots + 64 cycles after it fell due. The model also places a damaged fragment
+once ``2 x TIMEOUT`` cycles have passed, with the ``TIMEOUT`` in effect. A
+fragment sent by its own time-out never carries EVMM and never marks L. When
+another link holds the same L1ID ahead of its L + 1 as it is sent, or no
+other link is enabled, the model applies the slot rules at its L1ID.
+Otherwise the model drops it into ``WINDOW`` where it would open its slot,
+and expects L and its mark unchanged, and applies the slot rules in every
+other case. Every other link that holds the same L1ID follows it without
+EVMM. The bench fails a held fragment that the assembler sends back before
+the model marks it due, or with another L1ID or EVMM bit, a decision or
+report other than the model's, and a due fragment that is still held 2 x
+slots + 64 cycles after it fell due. The assembler may move L of a fragment
+let go ahead of L + 1 at its slot decision rather than when it is sent,
+because the link is blocked until then. The model also places a damaged fragment
 at E, the first L1ID after the next ECR from L, when the link's next fragment
 carries E + 1. The scenarios below run at ``TIMEOUT`` 3,000, at the reduced
 size (4 links) unless a name ends in 16 (full size) or ``_formal`` (formal
@@ -2938,14 +2944,16 @@ size). Each also states its own expected placements and records.
      - The same on chip 0. E belongs to another chip, and the damaged copy
        is placed there as foreign
 
-The scenarios of the hold time-out at ``2 x TIMEOUT`` are listed below
+The scenarios of the hold time-out are listed below
 (``dv/unit/assemble/lrb_assemble_tb_late_tests.svh``). Each starts with events
-0 to 4 on every link, 200 cycles apart. A hold that a scenario names as sent
-by its own time-out must be sent exactly ``TIMEOUT`` + 2 or ``2 x TIMEOUT`` +
-2 cycles after its hold decision, and the bench reads the mark of L from the
-design as well as from the model.
+0 to 4 on every link, 200 cycles apart, unless it says otherwise. A hold that
+a scenario names as sent by its own time-out must be sent exactly
+``TIMEOUT`` + 2 or ``2 x TIMEOUT`` + 2 cycles after its hold decision, a drop
+by it must be reported as a ``WINDOW`` event of its link four cycles after
+it is sent, and the bench reads L and its mark from the design as well as
+from the model.
 
-.. list-table:: Unit tests of the hold time-out at 2 x TIMEOUT
+.. list-table:: Unit tests of the hold time-out
    :header-rows: 1
    :widths: 30 70
 
@@ -2954,60 +2962,101 @@ design as well as from the model.
    * - ``assemble_seq_late_lost``, ``assemble_seq_late_lost16``
      - Event 5 on every link but link 0, then event 6 on link 0 alone, held
        with G newer than its L. It is still held 20 cycles after ``TIMEOUT``,
-       is sent at ``2 x TIMEOUT`` + 2, opens event 6 with EVMM and marks L.
-       Link 0's own 5, sent after the other links' 6, meets the slot rules
-       at once and is late. Events 5 and 6 close once each, and event 6
-       leaves complete with EVMM on link 0
+       is sent at ``2 x TIMEOUT`` + 2 and dropped into ``WINDOW``, and L stays
+       4, unmarked. Link 0's own 5, sent after the other links' 6, follows L
+       in sequence and is late. Events 5 and 6 close once each, and event 6
+       times out without link 0
    * - ``assemble_seq_late_mark``
-     - Link 0 sends event 20 in place of event 6 after the other links' 5.
-       The hold time-out places it at 20 with EVMM and marks L. Link 0's 6
-       and 7, behind its L, then go to the slot rules at their own L1IDs,
-       and both events leave complete without EVMM
+     - Link 0 sends event 20 in place of event 6 after the other links' 5,
+       then stays silent. The hold time-out drops 20 into ``WINDOW``, and 20
+       never opens. Link 0's 5 (late), 6 and 7 then follow L in sequence, and
+       events 6 and 7 leave complete without EVMM
    * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
      - Event 6 on every link but link 1, held while G equals L, then link
-       1's 5, which moves G, and its 7, held with G at its L. Link 0's 6 is
-       sent at ``2 x TIMEOUT`` + 2 with EVMM and a marked L, every other
-       holder of 6 follows within one cycle per link without EVMM and with
-       L unmarked, and link 1's 7 is sent at ``TIMEOUT`` + 2 without EVMM.
-       Event 6 closes once
+       1's 5, which moves G, and its 7, held with G at its L. Link 1's 7 is
+       sent at ``TIMEOUT`` + 2 and dropped into ``WINDOW``, with L left at 5.
+       Link 0's 6 is sent at ``2 x TIMEOUT`` + 2 and opens event 6 without
+       EVMM, every other holder of 6 follows within one cycle per link
+       without EVMM, and no L is marked. Link 1's own 6 then joins, and event
+       6 leaves once, complete
    * - ``assemble_seq_late_joint``
      - Links 0 and 1 lose event 5 and hold 6, 50 cycles apart. Link 0's hold
-       is sent at ``2 x TIMEOUT`` + 2 with EVMM and link 1's within four
-       cycles after it, without EVMM and with L unmarked. A late copy of 5 on
-       each link then meets the slot rules on link 0, whose L is marked, and
-       is held behind L on link 1
+       is sent at ``2 x TIMEOUT`` + 2 and opens 6, and link 1's follows within
+       four cycles, both without EVMM, with L at 6 and unmarked. A late copy
+       of 5 on each link is then held behind L
    * - ``assemble_seq_late_again``
      - As ``assemble_seq_late_lost``, with the other links' 6 and 7 moving G
        twice during the hold. Their slot of 6 opens late enough that its
        three-quarter release falls after the hold time-out. The hold does
-       not restart, and link 0's 6 joins event 6 with EVMM at ``2 x
-       TIMEOUT`` + 2
+       not restart, and link 0's 6 joins event 6 without EVMM at ``2 x
+       TIMEOUT`` + 2, which leaves complete
    * - ``assemble_seq_late_resolved``
      - Links 0 and 2 lose event 5 and hold 6 after G passed L. Link 0's 7
        arrives 100 cycles before ``2 x TIMEOUT`` and resolves its hold as a
-       skip without EVMM. Link 2 sends nothing more, and its hold is sent at
-       ``2 x TIMEOUT`` + 2 with EVMM
+       skip without EVMM, which opens 6. Link 2 sends nothing more, and its
+       hold is sent at ``2 x TIMEOUT`` + 2 and joins that slot without EVMM
    * - ``assemble_seq_late_unmoved``
      - Five runs in which link 0 holds 6 with G at its L and link 1's 5
        moves G by a decision one to five cycles before ``TIMEOUT`` + 2. At
-       one and two cycles the hold is sent at ``TIMEOUT`` + 2 without EVMM,
-       and at four and five at ``2 x TIMEOUT`` + 2 with EVMM and a marked L.
-       At three cycles the scenario accepts either, and the model's rule
-       above requires ``TIMEOUT`` + 2
+       one and two cycles the hold is sent at ``TIMEOUT`` + 2, and at four
+       and five at ``2 x TIMEOUT`` + 2. At three cycles the scenario accepts
+       either, and the model's rule above requires ``TIMEOUT`` + 2. No other
+       link holds 6, so every run drops it into ``WINDOW`` with L left at 4
    * - ``assemble_seq_late_spacing``, ``assemble_seq_late_spacing16``
      - Every link but the last holds a different L1ID after G passed its L
        (3 links at the reduced size, 15 at full size), and none is sent 100
        cycles after ``TIMEOUT``. ``TIMEOUT`` is then lowered to 50, so every
-       hold falls due at once. Each is sent by its own time-out with EVMM,
-       one per cycle in link order
+       hold falls due at once. Each is sent by its own time-out without
+       EVMM, one per cycle in link order, and dropped into ``WINDOW``
+   * - ``assemble_seq_late_adjacent``, ``assemble_seq_late_adjacent16``
+     - Links 0 and 1 lose event 5 and hold 6 one cycle apart, in both orders.
+       The first is sent at ``2 x TIMEOUT`` + 2 and opens 6, and the second
+       follows one cycle later as a joint release, both without EVMM and
+       with L unmarked. Event 6 leaves complete without EVMM
    * - ``assemble_seq_late_random_reduced``, ``assemble_seq_late_random_full``
      - 600 and 300 random events at a ``TIMEOUT`` of the slot count plus 30
        to 70, with 8 % of fragments lost, 3 % with one of the five low L1ID
        bits flipped, 4 % of events lost on every link and a gap of half a
        ``TIMEOUT`` to three timeouts before one event in five, under random
        readiness of the close queue and random release delays. The run must
-       contain at least one placement by the hold time-out at ``2 x
-       TIMEOUT`` and one three-quarter release
+       contain at least one release by the hold time-out at ``2 x
+       TIMEOUT``, one three-quarter release and one drop by a hold time-out
+   * - ``assemble_seq_timeout_lone``, ``assemble_seq_timeout_lone16``
+     - Link 0 holds 6 alone with G at L, and in a second run 7 alone after
+       the other links' 5. Each is sent at ``TIMEOUT`` + 2 or ``2 x
+       TIMEOUT`` + 2 and dropped into ``WINDOW``, no slot opens and L stays
+       at 4. Link 0's own 5, 6 and 7 then follow L in sequence, and their
+       events leave complete without EVMM
+   * - ``assemble_seq_timeout_shared``, ``assemble_seq_timeout_shared16``
+     - Links 0 and 1 hold 6 with G at L, and in a second run links 0 to 2
+       hold 6 after the other links' 5. The first is sent at ``TIMEOUT`` + 2
+       or ``2 x TIMEOUT`` + 2 and opens 6, the others join, all without EVMM,
+       and every L is 6, unmarked. A copy of 5 on link 0 is then held behind
+       L and dropped at its own timeout
+   * - ``assemble_seq_timeout_open``, ``assemble_seq_timeout_open16``
+     - Six trials each at a ``TIMEOUT`` of 20 and of a quarter of the slot
+       count. Event e on every link but one, then e + 1 on that link, held
+       after G passed L, and e + 1 on the other links 8 to 18 cycles before
+       the hold falls due. The held e + 1 joins the open slot (or is late
+       where it has closed) without EVMM, and L is e + 1, unmarked. At least
+       one trial must join by the hold time-out
+   * - ``assemble_seq_timeout_late``, ``assemble_seq_timeout_late16``
+     - Events 5 and 6 on every link but link 0. Once slot 6 has closed on
+       its timeout and been released, link 0 sends 6, which is held after G
+       passed L. At ``2 x TIMEOUT`` + 2 it is late, 6 never leaves again, and
+       L is 6, unmarked, so a copy of 5 is held behind it. Event 7 then
+       leaves complete
+   * - ``assemble_seq_timeout_single``, ``assemble_seq_timeout_single16``
+     - Only the last link enabled. Its 6, held after 4, is sent at
+       ``TIMEOUT`` + 2 and opens its event, which leaves complete, without
+       EVMM, and the link's 7 follows in sequence
+   * - ``assemble_chips_timeout2``, ``assemble_chips_timeout3``
+     - N = 2 and 3, each on a chip that owns the held L1ID and on one that
+       does not. Link 0 holds 6 alone, newer than G, and every chip drops it
+       into ``WINDOW`` at ``TIMEOUT`` + 2 with L left at 4. In a second run
+       link 0 holds 6 after the other links' 5 to 7 have closed, not newer
+       than G. It is late on the owner and a foreign placement on the other
+       chip, and L is 6, unmarked, on both
 
 The compare stage asserts ``a_cmp_past`` and ``a_cmp_ecr_next`` (section
 6.2) in every test that contains the assembler. The sequence stage asserts
@@ -3291,68 +3340,124 @@ which judges each fragment sent back by the assembler.
      - 1 candidate placed at E in each, foreign on chip 0
      - 51,865 and 50,872
 
-The placements by the hold time-outs in the scenarios of the hold time-out
-at ``2 x TIMEOUT`` are listed below. A placement is counted as taken along
-when another link's hold time-out sent it, at either length.
+The fragments let go by the hold time-outs in the scenarios of the hold
+time-out are listed below. A fragment is counted as taken along when another
+link's hold time-out sent it, at either length, and as dropped when its own
+hold time-out dropped it into ``WINDOW``. The figures were measured by ``make
+test`` on the assembler manifest.
 
-.. list-table:: Results of the unit tests of the hold time-out at 2 x TIMEOUT
+.. list-table:: Results of the unit tests of the hold time-out
    :header-rows: 1
-   :widths: 34 14 14 14 24
+   :widths: 30 12 12 12 12 22
 
    * - Test
      - Sent by its own time-out at ``2 x TIMEOUT``
      - Taken along
      - Fallen due at ``TIMEOUT``
+     - Dropped
      - Checks
    * - ``assemble_seq_late_lost``, ``assemble_seq_late_lost16``
      - 1 and 1
      - 0 and 0
      - 0 and 0
-     - 169,549 and 439,335
+     - 1 and 1
+     - 241,394 and 625,543
    * - ``assemble_seq_late_mark``
      - 1
      - 0
      - 0
-     - 240,002
+     - 1
+     - 170,009
    * - ``assemble_seq_late_moved``, ``assemble_seq_late_moved16``
      - 1 and 1
      - 2 and 14
      - 1 and 1
-     - 247,204 and 622,167
+     - 1 and 1
+     - 161,600 and 417,354
    * - ``assemble_seq_late_joint``
      - 1
      - 1
      - 0
-     - 240,049
+     - 0
+     - 240,050
    * - ``assemble_seq_late_again``
      - 1
      - 0
      - 0
-     - 206,807
+     - 0
+     - 206,809
    * - ``assemble_seq_late_resolved``
      - 1
      - 0
      - 0
-     - 244,987
+     - 0
+     - 244,989
    * - ``assemble_seq_late_unmoved``
      - 2
      - 0
      - 3
-     - 974,721
+     - 5
+     - 806,415
    * - ``assemble_seq_late_spacing``, ``assemble_seq_late_spacing16``
      - 3 and 15
      - 0 and 0
      - 0 and 0
-     - 188,947 and 540,554
+     - 3 and 15
+     - 101,783 and 260,059
+   * - ``assemble_seq_late_adjacent``, ``assemble_seq_late_adjacent16``
+     - 2 and 2
+     - 0 and 0
+     - 0 and 0
+     - 0 and 0
+     - 331,578 and 860,110
    * - ``assemble_seq_late_random_reduced``,
        ``assemble_seq_late_random_full``
+     - 3 and 5
+     - 8 and 41
+     - 9 and 15
+     - 3 and 5
+     - 733,279 and 1,712,526
+   * - ``assemble_seq_timeout_lone``, ``assemble_seq_timeout_lone16``
+     - 1 and 1
+     - 0 and 0
+     - 1 and 1
+     - 2 and 2
+     - 268,401 and 709,233
+   * - ``assemble_seq_timeout_shared``,
+       ``assemble_seq_timeout_shared16``
+     - 1 and 1
      - 3 and 3
-     - 8 and 30
-     - 9 and 9
-     - 734,108 and 1,710,146
+     - 1 and 1
+     - 0 and 0
+     - 445,792 and 1,196,092
+   * - ``assemble_seq_timeout_open``, ``assemble_seq_timeout_open16``
+     - 12 and 11
+     - 0 and 0
+     - 0 and 0
+     - 0 and 0
+     - 32,704 and 188,677
+   * - ``assemble_seq_timeout_late``, ``assemble_seq_timeout_late16``
+     - 1 and 1
+     - 0 and 0
+     - 0 and 0
+     - 0 and 0
+     - 240,522 and 629,339
+   * - ``assemble_seq_timeout_single``,
+       ``assemble_seq_timeout_single16``
+     - 0 and 0
+     - 0 and 0
+     - 1 and 1
+     - 0 and 0
+     - 82,027 and 222,499
+   * - ``assemble_chips_timeout2``, ``assemble_chips_timeout3``
+     - 2 and 2
+     - 0 and 0
+     - 2 and 2
+     - 2 and 2
+     - 686,694 and 679,324
 
-In the random runs 44 and 99 held fragments were placed by the three-quarter
-release, and 194 and 348 were resolved as skips.
+In the random runs 45 and 91 held fragments were let go by the three-quarter
+release, and 195 and 354 were resolved as skips.
 
 The top-level tests of the hold time-out at ``TIMEOUT`` and of placement at E
 gave the results below.
@@ -3818,7 +3923,7 @@ that name a test once comments and blank lines are removed, as
      - Tests
    * - ``dv/unit/assemble/tests.txt``
      - Assembler
-     - 127
+     - 139
    * - ``dv/unit/csr/tests.txt``
      - Register block
      - 16
