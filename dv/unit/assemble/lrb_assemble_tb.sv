@@ -1034,8 +1034,9 @@ module lrb_assemble_tb
 
     // The design may wait where the model opens only while its pointer lags
     lagged   = 1'b0;
-    if (r == R_OPEN && !got.frag && !got.dup && !got.late && !got.window_drop &&
-        lag_wait(op.l1id)) begin
+    if (r == R_OPEN && !got.frag && !got.dup && !got.late && !got.window_drop && lag_wait(
+            op.l1id
+        )) begin
       r = R_WAIT;
       lagged = 1'b1;
       n_window_lag++;
@@ -1481,15 +1482,15 @@ module lrb_assemble_tb
             !m_busy[k] && ((m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_aged[k]) ||
                              m_hold_kind[k] inside {H_TAKEN, H_LAPSED}),
             $sformatf("held fragment of link %0d sent in %s", k, m_hold_kind[k].name()));
-        op         = m_hold[k];
-        op.seq     = (m_hold_kind[k] == H_LAPSED);
-        op.novote  = (m_hold_kind[k] == H_LAPSED);
-        op.drop    = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
-        op.lapsed  = (m_hold_kind[k] == H_LAPSED);
-        op.issue   = cycle;
+        op        = m_hold[k];
+        op.seq    = (m_hold_kind[k] == H_LAPSED);
+        op.novote = (m_hold_kind[k] == H_LAPSED);
+        op.drop   = (m_hold_kind[k] == H_BACK) && m_back_drop[k];
+        op.lapsed = (m_hold_kind[k] == H_LAPSED);
+        op.issue  = cycle;
         // Sent by its own time-out with no other link holding its L1ID, and
         // another link enabled: it never opens its slot
-        shared = 1'b0;
+        shared    = 1'b0;
         for (int j = 0; j < Links; j++) begin
           if (j != k && m_hold_kind[j] == H_AHEAD && m_hold[j].l1id == op.l1id) shared = 1'b1;
         end

@@ -263,7 +263,8 @@ task automatic t_late_moved();
   send(1, base + 6, cycle + 10);
   drain(20000);
   expect_placed(1, base + 6, base + 6, 1'b0, "case b, link 1's own 6");
-  check(closes_of(base + 6) == 1 && closes_of(base + 7) == 0, "events 6 and 7 not closed once and never");
+  check(closes_of(base + 6) == 1 && closes_of(base + 7) == 0,
+        "event 6 not left once, or event 7 left");
   void'(seq_close_at(base + 6, c));
   check(!c.tout && c.present == MAX_LINKS'(link_en), "event 6 not complete");
 endtask
@@ -602,15 +603,19 @@ task automatic t_late_random(int events);
     end
   end
   drain(400000);
-  check(
-      seq_count("late release") > 0 && seq_count("aged release") > 0 &&
-          seq_count("timeout drop") > 0,
-      $sformatf(
-      "%0d releases by the late hold time-out, %0d by an open slot, %0d drops by a hold time-out",
-      seq_count("late release"),
-      seq_count("aged release"),
-      seq_count("timeout drop")
-      ));
+  check(seq_count("late release") > 0 && seq_count("aged release") > 0 && seq_count("timeout drop"
+        ) > 0, $sformatf(
+        "%0d releases by the late hold time-out, %0d by an open slot, %0d drops by a hold time-out",
+        seq_count(
+            "late release"
+        ),
+        seq_count(
+            "aged release"
+        ),
+        seq_count(
+            "timeout drop"
+        )
+        ));
 endtask
 
 // Lone held fragments
@@ -819,7 +824,7 @@ task automatic t_timeout_late();
   send_event(base + 6, link_en & ~(Links)'(1), start + 1200);
   wait_closed(base + 6, 3 * int'(timeout));
   wait_cycles(200);
-  check(m_state[slot_of(base + 6)] == MS_RELEASED, "slot of 6 not released");
+  check(m_state[slot_of(base+6)] == MS_RELEASED, "slot of 6 not released");
   send(0, base + 6, cycle + 10);
   late_wait_hold(0, held);
   wait_until(held + 2 * longint'(timeout) + 40);
@@ -866,7 +871,8 @@ task automatic t_timeout_single();
   late_expect_sent(link, base + 6, longint'(timeout) + 2, 1'b0, "one link");
   drain(20000, 1'b0);
   expect_placed(link, base + 6, base + 6, 1'b0, "one link");
-  check(result_of(link, base + 6) == int'(R_OPEN), "one link: held fragment did not open its event");
+  check(result_of(link, base + 6) == int'(R_OPEN),
+        "one link: held fragment did not open its event");
   late_expect_last(link, base + 6, "one link");
   late_expect_mark(link, 1'b0, "one link");
   send(link, base + 7, cycle + 10);
@@ -928,8 +934,10 @@ task automatic chips_timeout(int n, bit own);
   late_expect_sent(0, x, 2 * longint'(timeout) + 2, 1'b0, what);
   drain(20000, 1'b0);
   check(result_of(0, x) == int'(own ? R_LATE : R_FOREIGN), $sformatf(
-        "%s: held fragment %s", what, own ? "not late in its closed slot" : "not placed as foreign"));
-  check(closes_of(x) == int'(own), $sformatf("%s: event %08h left %0d times", what, x, closes_of(x)));
+        "%s: held fragment %s", what, own ? "not late in its closed slot" : "not placed as foreign"
+        ));
+  check(closes_of(x) == int'(own), $sformatf("%s: event %08h left %0d times", what, x, closes_of(x)
+        ));
   late_expect_last(0, x, what);
   late_expect_mark(0, 1'b0, what);
 
