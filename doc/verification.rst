@@ -3060,8 +3060,10 @@ from the model.
 
 The compare stage asserts ``a_cmp_past`` and ``a_cmp_ecr_next`` (section
 6.2) in every test that contains the assembler. The sequence stage asserts
-``a_late_moved``, ``a_late_span``, ``a_late_evmm_only`` and ``a_late_mark``
-on the hold time-out at ``2 x TIMEOUT``.
+``a_late_moved`` and ``a_late_span`` on the hold time-out at ``2 x TIMEOUT``,
+``a_lone_timed`` and ``a_shared_settled`` on a fragment sent alone by its hold
+time-out, and the slot rules assert ``a_rules_lone``, that such a fragment
+never opens a slot.
 
 16.2 Top-level tests
 --------------------
