@@ -213,6 +213,7 @@ module lrb_assemble
   logic                             hold_ahead;
   logic                             lone;
   logic                             lone_drop;
+  logic                             open_match;
 
   logic        [ FreeCountBits-1:0] free_count;
   logic        [CloseCountBits-1:0] close_count;
@@ -485,6 +486,7 @@ module lrb_assemble
       .evmm_i           (evmm),
       .lone_i           (lone),
       .lone_drop_o      (lone_drop),
+      .open_match_o     (open_match),
       .tag_value_o      (tag_value),
       .is_commit_o      (is_commit),
       .is_close_o       (is_close),
@@ -613,6 +615,8 @@ module lrb_assemble
       ),
       .dec_wait_i(dec_wait),
       .dec_lone_drop_i(lone_drop),
+      .dec_opened_i(opened),
+      .dec_open_match_i(open_match),
       .dec_placed_i(placed),
       .dec_foreign_i(wb_d.evt.foreign),
       .chip_i(chip_q),

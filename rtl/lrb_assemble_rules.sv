@@ -44,6 +44,7 @@ module lrb_assemble_rules
     input logic lone_i,
 
     output logic lone_drop_o,
+    output logic open_match_o,
 
     output logic [L1ID_W-1:0] tag_value_o,
     output logic              is_commit_o,
@@ -155,6 +156,10 @@ module lrb_assemble_rules
 
   assign opened_o = is_own && (outcome == OUT_OPEN);
   assign lone_drop_o = is_own && (outcome == OUT_VOID);
+
+  // A commit of this chip whose slot is open with its L1ID, whatever the
+  // sequence rules make of it
+  assign open_match_o = is_commit_o && op_i.place.owner && (state == SLOT_OPEN) && tag_eq;
   assign placed_o = opened_o || (is_own && (outcome == OUT_JOIN));
   assign link_bit = mask_t'(1) << op_i.link;
   assign new_present = opened_o ? link_bit : (present_i | (placed_o ? link_bit : '0));

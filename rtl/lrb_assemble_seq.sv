@@ -36,6 +36,8 @@ module lrb_assemble_seq
     input  entry_t                dec_entry_i,
     input  logic                  dec_wait_i,
     input  logic                  dec_lone_drop_i,
+    input  logic                  dec_opened_i,
+    input  logic                  dec_open_match_i,
     input  logic                  dec_placed_i,
     input  logic                  dec_foreign_i,
     output act_e                  act_o,
@@ -643,13 +645,24 @@ module lrb_assemble_seq
   mask_t matched_q;
   mask_t others_enabled;
   link_t joint_link_q;
+  logic  short_q;
+  logic  aged_now;
+  l1id_t aged_l1id;
+  mask_t aged_hold_q;
+
+  // With TIMEOUT at most the slot count an open slot lets its held fragments
+  // go at once, not at the sweep's visit, which can come after the slot is
+  // overdue. It does so when it opens, and when a fragment of its L1ID is
+  // held while it is open.
+  assign aged_now  = aged_valid_i || (short_q && dec_opened_i);
+  assign aged_l1id = aged_valid_i ? aged_tag_i : op.l1id;
 
   always_comb begin
     aged_match = '0;
     ready      = '0;
     for (int k = 0; k < int'(Links); k++) begin
-      aged_match[k] = aged_valid_i && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK}) &&
-          (hold_q[k].l1id == aged_tag_i);
+      aged_match[k] = aged_now && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK}) &&
+          (hold_q[k].l1id == aged_l1id);
       joint_match[k] = joint_q && (hold_kind_q[k] == HOLD_AHEAD) &&
           (hold_q[k].l1id == joint_l1id_q);
       ready[k] = (release_q[k] && (hold_kind_q[k] inside {HOLD_AHEAD, HOLD_BACK})) ||
@@ -761,6 +774,8 @@ module lrb_assemble_seq
       joint_l1id_q    <= '0;
       joint_link_q    <= '0;
       shared_q        <= '0;
+      short_q         <= 1'b0;
+      aged_hold_q     <= '0;
       wake            <= '0;
     end else begin
       link_en_q   <= link_en_i;
@@ -779,7 +794,7 @@ module lrb_assemble_seq
           if (late_start[k]) late_q[k] <= 1'b1;
         end
       end
-      matched_q <= (matched_q | aged_match | joint_match) &
+      matched_q <= (matched_q | aged_match | aged_hold_q | joint_match) &
           ~(write_hold ? (mask_t'(1) << link) : '0);
 
       // A held fragment sent at its hold time-out takes every other link's
@@ -788,6 +803,9 @@ module lrb_assemble_seq
       joint_l1id_q <= hold_q[rel_link].l1id;
       joint_link_q <= rel_link;
       if (joint_q) shared_q[joint_link_q] <= (joint_match != '0);
+      short_q <= (timeout_i <= STAMP_W'(Slots));
+      aged_hold_q <= (short_q && dec_open_match_i && write_hold && (new_kind == HOLD_AHEAD)) ?
+          link_hot_q : '0;
       ref_set_q <= set_ref || acquire;
       acquired_q <= acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
@@ -834,7 +852,8 @@ module lrb_assemble_seq
       for (int k = 0; k < int'(Links); k++) begin
         if (link_hot_q[k] && (write_hold || (new_kind != kind))) hold_kind_q[k] <= new_kind;
       end
-      release_q <= (release_q | aged_match | back_due_q | ahead_due_q | joint_match) & held_ahead &
+      release_q <= (release_q | aged_match | aged_hold_q | back_due_q | ahead_due_q | joint_match) &
+          held_ahead &
           ~(rel_take_i ? (mask_t'(1) << rel_link) : '0);
       timed_q <= (timed_q | ahead_due_q) & held_ahead &
           ~({Links{rel_take_i}} & (mask_t'(1) << rel_link));
