@@ -162,11 +162,6 @@ package lrb_tb_pkg;
   localparam longint unsigned RELEASE_MARGIN = 0;
   localparam longint unsigned ORDER_MARGIN = 96;
 
-  // Fragments of one L1ID held on several links within this many cycles of
-  // each other fall due at 2 x TIMEOUT in an order that the ports do not
-  // show, so any of them may be the one sent by its own time-out.
-  localparam longint unsigned HOLD_JOINT_MARGIN = 64;
-
   // The block opens a slot at most this long after the model sees the end
   // word, and starts a record at most this long after its slot closes with
   // the stream idle, as the latency bound covers both together.
@@ -421,7 +416,6 @@ package lrb_tb_pkg;
     bit                              closed;
     bit                              tout;
     bit                              held_join;
-    logic            [MAX_LINKS-1:0] evmm_open;
     longint unsigned                 t_close;
   endclass
 
@@ -524,7 +518,7 @@ package lrb_tb_pkg;
     longint unsigned hold_moves[MAX_LINKS];
     longint unsigned hold_half[MAX_LINKS];
     longint unsigned holds_doubled = 0;
-    longint unsigned holds_settled = 0;
+    longint unsigned holds_dropped = 0;
     tb_frag waiting[MAX_LINKS][$];
     bit head_waits[MAX_LINKS];
 
@@ -1732,7 +1726,6 @@ package lrb_tb_pkg;
       ev.frag[k]    = frag;
       ev.present[k] = 1'b1;
       ev.held_join  = from_hold;
-      ev.evmm_open  = '0;
       count_placed(frag, 1);
       note_placed(frag, now);
       log_placed(frag, now);
@@ -1759,40 +1752,60 @@ package lrb_tb_pkg;
       foreach (events[x]) completion_test(events[x], now);
     endfunction
 
-    // A hold that no next fragment resolved is placed at its own L1ID, after
-    // TIMEOUT when G was not ahead of L and has not moved since, and
-    // otherwise after 2 x TIMEOUT with EVMM and a marked L. Every other link
-    // that holds the same L1ID ahead follows it without EVMM.
+    // Whether a fragment let go by a hold time-out at x lands without
+    // opening a slot: it joins an open slot of x or is a duplicate there, or
+    // is late at a closed event x or a slot whose tag is newer. A chip that
+    // does not own x has no slot to look at and takes x when it is not newer
+    // than G.
+    function bit hold_lands(logic [L1ID_W-1:0] x);
+      int unsigned s;
+      if (!owns(x)) return ref_valid && !serial_newer(x, ref_l1id);
+      if (events.exists(x) && !events[x].closed) return 1'b1;
+      s = slot_of(x);
+      return !slot_free(s, x) && (slot_tag[s] == x || serial_newer(slot_tag[s], x));
+    endfunction
+
+    // A hold that no next fragment resolved is let go after TIMEOUT when G
+    // was not ahead of L and has not moved since, and otherwise after
+    // 2 x TIMEOUT, never with EVMM and never marking L. Where another link
+    // holds the same L1ID ahead as it is sent, or no other link is enabled,
+    // it is placed at its own L1ID and every other link that holds that L1ID
+    // follows it. Otherwise it never opens a slot: where it would, it is
+    // dropped into WINDOW with L and its mark unchanged, and in every other
+    // case L takes the held L1ID.
     function void hold_timeout(int k, bit doubled, longint unsigned now);
       logic [L1ID_W-1:0] x;
-      logic [MAX_LINKS-1:0] due;
-      logic [MAX_LINKS-1:0] joined;
-      x   = held[k].l1id;
-      due = '0;
+      logic [MAX_LINKS-1:0] others;
+      bit shared;
+      x = held[k].l1id;
       if (doubled) holds_doubled++;
       note($sformatf(
            "link %0d hold of 0x%08h timed out at %0d%s", k, x, now, doubled ? " (2 x TIMEOUT)" : ""
            ));
+      shared = 1'b0;
+      for (int j = 0; j < links; j++) begin
+        if (j != k && hold_kind[j] == HOLD_AHEAD && held[j].l1id == x) shared = 1'b1;
+      end
+      others = assembler_en();
+      others[k] = 1'b0;
+      if (!shared && others != '0 && !hold_lands(x)) begin
+        tb_frag h;
+        h = held[k];
+        hold_kind[k] = HOLD_NONE;
+        held[k] = null;
+        holds_dropped++;
+        note($sformatf("link %0d hold of 0x%08h would open its slot alone", k, x));
+        drop_window(h, now);
+        return;
+      end
       for (int j = 0; j < links; j++) begin
         tb_frag h;
         if (hold_kind[j] != HOLD_AHEAD || held[j].l1id != x) continue;
-        if (doubled && hold_half[j] != 0 && hold_half[j] + timeout() <= now + HOLD_JOINT_MARGIN) begin
-          due[j] = 1'b1;
-        end
         h = held[j];
         hold_kind[j] = HOLD_NONE;
         held[j] = null;
-        set_last(j, x, doubled && j == k);
-        place(h, x, doubled && j == k, now, 1'b1);
-      end
-
-      // Links that may have fallen due first, of those that joined the event
-      joined = '0;
-      if (events.exists(x)) begin
-        for (int j = 0; j < links; j++) begin
-          if (due[j] && (events[x].present[j] || events[x].maybe[j])) joined[j] = 1'b1;
-        end
-        if ($countones(joined) > 1) events[x].evmm_open |= joined;
+        set_last(j, x, 1'b0);
+        place(h, x, 1'b0, now, 1'b1);
       end
     endfunction
 
@@ -1972,7 +1985,6 @@ package lrb_tb_pkg;
       // Links present, the open ones decided by the record
       present = ev.present | (hdr.present & ev.maybe);
       if (page_cut_allowed && beats.size() > 1) apply_page_cuts(ev, present, beats[1].data, where);
-      if (ev.evmm_open != '0 && beats.size() > 2) settle_evmm(ev, present, beats[2].data, where);
       check((hdr.present & ~present) == 0, $sformatf(
             "%s: links 0x%04h present that never joined (model 0x%04h, maybe 0x%04h)",
             where,
@@ -2174,63 +2186,6 @@ package lrb_tb_pkg;
            beats[0].dest,
            hdr.handle
            ));
-    endfunction
-
-    // A hold time-out at 2 x TIMEOUT gives EVMM and the mark to the link
-    // whose own time-out sent the fragment. Where several links could have
-    // been first, the record shows which, and the model's counts, error log
-    // entry and mark move to that link.
-    function void settle_evmm(tb_event ev, logic [MAX_LINKS-1:0] present,
-                              logic [BEAT_W-1:0] summaries, string where);
-      logic [MAX_LINKS-1:0] open_links;
-      logic [MAX_LINKS-1:0] shown;
-      logic [MAX_LINKS-1:0] own_bit;
-      int guess;
-      int first;
-      open_links = ev.evmm_open;
-      ev.evmm_open = '0;
-      guess = -1;
-      shown = '0;
-      own_bit = '0;
-      for (int k = 0; k < links; k++) begin
-        if (!open_links[k]) continue;
-        if (ev.frag[k].evmm) guess = k;
-        own_bit[k] = ev.frag[k].status0[ES_EVMM];
-        shown[k]   = present[k] && summaries[8*k+ES_EVMM] && !own_bit[k];
-      end
-      if (guess < 0) return;
-      check($countones(shown) <= 1, $sformatf(
-            "%s: EVMM of a joint hold time-out on links 0x%04h", where, shown));
-      first = guess;
-      if ($countones(shown) == 1) begin
-        for (int k = links - 1; k >= 0; k--) if (shown[k]) first = k;
-      end else if (shown == '0 && present[guess] && !own_bit[guess] &&
-                   !summaries[8*guess+ES_EVMM]) begin
-        // The first may be a link whose own status word carries EVMM, or one
-        // that was late after all
-        for (int k = links - 1; k >= 0; k--) begin
-          if (open_links[k] && (own_bit[k] || !present[k])) first = k;
-        end
-      end
-      if (first == guess) return;
-      note($sformatf("%s: link %0d timed out first, not link %0d", where, first, guess));
-      holds_settled++;
-
-      count_placed(ev.frag[guess], -1);
-      count_placed(ev.frag[first], -1);
-      ev.frag[guess].evmm = 1'b0;
-      ev.frag[first].evmm = 1'b1;
-      count_placed(ev.frag[guess], 1);
-      count_placed(ev.frag[first], 1);
-      foreach (log.expected[i]) begin
-        if (log.expected[i].code == ERR_EVMM && log.expected[i].link == guess &&
-            log.expected[i].l1id == ev.l1id) begin
-          log.expected[i].link = first;
-          break;
-        end
-      end
-      if (last_l1id[guess] == ev.l1id) last_marked[guess] = 1'b0;
-      if (last_l1id[first] == ev.l1id) last_marked[first] = 1'b1;
     endfunction
 
     // A fragment refused a page keeps the whole pages it had, interface.rst
