@@ -284,6 +284,10 @@ endtask
 // fragment sent back by a hold time-out is placed within this many cycles
 localparam longint unsigned SEQFIX_SEND_MARGIN = 16;
 
+// A counter read started this many cycles before a hold time-out completes
+// before it
+localparam longint unsigned SEQFIX_READ_AHEAD = 64;
+
 // Spacing of the events and start of the link-0 fragment in top_seq_moved_next
 localparam longint unsigned SEQFIX_STEP = 200;
 localparam longint unsigned SEQFIX_NEXT_AFTER = 4500;
@@ -386,6 +390,49 @@ task automatic seqfix_expect_evmm(string what, longint unsigned counts_start[LIN
   end
 endtask
 
+// WINDOW count of link k, read from the block
+task automatic seqfix_read_window(int k, output longint unsigned count);
+  logic [31:0] value;
+  apb_read(REG_LINK_CNT + 16'(64 * k + 4 * LC_WINDOW), value);
+  count = value;
+endtask
+
+// Link k's fragment that ended at ended, held ahead of L + 1 and dropped
+// into WINDOW by its hold time-out after held_for cycles: the WINDOW count
+// has not risen shortly before the time-out, has risen by one once the
+// fragment is sent and dropped, and agrees with the model. No record of
+// l1id has started by the latest cycle at which the slot that the fragment
+// would have opened would have left.
+task automatic seqfix_expect_drop(string what, int k, logic [L1ID_W-1:0] l1id,
+                                  longint unsigned window_before, longint unsigned ended,
+                                  longint unsigned held_for);
+  longint unsigned count;
+  while (cycle + SEQFIX_READ_AHEAD < ended + held_for) @(posedge clk);
+  seqfix_read_window(k, count);
+  tb_check(count == window_before, $sformatf(
+           "%s: link %0d WINDOW count rose by %0d before its hold time-out",
+           what,
+           k,
+           count - window_before
+           ));
+  while (cycle < ended + SEQFIX_RECORD_LATENCY + held_for + 2 + SEQFIX_SEND_MARGIN) @(posedge clk);
+  seqfix_read_window(k, count);
+  $display("tb: %s: link %0d WINDOW count rose by %0d at %0d", what, k, count - window_before,
+           cycle);
+  tb_check(count == window_before + 1, $sformatf(
+           "%s: link %0d WINDOW count rose by %0d by its hold time-out, expected 1",
+           what,
+           k,
+           count - window_before
+           ));
+  tb_check(
+      count == model.link_count[k][LC_WINDOW], $sformatf(
+      "%s: link %0d WINDOW count %0d, model %0d", what, k, count, model.link_count[k][LC_WINDOW]));
+  while (cycle <= seqfix_latest(ended, held_for)) @(posedge clk);
+  tb_check(!rec_first_valid.exists(l1id) && seqfix_count(l1id) == 0, $sformatf(
+           "%s: a record of 0x%08h, dropped by its hold time-out", what, l1id));
+endtask
+
 task automatic seqfix_moved_setup();
   reset_block();
   enable_nodes(4, 64);
@@ -412,20 +459,24 @@ endtask
 
 // Event 5 on every link but link 0, and event 6 on link 0 alone. G is
 // ahead of link 0's L at its hold of 6, so the hold times out at
-// 2 x TIMEOUT and places 6 with EVMM. With next set, link 0 sends 7
-// before that and 6 is placed as a skip.
+// 2 x TIMEOUT. No other link holds 6 and no slot of 6 is open, so 6 is
+// dropped into WINDOW without EVMM, no record of it leaves, and link 0's L
+// stays 4. With next set, link 0 sends 7 before that and 6 is placed as a
+// skip.
 task automatic seqfix_moved_alone(string what, bit next,
                                   output longint unsigned evmm_before[LINKS]);
   longint unsigned at;
   longint unsigned ended5;
   longint unsigned ended6;
   longint unsigned ended7;
+  longint unsigned window_before;
   logic [LINKS-1:0] others;
   bit between;
   others = ALL_LINKS & ~seqfix_link(0);
   seqfix_moved_start(at);
   wait_links();
   seqfix_read_evmm(evmm_before);
+  seqfix_read_window(0, window_before);
 
   seqfix_event(L1ID_W'(5), at, others);
   seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
@@ -448,16 +499,13 @@ task automatic seqfix_moved_alone(string what, bit next,
     seqfix_expect_start(what, L1ID_W'(6), ended7 + model.timeout(), seqfix_latest(ended7, 0));
     seqfix_expect_start(what, L1ID_W'(7), ended7 + model.timeout(), seqfix_latest(ended7, 0));
   end else begin
-    seqfix_expect_start(what, L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
-                        ended6, 2 * model.timeout()));
+    seqfix_expect_drop(what, 0, L1ID_W'(6), window_before, ended6, 2 * model.timeout());
   end
   for (int i = 0; i <= 4; i++) seqfix_expect(what, L1ID_W'(i), ALL_LINKS);
   seqfix_expect_tout(what, L1ID_W'(5), others);
   if (next) begin
     seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0));
     seqfix_expect_tout(what, L1ID_W'(7), seqfix_link(0));
-  end else begin
-    seqfix_expect_tout(what, L1ID_W'(6), seqfix_link(0), seqfix_link(0));
   end
 endtask
 
@@ -466,7 +514,7 @@ task automatic test_seq_moved_alone();
   seqfix_moved_setup();
   seqfix_moved_alone("alone", 1'b0, evmm_before);
   drain(40000);
-  seqfix_expect_evmm("alone", evmm_before, seqfix_link(0));
+  seqfix_expect_evmm("alone", evmm_before, '0);
   check_quiet_registers(1'b0);
 endtask
 
@@ -479,49 +527,57 @@ task automatic test_seq_moved_next();
   check_quiet_registers(1'b0);
 endtask
 
-// After the hold time-out at 2 x TIMEOUT, link 0's L is 6 and marked. Its
-// fragment of 0xFFFF_FFFF, behind L, goes to the slot rules at its own
-// L1ID and opens that event, where an unmarked L would hold it and drop it
-// into WINDOW. L stays 6, so the link's 7 and 8 are in sequence.
+// Link 0's 6, a forward-damaged L1ID on a link that then stays silent, is
+// dropped into WINDOW by the hold time-out at 2 x TIMEOUT, leaves L at 4
+// unmarked, and never opens the slot of 6. The links then send 6, 7 and 8:
+// link 0 holds 6 until its 7 places it as a skip, and 7 and 8 follow in
+// sequence, so all three leave complete without EVMM, and link 0 counts no
+// duplicate, late or further WINDOW drop. A marked L of 6, or a slot of 6
+// opened by the time-out, would instead have made link 0's 6 a duplicate
+// or the other links' 6 late.
 task automatic test_seq_moved_mark();
   longint unsigned evmm_before[LINKS];
   longint unsigned at;
-  longint unsigned ended;
-  logic [31:0] window_before;
-  logic [31:0] window_after;
-  logic [L1ID_W-1:0] behind;
-  behind = '1;
+  longint unsigned ended7;
+  logic [31:0] drops_before[4];
+  logic [31:0] drops_after[4];
   seqfix_moved_setup();
   seqfix_moved_alone("mark", 1'b0, evmm_before);
   wait_links();
-  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_before);
+  seqfix_read_drops(0, drops_before);
 
   at = seqfix_now() + 100;
-  seqfix_event(behind, at, seqfix_link(0));
-  seqfix_event(L1ID_W'(7), at + SEQFIX_STEP, ALL_LINKS);
-  seqfix_event(L1ID_W'(8), at + 2 * SEQFIX_STEP, ALL_LINKS);
-  while (!model.end_seen.exists(behind)) @(posedge clk);
-  ended = model.end_seen[behind];
-  seqfix_expect_start("mark", behind, ended + model.timeout(), seqfix_latest(ended, 0));
+  for (int i = 6; i <= 8; i++) seqfix_event(L1ID_W'(i), at + SEQFIX_STEP * (i - 6), ALL_LINKS);
+  while (!model.end_seen.exists(L1ID_W'(8))) @(posedge clk);
+  ended7 = model.end_seen[L1ID_W'(7)];
+  seqfix_expect_start("mark", L1ID_W'(6), 0, ended7 + 2 * SEQFIX_RECORD_LATENCY);
   drain(40000);
 
-  seqfix_expect_tout("mark", behind, seqfix_link(0));
-  seqfix_expect("mark", L1ID_W'(7), ALL_LINKS);
-  seqfix_expect("mark", L1ID_W'(8), ALL_LINKS);
-  apb_read(REG_LINK_CNT + 16'(4 * LC_WINDOW), window_after);
-  tb_check(window_after == window_before, $sformatf(
-           "mark: link 0 WINDOW count rose by %0d", window_after - window_before));
-  seqfix_expect_evmm("mark", evmm_before, seqfix_link(0));
+  for (int i = 6; i <= 8; i++) seqfix_expect("mark", L1ID_W'(i), ALL_LINKS);
+  seqfix_read_drops(0, drops_after);
+  tb_check(
+      drops_after[0] == drops_before[0] && drops_after[1] == drops_before[1] &&
+               drops_after[2] == drops_before[2] && drops_after[3] == drops_before[3],
+      $sformatf(
+      "mark: link 0 after the drop: %0d DUP, %0d LATE, %0d WINDOW, %0d EVMM, expected none",
+      drops_after[0] - drops_before[0],
+      drops_after[1] - drops_before[1],
+      drops_after[2] - drops_before[2],
+      drops_after[3] - drops_before[3]
+      ));
+  seqfix_expect_evmm("mark", evmm_before, '0);
   check_quiet_registers(1'b0);
 endtask
 
 // TIMEOUT written to 4,000 in the second TIMEOUT of link 0's hold of 6,
 // which then counts from the end of the first. The hold times out 3,000 +
-// 4,000 cycles after its decision and the event 4,000 cycles later.
+// 4,000 cycles after its decision, and drops 6 into WINDOW as no other
+// link holds it and no slot of 6 is open.
 localparam logic [31:0] SEQFIX_TIMEOUT_WRITTEN = 32'd4000;
 
 task automatic test_seq_moved_write();
   longint unsigned evmm_before[LINKS];
+  longint unsigned window_before;
   longint unsigned at;
   longint unsigned ended;
   longint unsigned held_for;
@@ -531,6 +587,7 @@ task automatic test_seq_moved_write();
   seqfix_moved_start(at);
   wait_links();
   seqfix_read_evmm(evmm_before);
+  seqfix_read_window(0, window_before);
 
   seqfix_event(L1ID_W'(5), at, others);
   seqfix_event(L1ID_W'(6), at + SEQFIX_STEP, seqfix_link(0));
@@ -544,34 +601,34 @@ task automatic test_seq_moved_write();
   repeat (GRACE) @(posedge clk);
   tb_check(model.timeout() == SEQFIX_TIMEOUT_WRITTEN, "write: TIMEOUT not taken by the model");
   held_for = SEQFIX_TIMEOUT + SEQFIX_TIMEOUT_WRITTEN;
-  seqfix_expect_start("write", L1ID_W'(6), ended + held_for + model.timeout(), seqfix_latest(
-                      ended, held_for));
+  seqfix_expect_drop("write", 0, L1ID_W'(6), window_before, ended, held_for);
   drain(40000);
   for (int i = 0; i <= 4; i++) seqfix_expect("write", L1ID_W'(i), ALL_LINKS);
   seqfix_expect_tout("write", L1ID_W'(5), others);
-  seqfix_expect_tout("write", L1ID_W'(6), seqfix_link(0), seqfix_link(0));
-  seqfix_expect_evmm("write", evmm_before, seqfix_link(0));
+  seqfix_expect_evmm("write", evmm_before, '0);
   check_quiet_registers(1'b0);
 endtask
 
 // Event 6 on every link but link 1, held while G equals L. Link 1's 5 then
 // moves G, so those holds time out at 2 x TIMEOUT, one link by its own
-// time-out with EVMM and the rest with it. Link 1's 7, held after that
-// move with G at its L, times out at TIMEOUT without EVMM.
+// time-out and the rest with it, as each holds 6 when it is sent, all
+// without EVMM. Link 1's 7, held after that move with G at its L, times
+// out at TIMEOUT while no other link holds 7 and no slot of 7 is open, and
+// is dropped into WINDOW.
 task automatic test_seq_moved_joint();
   longint unsigned evmm_before[LINKS];
+  longint unsigned window_before;
   longint unsigned at;
   longint unsigned ended5;
   longint unsigned ended6;
   longint unsigned ended7;
   logic [LINKS-1:0] others;
-  logic [LINKS-1:0] evmm;
-  rec_info_t info;
   others = ALL_LINKS & ~seqfix_link(1);
   seqfix_moved_setup();
   seqfix_moved_start(at);
   wait_links();
   seqfix_read_evmm(evmm_before);
+  seqfix_read_window(1, window_before);
 
   seqfix_event(L1ID_W'(6), at, others);
   seqfix_event(L1ID_W'(5), at + 300, seqfix_link(1));
@@ -581,27 +638,15 @@ task automatic test_seq_moved_joint();
   ended6 = model.end_seen[L1ID_W'(6)];
   ended7 = model.end_seen[L1ID_W'(7)];
 
+  seqfix_expect_drop("joint", 1, L1ID_W'(7), window_before, ended7, model.timeout());
   seqfix_expect_start("joint", L1ID_W'(5), ended5 + model.timeout(), seqfix_latest(ended5, 0));
-  seqfix_expect_start("joint", L1ID_W'(7), ended7 + 2 * model.timeout(), seqfix_latest(
-                      ended7, model.timeout()));
   seqfix_expect_start("joint", L1ID_W'(6), ended6 + 3 * model.timeout(), seqfix_latest(
                       ended6, 2 * model.timeout()));
   for (int i = 0; i <= 4; i++) seqfix_expect("joint", L1ID_W'(i), ALL_LINKS);
   seqfix_expect_tout("joint", L1ID_W'(5), seqfix_link(1));
-  seqfix_expect_tout("joint", L1ID_W'(7), seqfix_link(1));
-
-  // One link of those that held 6 carries EVMM, whichever fell due first
-  evmm = '0;
-  if (find_record(L1ID_W'(6), info)) begin
-    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
-  end
-  tb_check(
-      $countones(evmm) == 1 && (evmm & ~others) == '0, $sformatf(
-      "joint: record of 0x00000006 has EVMM on links 0x%04h, expected one of 0x%04h", evmm, others
-      ));
-  seqfix_expect_tout("joint", L1ID_W'(6), others, evmm);
+  seqfix_expect_tout("joint", L1ID_W'(6), others);
   drain(40000);
-  seqfix_expect_evmm("joint", evmm_before, evmm);
+  seqfix_expect_evmm("joint", evmm_before, '0);
   check_quiet_registers(1'b0);
 endtask
 
@@ -635,9 +680,11 @@ endtask
 
 // Two joint holds at 2 x TIMEOUT. In the first, the highest link holds
 // SEQFIX_LAG cycles before the rest, so its time-out falls due first and
-// it alone carries EVMM. In the second, link 0 holds last, and TIMEOUT is
-// then written below the age of every hold in its second TIMEOUT, so all
-// fall due in one cycle and link 0, the lowest, is sent first with EVMM.
+// sends 6 with every other holder. In the second, link 0 holds last, and
+// TIMEOUT is then written below the age of every hold in its second
+// TIMEOUT, so all fall due in one cycle and link 0, the lowest, is sent
+// first. Each time the other links hold 6 when the first is sent, so the
+// event opens with all of them and no link carries EVMM.
 localparam logic [31:0] SEQFIX_TIMEOUT_SHORT = SEQFIX_TIMEOUT / 3;
 
 task automatic test_seq_moved_order();
@@ -667,8 +714,8 @@ task automatic test_seq_moved_order();
   drain(40000);
   for (int i = 0; i <= 4; i++) seqfix_expect("earliest", L1ID_W'(i), ALL_LINKS);
   seqfix_expect_tout("earliest", L1ID_W'(5), seqfix_link(1));
-  seqfix_expect_tout("earliest", L1ID_W'(6), holders, seqfix_link(leader));
-  seqfix_expect_evmm("earliest", evmm_before, seqfix_link(leader));
+  seqfix_expect_tout("earliest", L1ID_W'(6), holders);
+  seqfix_expect_evmm("earliest", evmm_before, '0);
   check_quiet_registers(1'b0);
 
   // Lowest link first when all fall due together
@@ -691,8 +738,8 @@ task automatic test_seq_moved_order();
   drain(40000);
   for (int i = 0; i <= 4; i++) seqfix_expect("together", base + L1ID_W'(i), ALL_LINKS);
   seqfix_expect_tout("together", base + 5, seqfix_link(1));
-  seqfix_expect_tout("together", base + 6, holders, seqfix_link(0));
-  seqfix_expect_evmm("together", evmm_before, seqfix_link(0));
+  seqfix_expect_tout("together", base + 6, holders);
+  seqfix_expect_evmm("together", evmm_before, '0);
   check_quiet_registers(1'b0);
 endtask
 
@@ -717,21 +764,21 @@ endfunction
 // Trial at L1ID base with every link at base - 1 and every event gone.
 // The links of lost skip base. In TRIAL_ALONE they send base + 1 after the
 // others sent base, and in TRIAL_JOINT before, so that the others' base
-// moves G under their holds. Both holds time out at 2 x TIMEOUT with EVMM
-// on exactly one of them. In TRIAL_NEXT the links of lost send base + 2
-// between TIMEOUT and 2 x TIMEOUT after their hold, which places base + 1
-// as a skip. The links then meet again at later events, which leave
-// complete. Returns the next base.
+// moves G under their holds. Both holds time out at 2 x TIMEOUT without
+// EVMM: where several links hold base + 1 they place it together, and a
+// single one is dropped into WINDOW with no record of base + 1. In
+// TRIAL_NEXT the links of lost send base + 2 between TIMEOUT and
+// 2 x TIMEOUT after their hold, which places base + 1 as a skip. The links
+// then meet again at later events, which leave complete. Returns the next
+// base and the links of lost.
 task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
-                            output logic [L1ID_W-1:0] next);
-  logic [LINKS-1:0] lost;
+                            output logic [L1ID_W-1:0] next, output logic [LINKS-1:0] lost);
   logic [LINKS-1:0] rest;
   logic [L1ID_W-1:0] resync;
   longint unsigned at;
   longint unsigned offset;
   longint unsigned ended;
   string what;
-  rec_info_t info;
   lost = seqfix_some_links();
   rest = ALL_LINKS & ~lost;
   offset = $urandom_range(400, 100);
@@ -793,22 +840,22 @@ task automatic seqfix_trial(seqfix_trial_e kind, logic [L1ID_W-1:0] base,
     return;
   end
 
-  seqfix_expect_start(what, base + 1, ended + 3 * model.timeout(), seqfix_latest(
-                      ended, 2 * model.timeout()));
-  drain(40000);
-  seqfix_expect_tout(what, base, rest);
-  if (find_record(base + 1, info)) begin
-    logic [LINKS-1:0] evmm;
-    for (int k = 0; k < LINKS; k++) evmm[k] = info.summary[k][ES_EVMM];
-    tb_check($countones(evmm) == 1 && (evmm & ~lost) == '0, $sformatf(
-             "%s: record of 0x%08h has EVMM on links 0x%04h", what, base + 1, evmm));
-    seqfix_expect_tout(what, base + 1, lost, evmm);
+  if ($countones(lost) > 1) begin
+    seqfix_expect_start(what, base + 1, ended + 3 * model.timeout(), seqfix_latest(
+                        ended, 2 * model.timeout()));
+    drain(40000);
+    seqfix_expect_tout(what, base + 1, lost);
   end else begin
-    model.fail($sformatf("%s: no record of 0x%08h", what, base + 1));
+    while (cycle <= seqfix_latest(ended, 2 * model.timeout())) @(posedge clk);
+    drain(40000);
+    tb_check(seqfix_count(base + 1) == 0, $sformatf(
+             "%s: a record of 0x%08h, held on one link alone", what, base + 1));
   end
+  seqfix_expect_tout(what, base, rest);
 
   // Every link meets again at base + 2, in sequence on the links that
-  // lost base and held ahead on the rest until base + 3
+  // placed base + 1, and held ahead until base + 3 on the rest and on a
+  // single link whose base + 1 was dropped
   resync = base + 2;
   at = seqfix_now() + 100;
   seqfix_event(resync, at, ALL_LINKS);
@@ -823,8 +870,11 @@ task automatic test_seq_moved_trials();
   int unsigned trials;
   logic [L1ID_W-1:0] base;
   longint unsigned at;
+  logic [LINKS-1:0] lost;
   int unsigned count[4];
+  int unsigned single;
   trials = 12;
+  single = 0;
   void'($value$plusargs("trials=%d", trials));
   foreach (count[i]) count[i] = 0;
   seqfix_moved_setup();
@@ -835,16 +885,17 @@ task automatic test_seq_moved_trials();
     seqfix_trial_e kind;
     kind = seqfix_trial_e'($urandom_range(3));
     count[kind]++;
-    seqfix_trial(kind, base, base);
+    seqfix_trial(kind, base, base, lost);
+    if (kind inside {TRIAL_ALONE, TRIAL_JOINT} && $countones(lost) == 1) single++;
   end
   $display("tb: %0d trials: %0d clean, %0d alone, %0d joint, %0d next", trials, count[TRIAL_CLEAN],
            count[TRIAL_ALONE], count[TRIAL_JOINT], count[TRIAL_NEXT]);
-  $display(
-      "tb: %0d hold time-outs at 2 x TIMEOUT, %0d of them first on another link than the model's",
-      model.holds_doubled, model.holds_settled);
+  $display("tb: %0d hold time-outs at 2 x TIMEOUT, %0d of them dropped into WINDOW",
+           model.holds_doubled, model.holds_dropped);
 
   // Every kind drawn, and the model timed out exactly the holds of the
-  // lone and joint trials at 2 x TIMEOUT
+  // lone and joint trials at 2 x TIMEOUT, and dropped those held on one
+  // link alone
   if (trials >= 8) begin
     foreach (count[i]) begin
       seqfix_trial_e kind;
@@ -856,6 +907,11 @@ task automatic test_seq_moved_trials();
            "%0d hold time-outs at 2 x TIMEOUT in the model, %0d lone and joint trials",
            model.holds_doubled,
            count[TRIAL_ALONE] + count[TRIAL_JOINT]
+           ));
+  tb_check(model.holds_dropped == single, $sformatf(
+           "%0d holds dropped by their time-out in the model, %0d lone and joint trials on one link",
+           model.holds_dropped,
+           single
            ));
   check_quiet_registers(1'b0);
 endtask
