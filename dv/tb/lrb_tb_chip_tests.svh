@@ -554,6 +554,7 @@ localparam longint unsigned CHIP_HOLD_LATENCY = 48;
 
 typedef struct {
   logic [L1ID_W-1:0] l1id;
+  bit                none;
   bit                tout;
   logic [LINKS-1:0]  present;
   logic [LINKS-1:0]  evmm;
@@ -585,6 +586,7 @@ endfunction
 function automatic chip_hold_expect_t chip_hold_complete(logic [L1ID_W-1:0] l1id);
   chip_hold_expect_t e;
   e.l1id    = l1id;
+  e.none    = 1'b0;
   e.tout    = 1'b0;
   e.present = ALL_LINKS;
   e.evmm    = '0;
@@ -598,11 +600,20 @@ function automatic chip_hold_expect_t chip_hold_tout(
     longint unsigned finish = 0, int unsigned holds = 0);
   chip_hold_expect_t e;
   e.l1id    = l1id;
+  e.none    = 1'b0;
   e.tout    = 1'b1;
   e.present = present;
   e.evmm    = evmm;
   e.finish  = finish;
   e.holds   = holds;
+  return e;
+endfunction
+
+// No record of l1id on any chip
+function automatic chip_hold_expect_t chip_hold_none(logic [L1ID_W-1:0] l1id);
+  chip_hold_expect_t e;
+  e = chip_hold_complete(l1id);
+  e.none = 1'b1;
   return e;
 endfunction
 
@@ -614,7 +625,7 @@ function automatic void chip_hold_check(chip_hold_expect_t e, int unsigned index
   int unsigned count;
   count = 0;
   foreach (model.records[i]) if (model.records[i].l1id == e.l1id) count++;
-  if (e.l1id % 3 != index) begin
+  if (e.none || e.l1id % 3 != index) begin
     tb_check(count == 0, $sformatf("%s: record of 0x%08h on chip %0d", what, e.l1id, index));
     return;
   end
@@ -686,8 +697,12 @@ endtask
 // At N 3 each chip runs both cases. Event 5 goes without link 0 and event 6
 // on link 0 alone, which holds it with G newer than its L. Then event 6 goes
 // without link 1, held on link 0 first, and link 1 sends 5, moving G, and 7,
-// held with G at its L. Each chip places every hold by the hold time-out, at
-// 2 x TIMEOUT after G passed L and at TIMEOUT otherwise.
+// held with G at its L. The holds time out at 2 x TIMEOUT after G passed L
+// and at TIMEOUT otherwise. A hold of an L1ID that no other link holds and
+// that is newer than G is dropped into WINDOW on every chip, the owner
+// having no open slot of it, so no chip records link 0's 6 in the first
+// case or link 1's 7 in the second. The joint hold of 6 in the second case
+// is placed without EVMM, and the links' next events leave complete.
 task automatic test_chip_hold_n3();
   read_foreign = 1'b1;
   for (int index = 0; index < 3; index++) begin
@@ -695,7 +710,6 @@ task automatic test_chip_hold_n3();
     logic [L1ID_W-1:0] base;
     longint unsigned at;
     longint unsigned finish_6;
-    longint unsigned finish_7;
     set_straps(3, index);
     reset_block();
     enable_nodes(8);
@@ -713,7 +727,7 @@ task automatic test_chip_hold_n3();
     chip_hold_wait(finish_6 + 4 * CHIP_HOLD_TIMEOUT);
     for (int i = 0; i <= 4; i++) expected.push_back(chip_hold_complete(base + 32'(i)));
     expected.push_back(chip_hold_tout(base + 5, ~LINKS'(1)));
-    expected.push_back(chip_hold_tout(base + 6, LINKS'(1), LINKS'(1), finish_6, 2));
+    expected.push_back(chip_hold_none(base + 6));
     at = chip_hold_now() + 10;
     for (int i = 7; i < 13; i++) begin
       chip_hold_event(base + 32'(i), ALL_LINKS, at);
@@ -735,12 +749,11 @@ task automatic test_chip_hold_n3();
     while (!model.end_seen.exists(base + 6)) @(posedge clk);
     finish_6 = model.end_seen[base+6];
     while (!model.end_seen.exists(base + 7)) @(posedge clk);
-    finish_7 = model.end_seen[base+7];
     chip_hold_wait(finish_6 + 4 * CHIP_HOLD_TIMEOUT);
     for (int i = 0; i <= 4; i++) expected.push_back(chip_hold_complete(base + 32'(i)));
     expected.push_back(chip_hold_tout(base + 5, LINKS'(2)));
-    expected.push_back(chip_hold_tout(base + 6, ~LINKS'(2), LINKS'(1), finish_6, 2));
-    expected.push_back(chip_hold_tout(base + 7, LINKS'(2), '0, finish_7, 1));
+    expected.push_back(chip_hold_tout(base + 6, ~LINKS'(2), '0, finish_6, 2));
+    expected.push_back(chip_hold_none(base + 7));
     at = chip_hold_now() + 10;
     for (int i = 8; i < 14; i++) begin
       chip_hold_event(base + 32'(i), ALL_LINKS, at);
