@@ -336,7 +336,7 @@ endtask
 
 // One link ends on a forward-damaged L1ID and another skips the last event
 // and sends the one after it alone, so both hold a fragment ahead of L + 1
-// after G moved, and no slot of its L1ID opens. Other links may do the
+// after G moved, and no slot of its L1ID opens before the hold time-out. Other links may do the
 // same, end on a backward-damaged L1ID held behind L, or end on a candidate
 // that lapses. In some tails the event before the last is lost everywhere,
 // so G stays at L.
@@ -417,8 +417,10 @@ task automatic bound_tail(inout logic [L1ID_W-1:0] l1id, inout longint unsigned 
 endtask
 
 // Every link stopped: wait past the hold time-out at 2 x TIMEOUT + 2, the
-// closure of the slot that the held fragment opens (section 5.4) and the
-// record latency, then judge from the ports. The output streams are ready
+// closure of the slot that the held fragment opens where another link holds
+// its L1ID (section 5.4) and the record latency, then judge from the ports.
+// A held fragment that no other link holds and no open slot holds is
+// dropped into WINDOW by its time-out, which the conservation counts. The output streams are ready
 // throughout the wait. With +tail_timeout_write, TIMEOUT is written half
 // way through the first TIMEOUT of the holds, or with second set half way
 // through the second, which then counts from the end of the first at the
