@@ -336,10 +336,10 @@ endtask
 
 // One link ends on a forward-damaged L1ID and another skips the last event
 // and sends the one after it alone, so both hold a fragment ahead of L + 1
-// after G moved, and no slot of its L1ID opens before the hold time-out. Other links may do the
-// same, end on a backward-damaged L1ID held behind L, or end on a candidate
-// that lapses. In some tails the event before the last is lost everywhere,
-// so G stays at L.
+// after G moved, and no slot of its L1ID opens before the hold time-out.
+// Other links may do the same, end on a backward-damaged L1ID held behind
+// L, or end on a candidate that lapses. In some tails the event before the
+// last is lost everywhere, so G stays at L.
 task automatic bound_tail(inout logic [L1ID_W-1:0] l1id, inout longint unsigned at,
                           input longint unsigned period, input int unsigned step,
                           input event_opts_t opts);
