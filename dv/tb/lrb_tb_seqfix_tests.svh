@@ -909,7 +909,7 @@ task automatic test_seq_moved_trials();
            count[TRIAL_ALONE] + count[TRIAL_JOINT]
            ));
   tb_check(model.holds_dropped == single, $sformatf(
-           "%0d holds dropped by their time-out in the model, %0d lone and joint trials on one link",
+           "%0d holds dropped by their time-out in the model, %0d trials held on one link",
            model.holds_dropped,
            single
            ));
