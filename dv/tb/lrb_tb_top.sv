@@ -1139,6 +1139,7 @@ module lrb_tb_top;
   `include "lrb_tb_order_tests.svh"
   `include "lrb_tb_seqfix_tests.svh"
   `include "lrb_tb_bound_tests.svh"
+  `include "lrb_tb_timeout_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1167,6 +1168,7 @@ module lrb_tb_top;
     else if (is_reset_test(test_name)) run_reset_test(test_name);
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
+    else if (is_timeout_test(test_name)) run_timeout_test(test_name);
     else run_test(test_name);
 `else
     if (is_xoff_test(test_name)) run_xoff_test(test_name);
@@ -1185,6 +1187,7 @@ module lrb_tb_top;
     else if (is_reset_test(test_name)) run_reset_test(test_name);
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
+    else if (is_timeout_test(test_name)) run_timeout_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
