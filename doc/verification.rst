@@ -3151,6 +3151,51 @@ each in ``make test-long``. The chip and system tests of the hold time-out,
 and of the mark of L that differs between chips, are listed in sections 14.2
 and 14.3.
 
+The time-out tests (``dv/tb/lrb_tb_timeout_tests.svh``) check the outcome of
+the hold time-out where no other link holds the L1ID. They take every record
+from the record stream itself, not from the reference model, and require
+exactly one record of each event named, with the present and missing bitmaps
+and TOUT given below and every error summary byte zero, so no fragment may
+carry EVMM. The ``DUP``, ``LATE``, ``WINDOW`` and ``EVMM`` counters of every
+link are read from the block before and after the stimulus, and only the
+``WINDOW`` counters named may rise, by one. A drop is also found in the error
+log as a ``WINDOW`` entry of its link and L1ID, whose ``LOG_TIME`` must lie
+between h + 2 and 48 + h + 2 + (links - 1) + 16 + 8 cycles after the end word
+of the fragment, where h is the hold time-out and 8 cycles cover the reading
+of ``TIME``. The reference model checks every record and counter as in the
+other top-level tests. Each test runs on RoIB-D at full size, on RoIB-R and
+on the reduced RoIB-R build (names ending in ``_r`` and ``_reduced_r``), with
+``TIMEOUT`` at 3,000 and every record answered at once. The tests are listed
+below.
+
+.. list-table:: Top-level tests of the hold time-out without another holder
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_timeout_damaged_silent``
+     - Events 0 to 4 on every link, then event 5 with L1ID 9 in the header
+       of the last link, a pause of 10,000 link cycles, and events 6 to 10.
+       Event 5 leaves with TOUT and the last link missing. The last link's
+       fragment is dropped with h = ``2 x TIMEOUT``, no record of 9 starts
+       before event 6 arrives, and events 6 to 10 leave complete
+   * - ``top_timeout_alone``
+     - Event 5 on every link but link 0, then event 6 on link 0 alone, a
+       pause, and events 7 and 8 on every link. Event 5 leaves with TOUT and
+       link 0 missing, link 0's 6 is dropped with h = ``2 x TIMEOUT`` and
+       never leaves, and events 7 and 8 leave complete
+   * - ``top_timeout_agree``
+     - Event 6 on every link but link 1, then link 1's 5 and 7. Event 5
+       leaves with TOUT and link 1 alone, event 6 with TOUT and link 1
+       missing. Link 1's 7 is dropped with h = ``TIMEOUT`` and never leaves
+   * - ``top_timeout_short``
+     - Eight trials at a ``TIMEOUT`` of 20 and eight at a quarter of the
+       slot count, events 50 to 300 link cycles apart. In each, event e is
+       sent on every link but one and event e + 1 on every link. Event e
+       leaves with TOUT and that link missing, event e + 1 complete, and no
+       counter moves
+
 16.3 Fragments once the links stop
 ----------------------------------
 
@@ -3857,7 +3902,7 @@ that name a test once comments and blank lines are removed, as
      - 6
    * - ``dv/tb/tests.txt``
      - Top level (``lrb_tb_top``)
-     - 134
+     - 146
    * - ``dv/perf/tests.txt``
      - Latency, throughput and capacity benches
      - 7
@@ -3866,7 +3911,7 @@ that name a test once comments and blank lines are removed, as
      - 28
    * - All ``tests.txt``, ``make test``
      -
-     - 448
+     - 460
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
