@@ -14,6 +14,7 @@ typedef struct {
   logic [LINKS-1:0]  missing;
   logic [7:0]        summary[LINKS];
   longint unsigned   cycle;
+  longint unsigned   last;
 } timeout_record_t;
 
 timeout_record_t timeout_records[$];
@@ -57,6 +58,7 @@ task automatic timeout_watch();
           for (int k = 0; k < LINKS; k++) entry.summary[k] = rec_tdata[8*k+:8];
         end
         if (rec_tlast === 1'b1) begin
+          entry.last = cycle;
           if (keep) timeout_records.push_back(entry);
           beat = 0;
         end else begin
@@ -87,6 +89,8 @@ task automatic timeout_expect(string what, logic [L1ID_W-1:0] l1id, logic [LINKS
   tb_check(count == 1, $sformatf("%s: %0d records of 0x%08h at the port", what, count, l1id));
   if (count == 0) return;
   foreach (timeout_records[i]) if (timeout_records[i].l1id == l1id) entry = timeout_records[i];
+  $display("tb: %s: record 0x%08h from %0d to %0d, present 0x%04h missing 0x%04h TOUT %0b", what,
+           l1id, entry.cycle, entry.last, entry.present, entry.missing, entry.tout);
   missing = tout ? ~mask : '0;
   tb_check(entry.tout == tout && entry.present == mask && entry.missing == missing, $sformatf(
            "%s: record 0x%08h present 0x%04h missing 0x%04h TOUT %0b, expected 0x%04h 0x%04h %0b",
@@ -355,6 +359,11 @@ task automatic timeout_short_trials(logic [31:0] timeout, inout logic [L1ID_W-1:
 
   for (int t = 0; t < TIMEOUT_TRIALS; t++) begin
     what = $sformatf("TIMEOUT %0d, link %0d without 0x%08h", timeout, skipped[t], first[t]);
+    foreach (timeout_records[i]) begin
+      if (timeout_records[i].l1id != first[t] + 1) continue;
+      $display("tb: %s: last end word of 0x%08h at %0d, record at %0d", what, first[t] + 1,
+               model.end_seen[first[t]+1], timeout_records[i].cycle);
+    end
     timeout_expect(what, first[t], ALL_LINKS & ~seqfix_link(skipped[t]), 1'b1);
     timeout_expect(what, first[t] + 1, ALL_LINKS, 1'b0);
   end
