@@ -162,6 +162,14 @@ package lrb_sys_pkg;
     longint unsigned   cycle;
   } sys_record_t;
 
+  // Outcome of one fragment that the sequence rules judge alike on every
+  // chip: dropped, or placed at another L1ID than the one it carries
+  typedef struct {
+    logic [L1ID_W-1:0] wire_l1id;
+    bit                dropped;
+    logic [L1ID_W-1:0] placed_l1id;
+  } sys_fate_t;
+
   // Cycles in which a change of N or a reset made the split uncertain.
   // Events with a fragment on the wires inside it may leave no record, or
   // one from either split, and chips outside `chips` are still judged.
@@ -202,6 +210,8 @@ package lrb_sys_pkg;
     longint unsigned last_finish[logic [L1ID_W-1:0]];
     bit damaged[logic [L1ID_W-1:0]][int];
     bit ignored[logic [L1ID_W-1:0]];
+    sys_fate_t fate_q[16][$];
+    longint unsigned dropped[logic [L1ID_W-1:0]];
 
     // A held chip hunts for a start word after RUN, so the rest of a
     // fragment that the stop cut in two is garbage there and the link's next
@@ -325,6 +335,16 @@ package lrb_sys_pkg;
       frag.finish = now;
       if (frag.words.size() <= HDR_POS_L1ID) return;
       frag.l1id = frag.words[HDR_POS_L1ID];
+      if (fate_q[k].size() > 0 && fate_q[k][0].wire_l1id == frag.l1id) begin
+        sys_fate_t fate;
+        fate = fate_q[k].pop_front();
+        if (fate.dropped) begin
+          dropped[frag.l1id] = frag.finish;
+          return;
+        end
+        frag.l1id = fate.placed_l1id;
+        mark_damaged(frag.l1id, k);
+      end
       if (ignored.exists(frag.l1id)) return;
       frags[frag.l1id][k] = frag;
       wire_frags++;
@@ -361,6 +381,35 @@ package lrb_sys_pkg;
       ignored[l1id] = 1'b1;
     endfunction
 
+    // The next fragment of l1id on link k is dropped by the sequence rules
+    // on every chip, so it is neither foreign nor in a record
+    function void expect_drop(logic [L1ID_W-1:0] l1id, int unsigned k);
+      sys_fate_t fate;
+      fate.wire_l1id   = l1id;
+      fate.dropped     = 1'b1;
+      fate.placed_l1id = l1id;
+      fate_q[k].push_back(fate);
+    endfunction
+
+    // The next fragment of l1id on link k is placed at another L1ID on
+    // every chip, so that L1ID's owner takes it and the others count it
+    // as foreign
+    function void expect_placed(logic [L1ID_W-1:0] l1id, int unsigned k, logic [L1ID_W-1:0] placed);
+      sys_fate_t fate;
+      fate.wire_l1id   = l1id;
+      fate.dropped     = 1'b0;
+      fate.placed_l1id = placed;
+      fate_q[k].push_back(fate);
+    endfunction
+
+    // Fates still waiting for their fragment at the end of a test
+    function int unsigned fates_pending();
+      int unsigned pending;
+      pending = 0;
+      for (int k = 0; k < 16; k++) pending += fate_q[k].size();
+      return pending;
+    endfunction
+
     function bit any_damaged(logic [L1ID_W-1:0] l1id);
       return damaged.exists(l1id) && damaged[l1id].size() > 0;
     endfunction
@@ -394,7 +443,16 @@ package lrb_sys_pkg;
       chip_record_q[chip].push_back(entry);
 
       if (!first_start.exists(header.l1id)) begin
-        fail($sformatf("chip %0d: record for L1ID 0x%08h that no link carried", chip, header.l1id));
+        if (dropped.exists(header.l1id)) begin
+          fail($sformatf(
+               "chip %0d: record for L1ID 0x%08h, whose fragments the sequence rules drop",
+               chip,
+               header.l1id
+               ));
+        end else begin
+          fail($sformatf("chip %0d: record for L1ID 0x%08h that no link carried", chip, header.l1id
+               ));
+        end
         records[header.l1id].push_back(entry);
         return;
       end

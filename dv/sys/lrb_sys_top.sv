@@ -471,6 +471,10 @@ module lrb_sys_top;
     int unsigned excused;
     board.check_one_record_each(missing, excused);
     board.check_decisions();
+    board.check(
+        board.fates_pending() == 0, $sformatf(
+        "%0d fragments expected to be dropped or placed elsewhere never came", board.fates_pending()
+        ));
     $display("sys: %0d L1IDs on the links, %0d fragments, %0d without a record, %0d near a barrier",
              board.first_start.size(), board.wire_frags, missing, excused);
     $display("sys: %0d records without a decision, each cut off by its chip's flush or reset",
