@@ -871,63 +871,6 @@ task automatic hold_epilogue(logic [L1ID_W-1:0] first);
     expect_record(first + 32'(i), 1'b0, '1, '0, "after the holds");
 endtask
 
-// Event 5 without link 0, then event 6 on link 0 alone, which is held
-// while G is newer than its L
-task automatic test_hold_g_newer();
-  longint unsigned at;
-  longint unsigned finish;
-  logic [31:0] foreign_before[CHIPS][LINKS];
-  hold_prologue(HOLD_BASE, at);
-  send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
-  send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
-  while (links_busy()) @(posedge clk);
-  finish = board.frags[HOLD_BASE+6][0].finish;
-  repeat (HOLD_LATENCY) @(posedge clk);
-  hold_foreign_read(HOLD_BASE + 6, LINKS'(1), foreign_before);
-  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
-  hold_foreign_same(HOLD_BASE + 6, LINKS'(1), foreign_before, "event 6");
-  wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
-  expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
-  expect_record(HOLD_BASE + 6, 1'b1, LINKS'(1), LINKS'(1), "event 6");
-  expect_hold_time(HOLD_BASE + 6, finish, 2, "event6");
-  hold_epilogue(HOLD_BASE + 7);
-  system_checks(1'b1);
-endtask
-
-// Event 6 without link 1, held on links 0, 2 and 3 in that order. Link 1
-// then sends 5, which moves G, and 7, which is held with G at its L.
-task automatic test_hold_g_moved();
-  longint unsigned at;
-  longint unsigned finish_6;
-  longint unsigned finish_7;
-  logic [31:0] foreign_before[CHIPS][LINKS];
-  hold_prologue(HOLD_BASE, at);
-  send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
-  send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
-  send_links(HOLD_BASE + 7, LINKS'(2), at + 2 * HOLD_SPACING + 300);
-  while (links_busy()) @(posedge clk);
-  finish_6 = board.frags[HOLD_BASE+6][0].finish;
-  finish_7 = board.frags[HOLD_BASE+7][1].finish;
-  repeat (HOLD_LATENCY) @(posedge clk);
-  hold_foreign_read(HOLD_BASE + 6, links_but(1), foreign_before);
-  wait_cycle(finish_6 + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
-  hold_foreign_same(HOLD_BASE + 6, links_but(1), foreign_before, "event 6");
-  wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
-  expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
-  expect_record(HOLD_BASE + 7, 1'b1, LINKS'(2), '0, "event 7");
-  expect_hold_time(HOLD_BASE + 7, finish_7, 1, "event7");
-
-  // Only the hold time-out of link 0 acts, and links 2 and 3 follow it
-  expect_record(HOLD_BASE + 6, 1'b1, links_but(1), LINKS'(1), "event 6");
-  expect_hold_time(HOLD_BASE + 6, finish_6, 2, "event6");
-  hold_epilogue(HOLD_BASE + 8);
-  system_checks(1'b1);
-endtask
-
-// ============================================================================
-// Mark of L after a three-quarter release on the owner only
-// ============================================================================
-
 task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned index,
                                    int unsigned expected, string name);
   logic [31:0] value;
@@ -937,12 +880,89 @@ task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned 
               "chip %0d link %0d: %s reads %0d, expected %0d", c, k, name, value, expected));
 endtask
 
+// WINDOW counts in the sequence rules, so it reads alike on every chip
+task automatic expect_window(int unsigned k, int unsigned expected, string what);
+  for (int c = 0; c < CHIPS; c++) expect_link_counter(c, k, SYS_LC_WINDOW, expected, what);
+endtask
+
+// The hold time-out of a fragment that ended at finish and was held for
+// holds x TIMEOUT: WINDOW of link k unchanged before it can act, and one
+// higher once it must have acted
+task automatic expect_hold_drop(int unsigned k, longint unsigned finish, int unsigned holds,
+                                int unsigned window_before, string what);
+  wait_cycle(finish + holds * HOLD_TIMEOUT - HOLD_SPACING / 2);
+  expect_window(k, window_before, $sformatf("WINDOW before the hold time-out of %s", what));
+  wait_cycle(finish + HOLD_LATENCY + holds * HOLD_TIMEOUT + 2 + HOLD_SPACING);
+  expect_window(k, window_before + 1, $sformatf("WINDOW after the hold time-out of %s", what));
+endtask
+
+// Event 5 without link 0, then event 6 on link 0 alone, which is held
+// while G is newer than its L. No other link and no slot holds 6, so every
+// chip drops it into WINDOW at 2 x TIMEOUT and event 6 leaves no record.
+task automatic test_hold_g_newer();
+  longint unsigned at;
+  longint unsigned finish;
+  logic [31:0] foreign_before[CHIPS][LINKS];
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 6, 0);
+  send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
+  send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.dropped[HOLD_BASE+6];
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, LINKS'(1), foreign_before);
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  hold_foreign_same(HOLD_BASE + 6, LINKS'(1), foreign_before, "event 6");
+  expect_window(0, 0, "WINDOW one TIMEOUT after the hold of event 6");
+  expect_hold_drop(0, finish, 2, 0, "event 6");
+  wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 6) == 0, "event 6 left a record");
+  hold_epilogue(HOLD_BASE + 7);
+  system_checks(1'b1);
+endtask
+
+// Event 6 on links 0, 2 and 3, 30 cycles apart, then link 1's 5, which
+// moves G under their holds, and its 7, held with G at its L. No other
+// link and no slot holds 7, so every chip drops it into WINDOW at TIMEOUT.
+// Link 0's hold time-out sends 6 at 2 x TIMEOUT while links 2 and 3 still
+// hold it, so 6 opens its slot and all three are placed without EVMM.
+task automatic test_hold_g_moved();
+  longint unsigned at;
+  longint unsigned finish_6;
+  longint unsigned finish_7;
+  logic [31:0] foreign_before[CHIPS][LINKS];
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 7, 1);
+  send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
+  send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
+  send_links(HOLD_BASE + 7, LINKS'(2), at + 2 * HOLD_SPACING + 300);
+  while (links_busy()) @(posedge clk);
+  finish_6 = board.frags[HOLD_BASE+6][0].finish;
+  finish_7 = board.dropped[HOLD_BASE+7];
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, links_but(1), foreign_before);
+  expect_hold_drop(1, finish_7, 1, 0, "event 7");
+  hold_foreign_same(HOLD_BASE + 6, links_but(1), foreign_before, "event 6");
+  wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 7) == 0, "event 7 left a record");
+  expect_record(HOLD_BASE + 6, 1'b1, links_but(1), '0, "event 6");
+  expect_hold_time(HOLD_BASE + 6, finish_6, 2, "event6");
+  hold_epilogue(HOLD_BASE + 8);
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
+// Mark of L after a three-quarter release on the owner only
+// ============================================================================
+
 // Link 0 loses event lost and sends lost + 1 with the other links, which
 // it holds while G is newer than its L. Every link then pauses. The owner
-// of lost + 1 places it by the three-quarter release and leaves L unmarked,
-// and every other chip places it by the hold time-out at 2 x TIMEOUT and
-// marks L.
-task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
+// of lost + 1 places it by the three-quarter release. Every other chip
+// places it as foreign by the hold time-out at 2 x TIMEOUT, because lost + 1
+// is not newer than G, and no chip marks L.
+task automatic hold_lost_pause(logic [L1ID_W-1:0] lost, longint unsigned at);
   longint unsigned finish;
   longint unsigned opened;
   logic [31:0] foreign_before[CHIPS];
@@ -983,26 +1003,20 @@ task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
   end
 endtask
 
-// After the divergence, link 0 sends a fragment behind its L twice: a late
-// copy of the lost event followed by L + 1, and then a copy of L + 1
-// damaged to name an L1ID before the run, followed by L + 2. Chips that
-// marked L place both at their own L1IDs by the slot rules, so the copy is
-// late and the damaged one opens an event of its own. The owner of the held
-// event, like a single chip, holds them as damage: the first is dropped in
-// WINDOW and the second placed at L + 1 with EVMM.
+// After each pause, link 0 sends a fragment behind its L: a late copy of
+// the lost event followed by L + 1, and then a copy of L + 1 damaged to
+// name an L1ID before the run, followed by L + 2. L is unmarked on every
+// chip, so every chip holds them as damage: the first is dropped in WINDOW
+// and the second placed at L + 1 with EVMM, at every N as on a single chip.
 task automatic test_hold_mark();
   longint unsigned at;
-  int unsigned released_by;
   logic [L1ID_W-1:0] wrong;
   hold_prologue(HOLD_BASE, at);
-  released_by = owner_of(HOLD_BASE + 6, CHIPS);
   wrong = HOLD_BASE - 1;
-  board.check(owner_of(HOLD_BASE + 12, CHIPS) == released_by && (CHIPS == 1 || owner_of(wrong, CHIPS
-              ) != released_by), "events 6 and 12 of one chip, and the damaged L1ID of another");
 
   // Late copy of event 5
-  hold_diverge(HOLD_BASE + 5, at + HOLD_SPACING);
-  board.ignore(HOLD_BASE + 5);
+  hold_lost_pause(HOLD_BASE + 5, at + HOLD_SPACING);
+  board.expect_drop(HOLD_BASE + 5, 0);
   at = cycle + 10;
   send_links(HOLD_BASE + 5, LINKS'(1), at);
   send_links(HOLD_BASE + 7, '1, at + HOLD_SPACING);
@@ -1016,43 +1030,36 @@ task automatic test_hold_mark();
   at = cycle + 10;
   send_links(HOLD_BASE + 9, '1, at);
   send_links(HOLD_BASE + 10, '1, at + HOLD_SPACING);
-  hold_diverge(HOLD_BASE + 11, at + 2 * HOLD_SPACING);
-  if (CHIPS == 1) board.ignore(wrong);
+  hold_lost_pause(HOLD_BASE + 11, at + 2 * HOLD_SPACING);
+  board.expect_placed(wrong, 0, HOLD_BASE + 13);
   at = cycle + 10;
   send_links(HOLD_BASE + 13, '1, at, 0, 0, wrong);
   send_links(HOLD_BASE + 14, '1, at + HOLD_SPACING);
   send_links(HOLD_BASE + 15, '1, at + 2 * HOLD_SPACING);
   while (links_busy()) @(posedge clk);
   wait_cycle(cycle + 2 * HOLD_TIMEOUT);
-  if (CHIPS == 1) begin
-    expect_record(HOLD_BASE + 13, 1'b0, '1, LINKS'(1), "damaged copy");
-    board.check(board.records_of(wrong) == 0, "a record of the damaged L1ID at N = 1");
-  end else begin
-    expect_record(HOLD_BASE + 13, 1'b1, links_but(0), '0, "damaged copy");
-    expect_record(wrong, 1'b1, LINKS'(1), '0, "damaged L1ID");
-  end
+  expect_record(HOLD_BASE + 13, 1'b0, '1, LINKS'(1), "damaged copy");
+  board.check(board.records_of(wrong) == 0, "a record of the damaged L1ID");
   expect_record(HOLD_BASE + 14, 1'b0, '1, '0, "after the damaged copy");
   expect_record(HOLD_BASE + 15, 1'b0, '1, '0, "after the damaged copy");
   hold_epilogue(HOLD_BASE + 16);
 
-  // Link 0 as each chip judged it
+  // Link 0 alike on every chip
   for (int c = 0; c < CHIPS; c++) begin
-    bit late;
-    late = c != released_by && owner_of(HOLD_BASE + 5, CHIPS) == c;
-    expect_link_counter(c, 0, SYS_LC_WINDOW, c == released_by, "WINDOW");
-    expect_link_counter(c, 0, SYS_LC_LATE, late, "LATE");
-    expect_link_counter(c, 0, SYS_LC_EVMM, CHIPS == 1, "EVMM");
+    expect_link_counter(c, 0, SYS_LC_WINDOW, 1, "WINDOW");
+    expect_link_counter(c, 0, SYS_LC_LATE, 0, "LATE");
+    expect_link_counter(c, 0, SYS_LC_EVMM, owner_of(HOLD_BASE + 13, CHIPS) == c, "EVMM");
     expect_link_counter(c, 0, SYS_LC_DUP, 0, "DUP");
   end
-  system_checks(1'b0);
+  system_checks(1'b1);
 endtask
 
 // Link 0 sends event 5 damaged to name 6 and then pauses while the other
 // links send 5 and 6. The owner of 6 places the copy there by the
 // three-quarter release. Link 0's real 6 follows after that release but
-// before 2 x TIMEOUT, so every other chip still holds the copy and places
-// it at L + 1 with EVMM, where the owner of 5 takes it into event 5. A
-// single chip drops the real 6 as a duplicate of L and leaves event 5
+// before any hold time-out, so every other chip still holds the copy and
+// places it at L + 1 with EVMM, where the owner of 5 takes it into event 5.
+// A single chip drops the real 6 as a duplicate of L and leaves event 5
 // without link 0.
 task automatic test_hold_two_records();
   longint unsigned at;
