@@ -126,7 +126,8 @@ function automatic bit model_wanted(string name);
                       "sys_hold_g_newer_n2", "sys_hold_g_newer_n3", "sys_hold_g_moved_n2",
                       "sys_hold_g_moved_n3", "sys_hold_mark_n1", "sys_hold_mark_n2",
                       "sys_hold_mark_n3", "sys_hold_two_records_n1", "sys_hold_two_records_n2",
-                      "sys_hold_two_records_n3"};
+                      "sys_hold_two_records_n3", "sys_hold_silent_n2", "sys_hold_silent_n3",
+                      "sys_hold_join_n2", "sys_hold_join_n3"};
 endfunction
 
 function automatic void attach_models(string name);

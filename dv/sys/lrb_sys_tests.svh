@@ -701,10 +701,12 @@ function automatic logic [LINKS-1:0] links_but(int unsigned k);
 endfunction
 
 // One event on the links of mask, the n-th of them from cycle at + n x
-// stagger. The damaged link, if any, carries the L1ID wrong instead.
-function automatic void send_links(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
-                                   longint unsigned at, int unsigned stagger = 0,
-                                   int damaged_link = -1, logic [L1ID_W-1:0] wrong = '0);
+// stagger. The damaged link, if any, carries the L1ID wrong instead. With
+// data_words given, every fragment has that many data words and one status
+// word, so the links end together.
+function automatic void send_links(
+    logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask, longint unsigned at, int unsigned stagger = 0,
+    int damaged_link = -1, logic [L1ID_W-1:0] wrong = '0, int data_words = -1);
   logic [BCID_W-1:0] bcid;
   logic [TTYPE_W-1:0] ttype;
   int unsigned order;
@@ -714,7 +716,8 @@ function automatic void send_links(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] ma
   for (int k = 0; k < LINKS; k++) begin
     lrb_frag frag;
     if (!mask[k]) continue;
-    frag = make_frag(k, l1id, bcid, ttype, $urandom_range(12, 2), $urandom_range(2));
+    if (data_words >= 0) frag = make_frag(k, l1id, bcid, ttype, data_words, 1);
+    else frag = make_frag(k, l1id, bcid, ttype, $urandom_range(12, 2), $urandom_range(2));
     push_job(k, SJ_AT, no_words, at + order * stagger);
     if (k == damaged_link) push_job(k, SJ_BAD_HEADER, frag.build(), 4, l1id ^ wrong);
     else push_job(k, SJ_SEND, frag.build());
@@ -1091,6 +1094,165 @@ task automatic test_hold_two_records();
 endtask
 
 // ============================================================================
+// Forward-damaged L1ID on a silent link
+// ============================================================================
+
+localparam int unsigned SILENT_CYCLES = 10_000;
+
+// Event 5 on every link, the last link's copy carrying 9, then no link
+// word for 10,000 cycles. No other link and no slot holds 9, so every chip
+// drops the copy into WINDOW at its hold time-out, and L stays at 4. The
+// last link's 6 is then held and placed as a skip by its 7, and the real
+// event 9 leaves once, complete, from its owner.
+task automatic test_hold_silent();
+  longint unsigned at;
+  longint unsigned finish;
+  int unsigned link;
+  link = LINKS - 1;
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 9, link);
+  send_links(HOLD_BASE + 5, '1, at + HOLD_SPACING + 10, 0, link, HOLD_BASE + 9);
+  while (links_busy()) @(posedge clk);
+  finish = board.dropped[HOLD_BASE+9];
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  expect_window(link, 0, "WINDOW one TIMEOUT after the hold of the copy named 9");
+  expect_hold_drop(link, finish, 2, 0, "the copy named 9");
+  wait_cycle(finish + SILENT_CYCLES);
+  expect_record(HOLD_BASE + 5, 1'b1, links_but(link), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 9) == 0,
+              "L1ID 9 left a record before its real event was sent");
+
+  at = cycle + 10;
+  for (int i = 6; i <= 10; i++) begin
+    send_links(HOLD_BASE + 32'(i), '1, at);
+    at += HOLD_SPACING;
+  end
+  drain();
+  for (int i = 6; i <= 10; i++)
+    expect_record(HOLD_BASE + 32'(i), 1'b0, '1, '0, "after the silence");
+  for (int c = 0; c < CHIPS; c++) begin
+    expect_link_counter(c, link, SYS_LC_WINDOW, 1, "WINDOW");
+    expect_link_counter(c, link, SYS_LC_EVMM, 0, "EVMM");
+    expect_link_counter(c, link, SYS_LC_LATE, 0, "LATE");
+    expect_link_counter(c, link, SYS_LC_DUP, 0, "DUP");
+  end
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
+// Hold time-out at the shortest TIMEOUTs
+// ============================================================================
+
+localparam int unsigned JOIN_ROUNDS = 24;
+localparam int unsigned JOIN_WORDS = 6;
+
+// Event e goes on every link but link j, then event e + 1 on every link,
+// 50 to 300 cycles apart, with TIMEOUT at 20 and then at a quarter of the
+// slot count. Link j holds e + 1 while G is newer than its L, and the
+// three-quarter release or the hold time-out places it in the open slot of
+// e + 1 without EVMM. Where the slot has closed first it is late there,
+// and LATE counts it on the owner. A late copy of e on link j follows,
+// which is held behind an unmarked L and dropped into WINDOW after TIMEOUT
+// on every chip.
+task automatic test_hold_join();
+  longint unsigned at;
+  logic [L1ID_W-1:0] l1id;
+  int unsigned timeouts[2];
+  int unsigned joined[2];
+  int unsigned late[CHIPS][LINKS];
+  int unsigned probes[LINKS];
+  logic [L1ID_W-1:0] lost_q[$];
+  int unsigned holder_q[$];
+  logic [L1ID_W-1:0] complete_q[$];
+  hold_prologue(HOLD_BASE, at);
+  wait_record(HOLD_BASE + 4, at + 20_000);
+  timeouts = '{20, CFG.slots / 4};
+  foreach (probes[k]) probes[k] = 0;
+  foreach (late[c, k]) late[c][k] = 0;
+  l1id = HOLD_BASE + 5;
+
+  foreach (timeouts[t]) begin
+    for (int c = 0; c < CHIPS; c++) write_reg(c, SYS_REG_TIMEOUT, 32'(timeouts[t]));
+    repeat (2 * CFG.slots) @(posedge clk);
+    lost_q.delete();
+    holder_q.delete();
+    complete_q.delete();
+    at = cycle + 10;
+    for (int i = 0; i < JOIN_ROUNDS; i++) begin
+      int unsigned j;
+      j = i % LINKS;
+
+      // Every other round starts with a complete event, so the held event
+      // falls to every chip in turn at N = 2 as at N = 3
+      if (i % 2 == 1) begin
+        send_links(l1id, '1, at, 0, -1, '0, JOIN_WORDS);
+        at += $urandom_range(300, 100);
+        complete_q.push_back(l1id);
+        l1id++;
+      end
+      send_links(l1id, links_but(j), at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 50);
+      send_links(l1id + 1, '1, at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 100);
+      board.expect_drop(l1id, j);
+      send_links(l1id, LINKS'(1) << j, at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 100);
+      probes[j]++;
+      lost_q.push_back(l1id);
+      holder_q.push_back(j);
+      l1id += 2;
+    end
+    while (links_busy()) @(posedge clk);
+    wait_record(l1id - 1, cycle + 4 * CFG.slots + 200);
+    repeat (4 * CFG.slots) @(posedge clk);
+
+    // Event e without link j, and e + 1 with it or with it late
+    foreach (complete_q[i]) begin
+      expect_record(complete_q[i], 1'b0, '1, '0, $sformatf("TIMEOUT %0d complete event", timeouts[t]
+                    ));
+    end
+    joined[t] = 0;
+    foreach (lost_q[i]) begin
+      logic [L1ID_W-1:0] lost;
+      int unsigned j;
+      string what;
+      lost = lost_q[i];
+      j = holder_q[i];
+      what = $sformatf("TIMEOUT %0d link %0d", timeouts[t], j);
+      expect_record(lost, 1'b1, links_but(j), '0, {what, " lost event"});
+      if (board.records_of(lost + 1) == 1 && !board.records[lost+1][0].header.present[j]) begin
+        expect_record(lost + 1, 1'b1, links_but(j), '0, {what, " held event late"});
+        late[owner_of(lost+1, CHIPS)][j]++;
+      end else begin
+        expect_record(lost + 1, 1'b0, '1, '0, {what, " held event"});
+        joined[t]++;
+      end
+    end
+    figure($sformatf("joined_timeout%0d", timeouts[t]), $sformatf("%0d", joined[t]));
+    figure($sformatf("late_timeout%0d", timeouts[t]), $sformatf("%0d", JOIN_ROUNDS - joined[t]));
+    board.check(
+        joined[t] > 0, $sformatf(
+        "TIMEOUT %0d: no held fragment joined its open slot in %0d rounds", timeouts[t], JOIN_ROUNDS
+        ));
+  end
+
+  // Complete events again at the longer TIMEOUT
+  for (int c = 0; c < CHIPS; c++) write_reg(c, SYS_REG_TIMEOUT, 32'(HOLD_TIMEOUT));
+  repeat (2 * CFG.slots) @(posedge clk);
+  hold_epilogue(l1id);
+
+  for (int c = 0; c < CHIPS; c++) begin
+    for (int k = 0; k < LINKS; k++) begin
+      expect_link_counter(c, k, SYS_LC_WINDOW, probes[k], "WINDOW");
+      expect_link_counter(c, k, SYS_LC_LATE, late[c][k], "LATE");
+      expect_link_counter(c, k, SYS_LC_EVMM, 0, "EVMM");
+      expect_link_counter(c, k, SYS_LC_DUP, 0, "DUP");
+    end
+  end
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -1126,6 +1288,10 @@ task automatic run_test(string name);
     "sys_hold_two_records_n1": test_hold_two_records();
     "sys_hold_two_records_n2": test_hold_two_records();
     "sys_hold_two_records_n3": test_hold_two_records();
+    "sys_hold_silent_n2":      test_hold_silent();
+    "sys_hold_silent_n3":      test_hold_silent();
+    "sys_hold_join_n2":        test_hold_join();
+    "sys_hold_join_n3":        test_hold_join();
     default:                   board.fail($sformatf("no test %s", name));
   endcase
 endtask
