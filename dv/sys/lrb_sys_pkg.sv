@@ -212,6 +212,7 @@ package lrb_sys_pkg;
     bit ignored[logic [L1ID_W-1:0]];
     sys_fate_t fate_q[16][$];
     longint unsigned dropped[logic [L1ID_W-1:0]];
+    bit moved[logic [L1ID_W-1:0]];
 
     // A held chip hunts for a start word after RUN, so the rest of a
     // fragment that the stop cut in two is garbage there and the link's next
@@ -342,6 +343,7 @@ package lrb_sys_pkg;
           dropped[frag.l1id] = frag.finish;
           return;
         end
+        moved[frag.l1id] = 1'b1;
         frag.l1id = fate.placed_l1id;
         mark_damaged(frag.l1id, k);
       end
@@ -443,9 +445,9 @@ package lrb_sys_pkg;
       chip_record_q[chip].push_back(entry);
 
       if (!first_start.exists(header.l1id)) begin
-        if (dropped.exists(header.l1id)) begin
+        if (dropped.exists(header.l1id) || moved.exists(header.l1id)) begin
           fail($sformatf(
-               "chip %0d: record for L1ID 0x%08h, whose fragments the sequence rules drop",
+               "chip %0d: record for L1ID 0x%08h, whose fragments are dropped or placed elsewhere",
                chip,
                header.l1id
                ));
