@@ -1064,10 +1064,19 @@ endtask
 // places it at L + 1 with EVMM, where the owner of 5 takes it into event 5.
 // A single chip drops the real 6 as a duplicate of L and leaves event 5
 // without link 0.
+//
+// Then the same copy with link 0 silent past 2 x TIMEOUT. Every other chip
+// now places it at its own L1ID as foreign by the hold time-out, because G
+// has reached that L1ID, so the copy is in one record, event 5 leaves
+// without link 0 and no chip marks L. Link 0's real fragment is then a
+// duplicate of L on every chip, and a late copy of the event before it is
+// held behind L and dropped in WINDOW on every chip.
 task automatic test_hold_two_records();
   longint unsigned at;
   longint unsigned opened;
+  longint unsigned finish;
   int unsigned released_by;
+  logic [L1ID_W-1:0] base;
   hold_prologue(HOLD_BASE, at);
   released_by = owner_of(HOLD_BASE + 6, CHIPS);
   board.mark_damaged(HOLD_BASE + 6, 0);
@@ -1089,6 +1098,32 @@ task automatic test_hold_two_records();
   for (int c = 0; c < CHIPS; c++) begin
     expect_link_counter(c, 0, SYS_LC_DUP, c == released_by, "DUP");
     expect_link_counter(c, 0, SYS_LC_WINDOW, 0, "WINDOW");
+  end
+
+  // The copy with link 0 silent past its hold time-out
+  base = HOLD_BASE + 9 + 3 * CHIPS;
+  board.expect_placed(base + 1, 0, base + 1);
+  board.expect_drop(base + 1, 0);
+  board.expect_drop(base, 0);
+  at = cycle + 10;
+  send_links(base, '1, at, 0, 0, base + 1);
+  send_links(base + 1, links_but(0), at + HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.frags[base+1][0].finish;
+  wait_cycle(finish + HOLD_LATENCY + 2 * HOLD_TIMEOUT + 2 + HOLD_SPACING);
+  at = cycle + 10;
+  send_links(base + 1, LINKS'(1), at);
+  send_links(base, LINKS'(1), at + HOLD_SPACING);
+  send_links(base + 2, '1, at + 2 * HOLD_SPACING);
+  send_links(base + 3, '1, at + 3 * HOLD_SPACING);
+  drain();
+  expect_record(base, 1'b1, links_but(0), '0, "event before a silent copy");
+  expect_record(base + 1, 1'b0, '1, '0, "silent copy", LINKS'(1));
+  expect_record(base + 2, 1'b0, '1, '0, "after the silent copy");
+  expect_record(base + 3, 1'b0, '1, '0, "after the silent copy");
+  for (int c = 0; c < CHIPS; c++) begin
+    expect_link_counter(c, 0, SYS_LC_DUP, (c == released_by) + 1, "DUP after the silent copy");
+    expect_link_counter(c, 0, SYS_LC_WINDOW, 1, "WINDOW after the silent copy");
   end
   system_checks(1'b0);
 endtask
