@@ -701,10 +701,12 @@ function automatic logic [LINKS-1:0] links_but(int unsigned k);
 endfunction
 
 // One event on the links of mask, the n-th of them from cycle at + n x
-// stagger. The damaged link, if any, carries the L1ID wrong instead.
-function automatic void send_links(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask,
-                                   longint unsigned at, int unsigned stagger = 0,
-                                   int damaged_link = -1, logic [L1ID_W-1:0] wrong = '0);
+// stagger. The damaged link, if any, carries the L1ID wrong instead. With
+// data_words given, every fragment has that many data words and one status
+// word, so the links end together.
+function automatic void send_links(
+    logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] mask, longint unsigned at, int unsigned stagger = 0,
+    int damaged_link = -1, logic [L1ID_W-1:0] wrong = '0, int data_words = -1);
   logic [BCID_W-1:0] bcid;
   logic [TTYPE_W-1:0] ttype;
   int unsigned order;
@@ -714,7 +716,8 @@ function automatic void send_links(logic [L1ID_W-1:0] l1id, logic [LINKS-1:0] ma
   for (int k = 0; k < LINKS; k++) begin
     lrb_frag frag;
     if (!mask[k]) continue;
-    frag = make_frag(k, l1id, bcid, ttype, $urandom_range(12, 2), $urandom_range(2));
+    if (data_words >= 0) frag = make_frag(k, l1id, bcid, ttype, data_words, 1);
+    else frag = make_frag(k, l1id, bcid, ttype, $urandom_range(12, 2), $urandom_range(2));
     push_job(k, SJ_AT, no_words, at + order * stagger);
     if (k == damaged_link) push_job(k, SJ_BAD_HEADER, frag.build(), 4, l1id ^ wrong);
     else push_job(k, SJ_SEND, frag.build());
@@ -871,63 +874,6 @@ task automatic hold_epilogue(logic [L1ID_W-1:0] first);
     expect_record(first + 32'(i), 1'b0, '1, '0, "after the holds");
 endtask
 
-// Event 5 without link 0, then event 6 on link 0 alone, which is held
-// while G is newer than its L
-task automatic test_hold_g_newer();
-  longint unsigned at;
-  longint unsigned finish;
-  logic [31:0] foreign_before[CHIPS][LINKS];
-  hold_prologue(HOLD_BASE, at);
-  send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
-  send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
-  while (links_busy()) @(posedge clk);
-  finish = board.frags[HOLD_BASE+6][0].finish;
-  repeat (HOLD_LATENCY) @(posedge clk);
-  hold_foreign_read(HOLD_BASE + 6, LINKS'(1), foreign_before);
-  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
-  hold_foreign_same(HOLD_BASE + 6, LINKS'(1), foreign_before, "event 6");
-  wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
-  expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
-  expect_record(HOLD_BASE + 6, 1'b1, LINKS'(1), LINKS'(1), "event 6");
-  expect_hold_time(HOLD_BASE + 6, finish, 2, "event6");
-  hold_epilogue(HOLD_BASE + 7);
-  system_checks(1'b1);
-endtask
-
-// Event 6 without link 1, held on links 0, 2 and 3 in that order. Link 1
-// then sends 5, which moves G, and 7, which is held with G at its L.
-task automatic test_hold_g_moved();
-  longint unsigned at;
-  longint unsigned finish_6;
-  longint unsigned finish_7;
-  logic [31:0] foreign_before[CHIPS][LINKS];
-  hold_prologue(HOLD_BASE, at);
-  send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
-  send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
-  send_links(HOLD_BASE + 7, LINKS'(2), at + 2 * HOLD_SPACING + 300);
-  while (links_busy()) @(posedge clk);
-  finish_6 = board.frags[HOLD_BASE+6][0].finish;
-  finish_7 = board.frags[HOLD_BASE+7][1].finish;
-  repeat (HOLD_LATENCY) @(posedge clk);
-  hold_foreign_read(HOLD_BASE + 6, links_but(1), foreign_before);
-  wait_cycle(finish_6 + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
-  hold_foreign_same(HOLD_BASE + 6, links_but(1), foreign_before, "event 6");
-  wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
-  expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
-  expect_record(HOLD_BASE + 7, 1'b1, LINKS'(2), '0, "event 7");
-  expect_hold_time(HOLD_BASE + 7, finish_7, 1, "event7");
-
-  // Only the hold time-out of link 0 acts, and links 2 and 3 follow it
-  expect_record(HOLD_BASE + 6, 1'b1, links_but(1), LINKS'(1), "event 6");
-  expect_hold_time(HOLD_BASE + 6, finish_6, 2, "event6");
-  hold_epilogue(HOLD_BASE + 8);
-  system_checks(1'b1);
-endtask
-
-// ============================================================================
-// Mark of L after a three-quarter release on the owner only
-// ============================================================================
-
 task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned index,
                                    int unsigned expected, string name);
   logic [31:0] value;
@@ -937,12 +883,89 @@ task automatic expect_link_counter(int unsigned c, int unsigned k, int unsigned 
               "chip %0d link %0d: %s reads %0d, expected %0d", c, k, name, value, expected));
 endtask
 
+// WINDOW counts in the sequence rules, so it reads alike on every chip
+task automatic expect_window(int unsigned k, int unsigned expected, string what);
+  for (int c = 0; c < CHIPS; c++) expect_link_counter(c, k, SYS_LC_WINDOW, expected, what);
+endtask
+
+// The hold time-out of a fragment that ended at finish and was held for
+// holds x TIMEOUT: WINDOW of link k unchanged before it can act, and one
+// higher once it must have acted
+task automatic expect_hold_drop(int unsigned k, longint unsigned finish, int unsigned holds,
+                                int unsigned window_before, string what);
+  wait_cycle(finish + holds * HOLD_TIMEOUT - HOLD_SPACING / 2);
+  expect_window(k, window_before, $sformatf("WINDOW before the hold time-out of %s", what));
+  wait_cycle(finish + HOLD_LATENCY + holds * HOLD_TIMEOUT + 2 + HOLD_SPACING);
+  expect_window(k, window_before + 1, $sformatf("WINDOW after the hold time-out of %s", what));
+endtask
+
+// Event 5 without link 0, then event 6 on link 0 alone, which is held
+// while G is newer than its L. No other link and no slot holds 6, so every
+// chip drops it into WINDOW at 2 x TIMEOUT and event 6 leaves no record.
+task automatic test_hold_g_newer();
+  longint unsigned at;
+  longint unsigned finish;
+  logic [31:0] foreign_before[CHIPS][LINKS];
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 6, 0);
+  send_links(HOLD_BASE + 5, links_but(0), at + HOLD_SPACING);
+  send_links(HOLD_BASE + 6, LINKS'(1), at + 2 * HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.dropped[HOLD_BASE+6];
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, LINKS'(1), foreign_before);
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  hold_foreign_same(HOLD_BASE + 6, LINKS'(1), foreign_before, "event 6");
+  expect_window(0, 0, "WINDOW one TIMEOUT after the hold of event 6");
+  expect_hold_drop(0, finish, 2, 0, "event 6");
+  wait_cycle(hold_upper(finish, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, links_but(0), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 6) == 0, "event 6 left a record");
+  hold_epilogue(HOLD_BASE + 7);
+  system_checks(1'b1);
+endtask
+
+// Event 6 on links 0, 2 and 3, 30 cycles apart, then link 1's 5, which
+// moves G under their holds, and its 7, held with G at its L. No other
+// link and no slot holds 7, so every chip drops it into WINDOW at TIMEOUT.
+// Link 0's hold time-out sends 6 at 2 x TIMEOUT while links 2 and 3 still
+// hold it, so 6 opens its slot and all three are placed without EVMM.
+task automatic test_hold_g_moved();
+  longint unsigned at;
+  longint unsigned finish_6;
+  longint unsigned finish_7;
+  logic [31:0] foreign_before[CHIPS][LINKS];
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 7, 1);
+  send_links(HOLD_BASE + 6, links_but(1), at + HOLD_SPACING, 30);
+  send_links(HOLD_BASE + 5, LINKS'(2), at + HOLD_SPACING + 300);
+  send_links(HOLD_BASE + 7, LINKS'(2), at + 2 * HOLD_SPACING + 300);
+  while (links_busy()) @(posedge clk);
+  finish_6 = board.frags[HOLD_BASE+6][0].finish;
+  finish_7 = board.dropped[HOLD_BASE+7];
+  repeat (HOLD_LATENCY) @(posedge clk);
+  hold_foreign_read(HOLD_BASE + 6, links_but(1), foreign_before);
+  expect_hold_drop(1, finish_7, 1, 0, "event 7");
+  hold_foreign_same(HOLD_BASE + 6, links_but(1), foreign_before, "event 6");
+  wait_cycle(hold_upper(finish_6, 2) + HOLD_SPACING);
+  expect_record(HOLD_BASE + 5, 1'b1, LINKS'(2), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 7) == 0, "event 7 left a record");
+  expect_record(HOLD_BASE + 6, 1'b1, links_but(1), '0, "event 6");
+  expect_hold_time(HOLD_BASE + 6, finish_6, 2, "event6");
+  hold_epilogue(HOLD_BASE + 8);
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
+// Mark of L after a three-quarter release on the owner only
+// ============================================================================
+
 // Link 0 loses event lost and sends lost + 1 with the other links, which
 // it holds while G is newer than its L. Every link then pauses. The owner
-// of lost + 1 places it by the three-quarter release and leaves L unmarked,
-// and every other chip places it by the hold time-out at 2 x TIMEOUT and
-// marks L.
-task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
+// of lost + 1 places it by the three-quarter release. Every other chip
+// places it as foreign by the hold time-out at 2 x TIMEOUT, because lost + 1
+// is not newer than G, and no chip marks L.
+task automatic hold_lost_pause(logic [L1ID_W-1:0] lost, longint unsigned at);
   longint unsigned finish;
   longint unsigned opened;
   logic [31:0] foreign_before[CHIPS];
@@ -983,26 +1006,20 @@ task automatic hold_diverge(logic [L1ID_W-1:0] lost, longint unsigned at);
   end
 endtask
 
-// After the divergence, link 0 sends a fragment behind its L twice: a late
-// copy of the lost event followed by L + 1, and then a copy of L + 1
-// damaged to name an L1ID before the run, followed by L + 2. Chips that
-// marked L place both at their own L1IDs by the slot rules, so the copy is
-// late and the damaged one opens an event of its own. The owner of the held
-// event, like a single chip, holds them as damage: the first is dropped in
-// WINDOW and the second placed at L + 1 with EVMM.
+// After each pause, link 0 sends a fragment behind its L: a late copy of
+// the lost event followed by L + 1, and then a copy of L + 1 damaged to
+// name an L1ID before the run, followed by L + 2. L is unmarked on every
+// chip, so every chip holds them as damage: the first is dropped in WINDOW
+// and the second placed at L + 1 with EVMM, at every N as on a single chip.
 task automatic test_hold_mark();
   longint unsigned at;
-  int unsigned released_by;
   logic [L1ID_W-1:0] wrong;
   hold_prologue(HOLD_BASE, at);
-  released_by = owner_of(HOLD_BASE + 6, CHIPS);
   wrong = HOLD_BASE - 1;
-  board.check(owner_of(HOLD_BASE + 12, CHIPS) == released_by && (CHIPS == 1 || owner_of(wrong, CHIPS
-              ) != released_by), "events 6 and 12 of one chip, and the damaged L1ID of another");
 
   // Late copy of event 5
-  hold_diverge(HOLD_BASE + 5, at + HOLD_SPACING);
-  board.ignore(HOLD_BASE + 5);
+  hold_lost_pause(HOLD_BASE + 5, at + HOLD_SPACING);
+  board.expect_drop(HOLD_BASE + 5, 0);
   at = cycle + 10;
   send_links(HOLD_BASE + 5, LINKS'(1), at);
   send_links(HOLD_BASE + 7, '1, at + HOLD_SPACING);
@@ -1016,48 +1033,50 @@ task automatic test_hold_mark();
   at = cycle + 10;
   send_links(HOLD_BASE + 9, '1, at);
   send_links(HOLD_BASE + 10, '1, at + HOLD_SPACING);
-  hold_diverge(HOLD_BASE + 11, at + 2 * HOLD_SPACING);
-  if (CHIPS == 1) board.ignore(wrong);
+  hold_lost_pause(HOLD_BASE + 11, at + 2 * HOLD_SPACING);
+  board.expect_placed(wrong, 0, HOLD_BASE + 13);
   at = cycle + 10;
   send_links(HOLD_BASE + 13, '1, at, 0, 0, wrong);
   send_links(HOLD_BASE + 14, '1, at + HOLD_SPACING);
   send_links(HOLD_BASE + 15, '1, at + 2 * HOLD_SPACING);
   while (links_busy()) @(posedge clk);
   wait_cycle(cycle + 2 * HOLD_TIMEOUT);
-  if (CHIPS == 1) begin
-    expect_record(HOLD_BASE + 13, 1'b0, '1, LINKS'(1), "damaged copy");
-    board.check(board.records_of(wrong) == 0, "a record of the damaged L1ID at N = 1");
-  end else begin
-    expect_record(HOLD_BASE + 13, 1'b1, links_but(0), '0, "damaged copy");
-    expect_record(wrong, 1'b1, LINKS'(1), '0, "damaged L1ID");
-  end
+  expect_record(HOLD_BASE + 13, 1'b0, '1, LINKS'(1), "damaged copy");
+  board.check(board.records_of(wrong) == 0, "a record of the damaged L1ID");
   expect_record(HOLD_BASE + 14, 1'b0, '1, '0, "after the damaged copy");
   expect_record(HOLD_BASE + 15, 1'b0, '1, '0, "after the damaged copy");
   hold_epilogue(HOLD_BASE + 16);
 
-  // Link 0 as each chip judged it
+  // Link 0 alike on every chip
   for (int c = 0; c < CHIPS; c++) begin
-    bit late;
-    late = c != released_by && owner_of(HOLD_BASE + 5, CHIPS) == c;
-    expect_link_counter(c, 0, SYS_LC_WINDOW, c == released_by, "WINDOW");
-    expect_link_counter(c, 0, SYS_LC_LATE, late, "LATE");
-    expect_link_counter(c, 0, SYS_LC_EVMM, CHIPS == 1, "EVMM");
+    expect_link_counter(c, 0, SYS_LC_WINDOW, 1, "WINDOW");
+    expect_link_counter(c, 0, SYS_LC_LATE, 0, "LATE");
+    expect_link_counter(c, 0, SYS_LC_EVMM, owner_of(HOLD_BASE + 13, CHIPS) == c, "EVMM");
     expect_link_counter(c, 0, SYS_LC_DUP, 0, "DUP");
   end
-  system_checks(1'b0);
+  system_checks(1'b1);
 endtask
 
 // Link 0 sends event 5 damaged to name 6 and then pauses while the other
 // links send 5 and 6. The owner of 6 places the copy there by the
 // three-quarter release. Link 0's real 6 follows after that release but
-// before 2 x TIMEOUT, so every other chip still holds the copy and places
-// it at L + 1 with EVMM, where the owner of 5 takes it into event 5. A
-// single chip drops the real 6 as a duplicate of L and leaves event 5
+// before any hold time-out, so every other chip still holds the copy and
+// places it at L + 1 with EVMM, where the owner of 5 takes it into event 5.
+// A single chip drops the real 6 as a duplicate of L and leaves event 5
 // without link 0.
+//
+// Then the same copy with link 0 silent past 2 x TIMEOUT. Every other chip
+// now places it at its own L1ID as foreign by the hold time-out, because G
+// has reached that L1ID, so the copy is in one record, event 5 leaves
+// without link 0 and no chip marks L. Link 0's real fragment is then a
+// duplicate of L on every chip, and a late copy of the event before it is
+// held behind L and dropped in WINDOW on every chip.
 task automatic test_hold_two_records();
   longint unsigned at;
   longint unsigned opened;
+  longint unsigned finish;
   int unsigned released_by;
+  logic [L1ID_W-1:0] base;
   hold_prologue(HOLD_BASE, at);
   released_by = owner_of(HOLD_BASE + 6, CHIPS);
   board.mark_damaged(HOLD_BASE + 6, 0);
@@ -1080,7 +1099,192 @@ task automatic test_hold_two_records();
     expect_link_counter(c, 0, SYS_LC_DUP, c == released_by, "DUP");
     expect_link_counter(c, 0, SYS_LC_WINDOW, 0, "WINDOW");
   end
+
+  // The copy with link 0 silent past its hold time-out
+  base = HOLD_BASE + 9 + 3 * CHIPS;
+  board.expect_placed(base + 1, 0, base + 1);
+  board.expect_drop(base + 1, 0);
+  board.expect_drop(base, 0);
+  at = cycle + 10;
+  send_links(base, '1, at, 0, 0, base + 1);
+  send_links(base + 1, links_but(0), at + HOLD_SPACING);
+  while (links_busy()) @(posedge clk);
+  finish = board.frags[base+1][0].finish;
+  wait_cycle(finish + HOLD_LATENCY + 2 * HOLD_TIMEOUT + 2 + HOLD_SPACING);
+  at = cycle + 10;
+  send_links(base + 1, LINKS'(1), at);
+  send_links(base, LINKS'(1), at + HOLD_SPACING);
+  send_links(base + 2, '1, at + 2 * HOLD_SPACING);
+  send_links(base + 3, '1, at + 3 * HOLD_SPACING);
+  drain();
+  expect_record(base, 1'b1, links_but(0), '0, "event before a silent copy");
+  expect_record(base + 1, 1'b0, '1, '0, "silent copy", LINKS'(1));
+  expect_record(base + 2, 1'b0, '1, '0, "after the silent copy");
+  expect_record(base + 3, 1'b0, '1, '0, "after the silent copy");
+  for (int c = 0; c < CHIPS; c++) begin
+    expect_link_counter(c, 0, SYS_LC_DUP, (c == released_by) + 1, "DUP after the silent copy");
+    expect_link_counter(c, 0, SYS_LC_WINDOW, 1, "WINDOW after the silent copy");
+  end
   system_checks(1'b0);
+endtask
+
+// ============================================================================
+// Forward-damaged L1ID on a silent link
+// ============================================================================
+
+localparam int unsigned SILENT_CYCLES = 10_000;
+
+// Event 5 on every link, the last link's copy carrying 9, then no link
+// word for 10,000 cycles. No other link and no slot holds 9, so every chip
+// drops the copy into WINDOW at its hold time-out, and L stays at 4. The
+// last link's 6 is then held and placed as a skip by its 7, and the real
+// event 9 leaves once, complete, from its owner.
+task automatic test_hold_silent();
+  longint unsigned at;
+  longint unsigned finish;
+  int unsigned link;
+  link = LINKS - 1;
+  hold_prologue(HOLD_BASE, at);
+  board.expect_drop(HOLD_BASE + 9, link);
+  send_links(HOLD_BASE + 5, '1, at + HOLD_SPACING + 10, 0, link, HOLD_BASE + 9);
+  while (links_busy()) @(posedge clk);
+  finish = board.dropped[HOLD_BASE+9];
+  wait_cycle(finish + HOLD_LATENCY + HOLD_TIMEOUT + HOLD_SPACING);
+  expect_window(link, 0, "WINDOW one TIMEOUT after the hold of the copy named 9");
+  expect_hold_drop(link, finish, 2, 0, "the copy named 9");
+  wait_cycle(finish + SILENT_CYCLES);
+  expect_record(HOLD_BASE + 5, 1'b1, links_but(link), '0, "event 5");
+  board.check(board.records_of(HOLD_BASE + 9) == 0,
+              "L1ID 9 left a record before its real event was sent");
+
+  at = cycle + 10;
+  for (int i = 6; i <= 10; i++) begin
+    send_links(HOLD_BASE + 32'(i), '1, at);
+    at += HOLD_SPACING;
+  end
+  drain();
+  for (int i = 6; i <= 10; i++)
+    expect_record(HOLD_BASE + 32'(i), 1'b0, '1, '0, "after the silence");
+  for (int c = 0; c < CHIPS; c++) begin
+    expect_link_counter(c, link, SYS_LC_WINDOW, 1, "WINDOW");
+    expect_link_counter(c, link, SYS_LC_EVMM, 0, "EVMM");
+    expect_link_counter(c, link, SYS_LC_LATE, 0, "LATE");
+    expect_link_counter(c, link, SYS_LC_DUP, 0, "DUP");
+  end
+  system_checks(1'b1);
+endtask
+
+// ============================================================================
+// Hold time-out at the shortest TIMEOUTs
+// ============================================================================
+
+localparam int unsigned JOIN_ROUNDS = 24;
+localparam int unsigned JOIN_WORDS = 6;
+
+// Event e goes on every link but link j, then event e + 1 on every link,
+// 50 to 300 cycles apart, with TIMEOUT at 20 and then at a quarter of the
+// slot count. Link j holds e + 1 while G is newer than its L, and the
+// three-quarter release or the hold time-out places it in the open slot of
+// e + 1 without EVMM. Where the slot has closed first it is late there,
+// and LATE counts it on the owner. A late copy of e on link j follows,
+// which is held behind an unmarked L and dropped into WINDOW after TIMEOUT
+// on every chip.
+task automatic test_hold_join();
+  longint unsigned at;
+  logic [L1ID_W-1:0] l1id;
+  int unsigned timeouts[2];
+  int unsigned joined[2];
+  int unsigned late[CHIPS][LINKS];
+  int unsigned probes[LINKS];
+  logic [L1ID_W-1:0] lost_q[$];
+  int unsigned holder_q[$];
+  logic [L1ID_W-1:0] complete_q[$];
+  hold_prologue(HOLD_BASE, at);
+  wait_record(HOLD_BASE + 4, at + 20_000);
+  timeouts = '{20, CFG.slots / 4};
+  foreach (probes[k]) probes[k] = 0;
+  foreach (late[c, k]) late[c][k] = 0;
+  l1id = HOLD_BASE + 5;
+
+  foreach (timeouts[t]) begin
+    for (int c = 0; c < CHIPS; c++) write_reg(c, SYS_REG_TIMEOUT, 32'(timeouts[t]));
+    repeat (2 * CFG.slots) @(posedge clk);
+    lost_q.delete();
+    holder_q.delete();
+    complete_q.delete();
+    at = cycle + 10;
+    for (int i = 0; i < JOIN_ROUNDS; i++) begin
+      int unsigned j;
+      j = i % LINKS;
+
+      // Every other round starts with a complete event, so the held event
+      // falls to every chip in turn at N = 2 as at N = 3
+      if (i % 2 == 1) begin
+        send_links(l1id, '1, at, 0, -1, '0, JOIN_WORDS);
+        at += $urandom_range(300, 100);
+        complete_q.push_back(l1id);
+        l1id++;
+      end
+      send_links(l1id, links_but(j), at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 50);
+      send_links(l1id + 1, '1, at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 100);
+      board.expect_drop(l1id, j);
+      send_links(l1id, LINKS'(1) << j, at, 0, -1, '0, JOIN_WORDS);
+      at += $urandom_range(300, 100);
+      probes[j]++;
+      lost_q.push_back(l1id);
+      holder_q.push_back(j);
+      l1id += 2;
+    end
+    while (links_busy()) @(posedge clk);
+    wait_record(l1id - 1, cycle + 4 * CFG.slots + 200);
+    repeat (4 * CFG.slots) @(posedge clk);
+
+    // Event e without link j, and e + 1 with it or with it late
+    foreach (complete_q[i]) begin
+      expect_record(complete_q[i], 1'b0, '1, '0, $sformatf("TIMEOUT %0d complete event", timeouts[t]
+                    ));
+    end
+    joined[t] = 0;
+    foreach (lost_q[i]) begin
+      logic [L1ID_W-1:0] lost;
+      int unsigned j;
+      string what;
+      lost = lost_q[i];
+      j = holder_q[i];
+      what = $sformatf("TIMEOUT %0d link %0d", timeouts[t], j);
+      expect_record(lost, 1'b1, links_but(j), '0, {what, " lost event"});
+      if (board.records_of(lost + 1) == 1 && !board.records[lost+1][0].header.present[j]) begin
+        expect_record(lost + 1, 1'b1, links_but(j), '0, {what, " held event late"});
+        late[owner_of(lost+1, CHIPS)][j]++;
+      end else begin
+        expect_record(lost + 1, 1'b0, '1, '0, {what, " held event"});
+        joined[t]++;
+      end
+    end
+    figure($sformatf("joined_timeout%0d", timeouts[t]), $sformatf("%0d", joined[t]));
+    figure($sformatf("late_timeout%0d", timeouts[t]), $sformatf("%0d", JOIN_ROUNDS - joined[t]));
+    board.check(
+        joined[t] > 0, $sformatf(
+        "TIMEOUT %0d: no held fragment joined its open slot in %0d rounds", timeouts[t], JOIN_ROUNDS
+        ));
+  end
+
+  // Complete events again at the longer TIMEOUT
+  for (int c = 0; c < CHIPS; c++) write_reg(c, SYS_REG_TIMEOUT, 32'(HOLD_TIMEOUT));
+  repeat (2 * CFG.slots) @(posedge clk);
+  hold_epilogue(l1id);
+
+  for (int c = 0; c < CHIPS; c++) begin
+    for (int k = 0; k < LINKS; k++) begin
+      expect_link_counter(c, k, SYS_LC_WINDOW, probes[k], "WINDOW");
+      expect_link_counter(c, k, SYS_LC_LATE, late[c][k], "LATE");
+      expect_link_counter(c, k, SYS_LC_EVMM, 0, "EVMM");
+      expect_link_counter(c, k, SYS_LC_DUP, 0, "DUP");
+    end
+  end
+  system_checks(1'b1);
 endtask
 
 // ============================================================================
@@ -1119,6 +1323,10 @@ task automatic run_test(string name);
     "sys_hold_two_records_n1": test_hold_two_records();
     "sys_hold_two_records_n2": test_hold_two_records();
     "sys_hold_two_records_n3": test_hold_two_records();
+    "sys_hold_silent_n2":      test_hold_silent();
+    "sys_hold_silent_n3":      test_hold_silent();
+    "sys_hold_join_n2":        test_hold_join();
+    "sys_hold_join_n3":        test_hold_join();
     default:                   board.fail($sformatf("no test %s", name));
   endcase
 endtask
