@@ -937,3 +937,30 @@ it. The status column gives the result of the make target named in it.
        and their N = 3 forms, ``sys_hold_mark_n*``,
        ``sys_hold_two_records_n*``
      - passes (``make test``)
+   * - 66
+     - ``TIMEOUT`` 3,000, every link sends events 1 to 4 together. (a) All
+       send 5, the last link's copy with L1ID 9, and then no link word for
+       10,000 cycles, then 6 to 10. The hold time-out of row 65 places the
+       copy at 9 with EVMM, event 9 opens alone and times out, and the real
+       9 gets no record. (b) As row 65 (b): one of the fifteen fragments of
+       6, all with L1ID 6, leaves with EVMM. (c) ``TIMEOUT`` 20: event e
+       without link j, then e + 1 on every link. Link j's e + 1 joins by the
+       hold time-out with EVMM, or is late once the slot has closed, because
+       the release that section 5.3 makes at once waits for the sweep.
+     - high
+     - The hold time-out never gives EVMM and never marks L. The fragment
+       goes to the slot rules at its own L1ID when another link holds that
+       L1ID as it is sent, or no other link is enabled. Otherwise it joins,
+       is a duplicate, is late or waits as those rules say, but where it
+       would open the slot it is dropped into ``WINDOW`` with L unchanged.
+       A chip that does not own the L1ID drops it when the L1ID is newer
+       than G. With ``TIMEOUT`` at most the slot count an open slot lets its
+       held fragments go when it opens and when a fragment of its L1ID is
+       held (sections 5.3 and 16.6).
+     - ``top_timeout_damaged_silent``, ``top_timeout_alone``,
+       ``top_timeout_agree``, ``top_timeout_short`` (each on RoIB-D, RoIB-R
+       and the reduced RoIB-R build), ``assemble_seq_timeout_*``,
+       ``assemble_chips_timeout2``, ``assemble_chips_timeout3``,
+       ``sys_hold_silent_n2``, ``sys_hold_silent_n3``,
+       ``sys_hold_join_n2``, ``sys_hold_join_n3``, and the tests of row 65
+     - passes (``make test``)
