@@ -2995,8 +2995,8 @@ the link's undamaged fragments behind L.
        open slot of its own holds that L1ID, and every other chip drops it
        when the L1ID is newer than G. Both place it at its own L1ID without
        EVMM otherwise. They differ only where an open slot holds an L1ID
-       that G has not reached, or G has passed an L1ID whose slot is not
-       open
+       that G has not reached, or G has passed an L1ID that no link has
+       placed
    * - Owner and slot of a placement at E, the first L1ID after an ECR
        (section 5.3)
      - Those of the link's next fragment (E + 1) stepped back once. The
