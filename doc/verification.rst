@@ -2496,14 +2496,16 @@ chips, counting them in ``FOREIGN``.
      - At N = 3 on each chip in turn, with ``TIMEOUT`` at 3,000, two cases
        of the hold time-out (interface specification section 5.3). In the
        first, event 5 goes without link 0 and event 6 on link 0 alone, held
-       with G newer than its L. In the second, event 6 goes without link 1,
-       link 1's 5 moves G under the holds and its 7 is held with G at its
-       L. Each chip leaves records of its own L1IDs only, each with TOUT,
-       the present and missing links of its case and EVMM on link 0 alone
-       for event 6. The first beat of event 6 lies between 3 x ``TIMEOUT`` +
-       2 cycles after its end word and that plus 48 + 2 x slots + 5 + 48,
-       and that of event 7 one ``TIMEOUT`` earlier. Six complete events
-       follow each case
+       with G newer than its L. No other link holds 6 and 6 is newer than
+       G, so no chip leaves a record of it. In the second, event 6 goes
+       without link 1, link 1's 5 moves G under the holds and its 7 is held
+       with G at its L. Event 6 leaves from its owner with TOUT, link 1
+       missing and no EVMM, and no chip leaves a record of 7. Each chip
+       leaves records of its own L1IDs only, with no error bit on any link.
+       The first beat of event 6 in the second case lies between 3 x
+       ``TIMEOUT`` + 2 cycles after its end word and that plus 48 + 2 x
+       slots + 5 + 48. Six complete events follow each case, and every link
+       counter, ``WINDOW`` and ``FOREIGN`` included, must equal the model's
 
 14.3 System testbench
 ---------------------
@@ -2519,11 +2521,15 @@ links, and one decision per record, excused only for a record whose decision
 had not left when its chip's flush or reset began. At the end every counter
 of every chip, ``FOREIGN`` included, is compared with that chip's model.
 Every test brings the chips up with the sequence of specification section
-16.4. The hold tests (``sys_hold_*``) run at a ``TIMEOUT`` of 3,000 and judge
-the present links, TOUT and error bits of each record against the outcome
-that the test names, instead of requiring every link present. Their first
-beats are bounded as in ``top_chip_hold_n3`` (section 14.2). The system tests
-are listed below.
+16.4. The hold tests (``sys_hold_*``) run at a ``TIMEOUT`` of 3,000, except
+for the rounds of ``sys_hold_join_*``, and judge the present links, TOUT and
+error bits of each record against the outcome that the test names, instead
+of requiring every link present. A record placed by the hold time-out has its
+first beat bounded as in ``top_chip_hold_n3`` (section 14.2). A drop by the
+hold time-out is checked on the ``WINDOW`` counter of its link on every chip,
+which must be unchanged 100 cycles before the hold time-out is due and one
+higher 48 + h + 2 + 200 cycles after the end word of the fragment, where h is
+the hold time-out. The system tests are listed below.
 
 .. list-table:: System tests
    :header-rows: 1
@@ -2556,49 +2562,86 @@ are listed below.
    * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``
      - Events 0 to 4 on every link, event 5 without link 0 and event 6 on
        link 0 alone, held with G newer than its L on every chip. Event 5
-       leaves with link 0 missing, and event 6 leaves from its owner with
-       link 0 alone present and carrying EVMM, after the hold time-out at
-       ``2 x TIMEOUT``. One ``TIMEOUT`` after the hold, link 0's ``FOREIGN``
-       counter has not moved on the chips that do not own event 6. Then 3N
-       events leave complete, each from its owner
+       leaves with link 0 missing. No other link and no slot holds 6, so
+       every chip drops link 0's 6 into ``WINDOW`` by the hold time-out at
+       ``2 x TIMEOUT`` and no record of 6 leaves. One ``TIMEOUT`` after the
+       hold, link 0's ``WINDOW`` counter still reads 0 on every chip and its
+       ``FOREIGN`` counter has not moved on the chips that do not own event
+       6. Then 3N events leave complete, each from its owner
    * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``
      - Event 6 on links 0, 2 and 3, 30 cycles apart, then link 1's 5, which
-       moves G under their holds, and its 7, held with G at its L. Events 5
-       and 7 leave with link 1 alone present, 7 after the hold time-out at
-       ``TIMEOUT``. Event 6 leaves with link 1 missing and EVMM on link 0
-       alone, so links 2 and 3 were taken along. The ``FOREIGN`` counters of
-       the holding links stay unchanged for one ``TIMEOUT`` on the chips that
-       do not own event 6
+       moves G under their holds, and its 7, held with G at its L. Event 5
+       leaves with link 1 alone present. No other link and no slot holds 7,
+       so every chip drops it into ``WINDOW`` by the hold time-out at
+       ``TIMEOUT`` and no record of 7 leaves. Link 0's hold time-out sends 6
+       at ``2 x TIMEOUT`` while links 2 and 3 still hold it, so event 6
+       leaves with link 1 missing and EVMM on no link. The ``FOREIGN``
+       counters of the holding links stay unchanged for one ``TIMEOUT`` on
+       the chips that do not own event 6
    * - ``sys_hold_mark_n1``, ``sys_hold_mark_n2``, ``sys_hold_mark_n3``
      - Twice, link 0 loses an event and sends the next one with the other
        links, which it holds with G newer than its L, and every link then
        pauses. The owner of the held event places it by the three-quarter
        release, and its record leaves complete no earlier than three
-       quarters of ``TIMEOUT`` after the slot opened. Every other chip places
-       it as foreign by the hold time-out at ``2 x TIMEOUT`` and marks L
-       (interface specification section 16.6), and its ``FOREIGN`` count of
-       link 0 rises only after the first ``TIMEOUT``. After the first pause
-       link 0 sends a late copy of the lost event, and after the second a
-       copy of a later event damaged to name an L1ID before the run. Where L
-       is marked, the copy is late on the owner of the lost event and the
-       damaged fragment opens an event of its own, which leaves with TOUT
-       and link 0 alone. On the owner of the held event, as on a single
-       chip, both are held behind L, so the copy is dropped in ``WINDOW``
-       and the damaged fragment is placed at L + 1 with EVMM. At N = 1 that
-       event leaves complete with EVMM on link 0. Link 0's ``WINDOW``,
-       ``LATE``, ``EVMM`` and ``DUP`` counters are read on every chip
+       quarters of ``TIMEOUT`` after the slot opened. Every other chip
+       places it as foreign by the hold time-out at ``2 x TIMEOUT``, because
+       its L1ID is not newer than G, and its ``FOREIGN`` count of link 0
+       rises only after the first ``TIMEOUT``. No chip marks L. After the
+       first pause link 0 sends a late copy of the lost event, which every
+       chip holds behind L and drops into ``WINDOW``. After the second it
+       sends a copy of a later event damaged to name an L1ID before the run,
+       which every chip holds behind L and places at L + 1 with EVMM, so
+       that event leaves complete with EVMM on link 0 and the damaged L1ID
+       leaves no record. On every chip link 0's ``WINDOW`` reads 1, ``LATE``
+       and ``DUP`` 0, and ``EVMM`` 1 on the owner of the damaged copy's
+       event and 0 elsewhere
    * - ``sys_hold_two_records_n1``, ``sys_hold_two_records_n2``,
        ``sys_hold_two_records_n3``
      - Link 0 sends event 5 damaged to name 6 and pauses while the other
        links send 5 and 6. The owner of 6 places the copy there by the
        three-quarter release. Link 0's real 6 follows after that release
-       but before ``2 x TIMEOUT``, so every other chip still holds the copy
-       and places it at L + 1 with EVMM. Event 6 leaves complete. At N above
-       1 event 5 also leaves complete, with EVMM on link 0, so the copy is
-       in two records, a weakness listed in ``KNOWN_ISSUES.txt``. A single
-       chip leaves event 5 with link 0 missing. Link 0's ``DUP`` counter
-       reads 1 on the owner of 6, where the real 6 equals L, and 0 on every
-       other chip, and ``WINDOW`` reads 0 on every chip
+       but before any hold time-out, so every other chip still holds the
+       copy and places it at L + 1 with EVMM. Event 6 leaves complete. At N
+       above 1 event 5 also leaves complete, with EVMM on link 0, so the
+       copy is in two records, a weakness listed in ``KNOWN_ISSUES.txt``. A
+       single chip leaves event 5 with link 0 missing. Link 0's ``DUP``
+       counter reads 1 on the owner of 6, where the real 6 equals L, and 0
+       on every other chip, and ``WINDOW`` reads 0 on every chip. Link 0
+       then sends another such copy and stays silent past ``2 x TIMEOUT``.
+       Every chip that does not own the named L1ID places the copy there as
+       foreign by the hold time-out, because G has reached that L1ID, so the
+       copy is in one record, which leaves complete, and the event before it
+       leaves with TOUT and link 0 missing. Link 0's real fragment of the
+       named event is then a duplicate of L and its late copy of the event
+       before is dropped into ``WINDOW``, on every chip, and two complete
+       events follow. ``DUP`` rises by one and ``WINDOW`` reads 1 on every
+       chip
+   * - ``sys_hold_silent_n2``, ``sys_hold_silent_n3``
+     - Events 0 to 4, then event 5 on every link with L1ID 9 in the header
+       of the last link, and no link word for 10,000 cycles. No other link
+       and no slot holds 9, so every chip drops the copy into ``WINDOW`` by
+       the hold time-out at ``2 x TIMEOUT``, and the last link's ``WINDOW``
+       counter still reads 0 one ``TIMEOUT`` after the hold. Event 5 leaves
+       with TOUT and the last link missing, and no record of 9 leaves during
+       the silence. Events 6 to 10 then leave complete, 9 once from its
+       owner, and on every chip the last link's ``WINDOW`` reads 1 and its
+       ``EVMM``, ``LATE`` and ``DUP`` read 0
+   * - ``sys_hold_join_n2``, ``sys_hold_join_n3``
+     - 24 rounds at a ``TIMEOUT`` of 20 and 24 at a quarter of the slot
+       count (16), with fragments of 6 data words and one status word and
+       events 50 to 300 cycles apart. In round i, event e goes on every link
+       but link j = i mod 4, then e + 1 on every link and a late copy of e
+       on link j, and every other round starts with a complete event. Link
+       j holds e + 1 with G newer than its L, and the three-quarter release
+       or the hold time-out places it without EVMM in the open slot of
+       e + 1, which leaves complete. Where that slot has closed first, the
+       fragment is late and e + 1 leaves with TOUT and link j missing. Event
+       e leaves with TOUT and link j missing, and the late copy of e is held
+       behind L and dropped into ``WINDOW`` on every chip. At least one held
+       fragment of each ``TIMEOUT`` must join its slot. ``TIMEOUT`` then
+       returns to 3,000 and 3N events leave complete. On every chip each
+       link's ``WINDOW`` counter reads its rounds, ``LATE`` its late
+       placements on the owner of each, and ``EVMM`` and ``DUP`` read 0
 
 The runs are reduced to at most 1,000 events each.
 The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
