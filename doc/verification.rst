@@ -3151,14 +3151,16 @@ EVMM exactly on the damaged link.
      - ``top_seq_hold_timeout`` and then ``top_seq_ecr_damage`` (on link 1)
        on the reduced RoIB-R build
 
-The reference model times a hold from the end word of its fragment and
-places it at ``TIMEOUT`` or at ``2 x TIMEOUT`` by the rule of interface
+The reference model times a hold from the end word of its fragment and lets
+it go at ``TIMEOUT`` or at ``2 x TIMEOUT`` by the rule of interface
 specification section 5.3, with the second ``TIMEOUT`` counted from the end
-of the first at the ``TIMEOUT`` in effect. Links that hold one L1ID and fall
-due at ``2 x TIMEOUT`` within 64 cycles of each other are not told apart at
-the ports. The model then takes the link that carries EVMM in the record as
-the one whose own time-out acted, and moves its counts, its error log entry
-and its mark of L to that link.
+of the first at the ``TIMEOUT`` in effect. A fragment let go by its hold
+time-out never carries EVMM and never marks L. Where another link holds the
+same L1ID ahead of its L + 1, or no other link is enabled, the model places
+it at its own L1ID and every other holder of that L1ID follows it. Otherwise
+the model drops it into ``WINDOW`` where it would open a slot, with L
+unchanged, and on a chip that does not own the L1ID where that L1ID is newer
+than G.
 
 The tests of the hold time-out at ``2 x TIMEOUT`` share one set-up. Four
 nodes with 64 credits answer at once, and event 0 is sent on every link and
@@ -3171,9 +3173,14 @@ fragment held for h cycles, h is added to the earliest start and h + 2 + 16
 to the latest, where 16 cycles cover the placement after the send time of
 section 5.3. No flush or further link word may bring the record out. Each
 record with TOUT must be the only record of its L1ID, with the links named
-present, the others missing and EVMM exactly on the links named. Read from
-the block at the end of every test but the trials, every link's ``EVMM``
-counter must equal the model's. The tests are listed below.
+present and the others missing, and no record of these tests may carry EVMM.
+A fragment dropped by its hold time-out is judged on its link's ``WINDOW``
+counter, read from the block. The counter must be unchanged 64 cycles before
+the hold time-out is due, one higher 48 + h + 2 + 16 cycles after the end
+word of the fragment, and equal to the model's, and no record of the dropped
+L1ID may start up to the latest start that its slot would have had. Read
+from the block at the end of every test but the trials, no link's ``EVMM``
+counter may have moved. The tests are listed below.
 
 .. list-table:: Top-level tests of the hold time-out at 2 x TIMEOUT
    :header-rows: 1
@@ -3183,57 +3190,64 @@ counter must equal the model's. The tests are listed below.
      - Stimulus and expected outcome
    * - ``top_seq_moved_alone``
      - Event 5 on every link but link 0, then event 6 on link 0 alone, held
-       with G newer than its L. Event 5 leaves with link 0 missing. Event 6
-       leaves with link 0 alone present and carrying EVMM, with h = ``2 x
-       TIMEOUT``. Link 0's ``EVMM`` counter rises by one and no other moves
+       with G newer than its L. Event 5 leaves with link 0 missing. No other
+       link and no slot holds 6, so link 0's 6 is dropped with h = ``2 x
+       TIMEOUT`` and no record of 6 leaves
    * - ``top_seq_moved_joint``
      - Event 6 on every link but link 1, then link 1's 5, which moves G
        under the holds of 6, and its 7, held with G at its L. Event 5 leaves
-       with h = 0 and event 7 with h = ``TIMEOUT``, both with link 1 alone
-       present and without EVMM. Event 6 leaves with h = ``2 x TIMEOUT``,
-       link 1 missing and EVMM on exactly one link, and the ``EVMM``
-       counters rise on that link alone
+       with h = 0 and link 1 alone present. Link 1's 7 is dropped with h =
+       ``TIMEOUT`` and leaves no record. Event 6 leaves with h = ``2 x
+       TIMEOUT``, placed together by every link that holds it, with link 1
+       missing
    * - ``top_seq_moved_next``
      - As ``top_seq_moved_alone``, with link 0's 7 ending between
        ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles after its 6. The hold
-       is resolved as a skip, events 6 and 7 leave with link 0 alone and no
-       EVMM, both timed from the end of 7, and no ``EVMM`` counter moves
+       is resolved as a skip, and events 6 and 7 leave with link 0 alone,
+       both timed from the end of 7
    * - ``top_seq_moved_mark``
-     - As ``top_seq_moved_alone``, then link 0 sends 0xFFFF_FFFF, behind its
-       marked L, followed by events 7 and 8 on every link. The fragment goes
-       to the slot rules at its own L1ID and opens that event, which leaves
-       with link 0 alone. Link 0's ``WINDOW`` counter does not move, and 7
-       and 8 leave complete
+     - As ``top_seq_moved_alone``, then events 6, 7 and 8 on every link. The
+       drop left link 0's L at 4, unmarked, and opened no slot of 6, so link
+       0 holds its 6 until its 7 places it as a skip. Events 6, 7 and 8
+       leave complete, 6 within 96 cycles of the end word of 7, and link 0's
+       ``DUP``, ``LATE``, ``WINDOW`` and ``EVMM`` counters do not move after
+       the drop. A marked L, or a slot of 6 opened by the hold time-out,
+       would have made link 0's 6 a duplicate or the other links' 6 late
    * - ``top_seq_moved_write``
      - As ``top_seq_moved_alone``, with ``TIMEOUT`` written to 4,000 1,000
        cycles into the second ``TIMEOUT`` of link 0's hold. The second
-       ``TIMEOUT`` then counts 4,000 cycles from the end of the first, so h
-       is 7,000 and event 6 times out 4,000 cycles after it opens
+       ``TIMEOUT`` then counts 4,000 cycles from the end of the first, so
+       link 0's 6 is dropped with h = 7,000
    * - ``top_seq_moved_order``
      - Two joint holds of event 6 on every link but link 1, with link 1's 5
        sent after every hold decision. In the first the highest link holds
-       100 link cycles before the others, so its time-out falls due first
-       and it alone carries EVMM. In the second link 0 holds 100 cycles after
-       the others, and ``TIMEOUT`` is written to 1,000 half way through the
-       second ``TIMEOUT`` of that hold, below the age of every hold. All
-       fall due in one cycle, link 0, the lowest, carries EVMM, and the
-       record starts no earlier than 1,000 cycles after the write and no
-       later than 2 + 16 + 1,000 + 2 x slots + 5 + 48 cycles after it
+       100 link cycles before the others, so its time-out falls due first.
+       In the second link 0 holds 100 cycles after the others, and
+       ``TIMEOUT`` is written to 1,000 half way through the second
+       ``TIMEOUT`` of that hold, below the age of every hold, so all fall
+       due in one cycle. Each time the other links still hold 6 when the
+       first is sent, and event 6 leaves with every holding link present
+       and link 1 missing. In the second case the record starts no earlier
+       than 1,000 cycles after the write and no later than 2 + 16 + 1,000 +
+       2 x slots + 5 + 48 cycles after it. Which link's time-out acted first
+       is not seen at the ports
    * - ``top_seq_moved_trials_reduced``
      - Twelve trials on the reduced build, each of four kinds drawn at
        random. A clean trial sends one complete event. In the other three a
        random set of links, neither none nor all, loses an event. In a lone
        trial those links send the next event 100 to 400 cycles after the
        others sent the lost one, and in a joint trial before it, so that the
-       others' fragments move G under their holds. Both must leave the next
-       event with h = ``2 x TIMEOUT``, those links present and EVMM on
-       exactly one of them. In a next trial those links send the event after
-       it between ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles later, and
-       the held event leaves as a skip, timed from that fragment. Every link
-       then meets again at two events that leave complete. With eight trials
-       or more every kind must be drawn, and the model's count of hold
-       time-outs at ``2 x TIMEOUT`` must equal the number of lone and joint
-       trials
+       others' fragments move G under their holds. Where several links hold
+       the next event, both kinds must leave it with h = ``2 x TIMEOUT`` and
+       those links present, and where one link holds it alone, its fragment
+       is dropped and no record of the event may leave. In a next trial
+       those links send the event after it between ``TIMEOUT`` + 48 and
+       ``2 x TIMEOUT`` - 48 cycles later, and the held event leaves as a
+       skip, timed from that fragment. Every link then meets again at two
+       events that leave complete. With eight trials or more every kind
+       must be drawn, the model's count of hold time-outs at ``2 x
+       TIMEOUT`` must equal the number of lone and joint trials, and its
+       count of drops must equal those of them held on one link
 
 Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
 ``top_seq_moved_next``, ``top_seq_moved_mark``, ``top_seq_moved_write`` and
@@ -3241,9 +3255,8 @@ Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
 reduced build and the reduced RoIB-R build (names ending in ``_r``,
 ``_reduced`` and ``_reduced_r``). The long runs ``top_seq_moved_trials``
 (RoIB-D at full size) and ``top_seq_moved_trials_reduced_r`` run 100 trials
-each in ``make test-long``. The chip and system tests of the hold time-out,
-and of the mark of L that differs between chips, are listed in sections 14.2
-and 14.3.
+each in ``make test-long``. The chip and system tests of the hold time-out
+are listed in sections 14.2 and 14.3.
 
 The time-out tests (``dv/tb/lrb_tb_timeout_tests.svh``) check the outcome of
 the hold time-out where no other link holds the L1ID. They take every record
