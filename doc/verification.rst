@@ -3330,7 +3330,8 @@ fault.
 
 The traffic ends in a tail of five events. One link ends on a forward-damaged
 L1ID of the fourth, and another skips it and sends the fifth alone, so both
-hold a fragment ahead of L + 1 after G moved. Other links may do the same, end
+hold a fragment ahead of L + 1 after G moved, and no slot of their L1IDs
+opens before the hold time-out. Other links may do the same, end
 on a backward-damaged L1ID held behind L, or end on a far L1ID whose candidate
 lapses. At least one link ends clean. In one tail in three the third event is
 lost everywhere, so that G stays at L. Every link then stops, and the block is
@@ -3342,12 +3343,15 @@ stream ready.
 H is the length of the holds, ``2 x TIMEOUT`` unless ``TIMEOUT`` was written
 during them, and T is the ``TIMEOUT`` in effect. The sum is the send time of
 the hold time-out (interface specification section 5.3), the closure bound
-of section 5.4, the latency bound before the opening and after the close,
+of section 5.4 for a slot that held fragments of one L1ID on several links
+open together, the latency bound before the opening and after the close,
 and a margin of 512 cycles for the commit, the held fragments of other links
 sent first, closes and releases in the slot pipeline and one record per link
-queued on the stream. The margin stays well below ``TIMEOUT``, so a hold
-time-out that acted one ``TIMEOUT`` late fails. The judgment requires every
-point below, each read from the ports.
+queued on the stream. A held fragment whose L1ID no other link holds and no
+open slot holds is dropped into ``WINDOW`` by its hold time-out, and the
+count of fragments below takes it in. The margin stays well below
+``TIMEOUT``, so a hold time-out that acted one ``TIMEOUT`` late fails. The
+judgment requires every point below, each read from the ports.
 
 * Each record's fragments are fragments sent, word for word, on the link
   that sent them, none of them sent while the link was disabled, and no
