@@ -4075,10 +4075,10 @@ that name a test once comments and blank lines are removed, as
      - 7
    * - ``dv/sys/tests.txt``
      - System testbench (section 14.3)
-     - 28
+     - 32
    * - All ``tests.txt``, ``make test``
      -
-     - 460
+     - 476
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
