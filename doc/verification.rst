@@ -3598,7 +3598,9 @@ gave the results below.
 The records of the held events in the top-level tests of the hold time-out
 at ``2 x TIMEOUT`` are listed below. Each figure gives the cycles from the
 earliest allowed start to the first beat, of the cycles that the bounds of
-section 16.2 allow. RoIB-R gave the same figures as RoIB-D at each size.
+section 16.2 allow. A fragment dropped by its hold time-out left no record,
+and its link's ``WINDOW`` counter rose by one. RoIB-R gave the same figures
+as RoIB-D at each size.
 
 .. list-table:: Results of the top-level tests of the hold time-out at 2 x TIMEOUT
    :header-rows: 1
@@ -3610,39 +3612,39 @@ section 16.2 allow. RoIB-R gave the same figures as RoIB-D at each size.
      - Checks, full size
      - Checks, reduced
    * - ``top_seq_moved_alone``, event 6
-     - 103 of 631
-     - 66 of 247
-     - 1,408
-     - 500
-   * - ``top_seq_moved_joint``, events 7 and 6
-     - 244 and 47 of 631
-     - 79 and 74 of 247
-     - 1,454
-     - 534
+     - dropped
+     - dropped
+     - 1,371
+     - 475
+   * - ``top_seq_moved_joint``, events 5 and 6 (7 dropped)
+     - 115 of 613 and 47 of 631
+     - 78 of 229 and 74 of 247
+     - 1,415
+     - 507
    * - ``top_seq_moved_next``, event 6
      - 67 of 613
      - 30 of 229
-     - 1,453
-     - 533
-   * - ``top_seq_moved_mark``, event 0xFFFF_FFFF
-     - 189 of 613
-     - 61 of 229
-     - 1,717
-     - 629
+     - 1,454
+     - 534
+   * - ``top_seq_moved_mark``, event 6 after the drop
+     - 40 cycles after the end word of 7 (bound 96)
+     - 25 cycles after it
+     - 1,775
+     - 627
    * - ``top_seq_moved_write``, event 6
-     - 151 of 631
-     - 50 of 247
-     - 1,409
-     - 501
+     - dropped
+     - dropped
+     - 1,372
+     - 476
    * - ``top_seq_moved_order``, event 6 of each case
      - 47 of 631 and 119 of 586
      - 74 of 247 and 82 of 202
-     - 2,801
-     - 997
+     - 2,800
+     - 996
 
-The trials are listed below. A hold time-out counted as settled from the
-record is one in which another link than the model's first choice carried
-EVMM (section 16.2).
+The trials are listed below. The hold time-outs at ``2 x TIMEOUT`` are
+counted by the reference model, and those that dropped a fragment held on
+one link alone are given after them.
 
 .. list-table:: Results of the hold time-out trials
    :header-rows: 1
@@ -3650,23 +3652,23 @@ EVMM (section 16.2).
 
    * - Test
      - Trials (clean, lone, joint, next)
-     - Hold time-outs at ``2 x TIMEOUT``, settled from the record
+     - Hold time-outs at ``2 x TIMEOUT``, dropped
      - Checks
      - Target
    * - ``top_seq_moved_trials_reduced``
      - 12 (2, 5, 2, 3)
-     - 7, 4
-     - 2,171
+     - 7, 3
+     - 2,068
      - ``make test``
    * - ``top_seq_moved_trials``
-     - 100 (19, 34, 23, 24)
-     - 57, 41
-     - 38,706
+     - LONG_D
+     - LONG_D_H
+     - LONG_D_C
      - ``make test-long``
    * - ``top_seq_moved_trials_reduced_r``
-     - 100 (24, 24, 30, 22)
-     - 54, 17
-     - 14,393
+     - LONG_R
+     - LONG_R_H
+     - LONG_R_C
      - ``make test-long``
 
 The bound tests are listed below. Of the two judgments of each test, the
