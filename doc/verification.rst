@@ -2651,8 +2651,12 @@ left out of ``make coverage`` (``KNOWN_ISSUES.txt``).
 14.4 Results
 ------------
 
-Every unit, top-level and system test of the split passes (``make test``).
-The figures of the split are listed below.
+Every unit, top-level and system test of the split passes in runs of
+``scripts/run_tests``, the runner of ``make test``, on the present sources.
+The figures of the split are listed below. The long runs, the formal jobs and
+the fault rows were not run again after the change of the hold time-out in
+interface specification section 5.3, and their figures are from the earlier
+runs of the targets named.
 
 .. list-table:: Figures of the split
    :header-rows: 1
@@ -2663,43 +2667,46 @@ The figures of the split are listed below.
      - Make target
    * - ``sys_throughput_n3_long``, 20,000 events at 1.003 MHz, three chips
      - XOFF on 0.0000 % of link cycles at each chip, BUSY never rose,
-       6,666, 6,667 and 6,667 records
+       6,666, 6,667 and 6,667 records (earlier run)
      - ``make test-long``
    * - ``sys_robust_n3_long``, 10,000 events, 5.00 % of fragments damaged
-     - 100.00 % flagged by the owning chip, no miss
+     - 100.00 % flagged by the owning chip, no miss (earlier run)
      - ``make test-long``
    * - ``top_chip_latency_n3``, full size, N = 3
      - 18, 19 and 19 cycles isolated (empty, average, maximum), 33, 35 and
        35 with all sixteen links ending together
      - ``make test``
    * - ``sys_latency_n3``, reduced build, three chips
-     - at most 24 cycles, 19.6 on average
+     - at most 24 cycles, 19.9 on average
      - ``make test``
-   * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``, first beat of
+   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``, first beat of
        event 6 after its end word
-     - 9,070 and 9,073 cycles (bounds 9,002 to 9,231)
-     - ``make test``
-   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``, first beats after
-       the end words
-     - 9,083 and 9,076 cycles for event 6 (bounds as above), 6,082 and
-       6,074 for event 7 (bounds 6,002 to 6,231)
+     - 9,083 and 9,076 cycles (bounds 9,002 to 9,231)
      - ``make test``
    * - ``sys_hold_mark_n2``, ``sys_hold_mark_n3``, link 0 counters
-     - ``WINDOW`` 1 on chip 0, the owner of the held events, and ``LATE`` 1
-       on the owner of the first lost event (chip 1 at N = 2, chip 2 at
-       N = 3), every other count 0
+     - ``WINDOW`` 1 and ``LATE`` and ``DUP`` 0 on every chip, ``EVMM`` 1 on
+       chip 1, the owner of the damaged copy's event, and 0 on the others
+     - ``make test``
+   * - ``sys_hold_two_records_n2``, ``sys_hold_two_records_n3``, link 0
+       counters at the end
+     - ``DUP`` 2 on chip 0, the owner of event 6, and 1 on the others,
+       ``WINDOW`` 1 on every chip
+     - ``make test``
+   * - ``sys_hold_join_n2``, ``sys_hold_join_n3``, held fragments that
+       joined their open slot
+     - 24 of 24 at ``TIMEOUT`` 20 and 24 of 24 at 16, at N = 2 and 3, none
+       late
      - ``make test``
    * - Slot harness with N free of 1 or 2 (``slots_prove``,
        ``close_assembler``, ``slots_cover``)
-     - pass, the first two unbounded
+     - pass, the first two unbounded (earlier run)
      - ``make formal``
    * - Fault rows M54 to M67
-     - 12 killed, M58 and M62 proved equivalent
+     - 12 killed, M58 and M62 proved equivalent (earlier run)
      - ``make mutants``
 
-The 28 system tests took 304 s of simulation in all, three at a time, in a
-run of ``scripts/run_tests`` (the runner of ``make test``) on the present
-sources.
+The 32 system tests took 290 s of simulation in all, two at a time, by the
+times that the runner reports for each test.
 
 15 Skid margin
 ==============
@@ -3688,87 +3695,87 @@ whole run.
      - Target
    * - ``top_bound_d``
      - 3,274
-     - 603
-     - 10,137, 10,949
-     - 139,020
+     - 595
+     - 10,017, 10,949
+     - 138,774
      - ``make test``
    * - ``top_bound_d_s2``
      - 2,835
-     - 606
-     - 5,985, 9,632
-     - 133,749
+     - 598
+     - 5,816, 9,632
+     - 133,477
      - ``make test``
    * - ``top_bound_r``
      - 3,290
-     - 611
-     - 10,056, 10,997
-     - 133,052
+     - 604
+     - 10,039, 10,997
+     - 132,871
      - ``make test``
    * - ``top_bound_r_s2``
      - 2,832
-     - 602
-     - 8,811, 9,623
-     - 166,649
+     - 599
+     - 8,779, 9,623
+     - 166,553
      - ``make test``
    * - ``top_bound_reduced``
      - 2,063
      - 597
      - 6,233, 6,932
-     - 47,537
+     - 47,536
      - ``make test``
    * - ``top_bound_reduced_s2``
      - 3,394
-     - 602
-     - 10,286, 10,925
-     - 50,456
+     - 600
+     - 10,279, 10,925
+     - 50,381
      - ``make test``
    * - ``top_bound_reduced_r``
      - 2,130
-     - 601
-     - 6,492, 7,133
-     - 48,377
+     - 599
+     - 6,481, 7,133
+     - 48,318
      - ``make test``
    * - ``top_bound_reduced_r_s2``
      - 2,863
-     - 602
-     - 8,683, 9,332
-     - 51,287
+     - 597
+     - 2,724, 9,332
+     - 51,124
      - ``make test``
    * - ``top_bound_reduced_t72000``
      - 72,000
-     - 406
-     - 216,086, 216,743
-     - 33,095
+     - 402
+     - 216,071, 216,743
+     - 32,988
      - ``make test``
    * - ``top_bound_d_t130048``
      - 130,048
-     - 713
-     - 390,384, 391,271
-     - 195,951
+     - 706
+     - 390,312, 391,271
+     - 195,731
      - ``make test``
    * - ``top_bound_d_tdisable``
      - 3,917
-     - 602
-     - 12,083, 12,878
-     - 159,038
+     - 596
+     - 12,042, 12,878
+     - 158,866
      - ``make test``
    * - ``top_bound_reduced_tdisable``
      - 2,061
-     - 599
-     - 6,263, 6,926
-     - 41,571
+     - 596
+     - 6,255, 6,926
+     - 41,479
      - ``make test``
    * - ``top_bound_r_twrite``
      - 3,835, written to 5,634 and 4,942
-     - 609
-     - 14,039, 14,846
-     - 135,047
+     - 604
+     - 14,011, 14,846
+     - 134,896
      - ``make test``
    * - ``top_bound_reduced_r_twrite``
      - 3,507, written to 3,982 and 5,174
-     - 602
-     - 13,951, 14,598
-     - 44,406
+     - 599
+     - 13,940, 14,598
+     - 44,300
      - ``make test``
    * - ``top_bound_d_long``
      - 3,097
