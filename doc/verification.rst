@@ -3413,11 +3413,19 @@ third event of the tail.
 16.4 Results
 ------------
 
-Every test of this section passes (``make test``), and the long runs pass
-(``make test-long``). The figures below were measured on the present sources
-by ``make test JOBS=4`` and ``make test-long JOBS=3`` on the simulator. In
-the unit tests the counts of hold time-outs are those of the bench's model,
-which judges each fragment sent back by the assembler.
+The figures below were measured on the present sources by
+``scripts/run_tests``, the runner of ``make test`` and ``make test-long``,
+two tests at a time on the simulator, with the manifests of each target.
+Every top-level test of this section passes, the long runs included. Every
+unit test passes except ``assemble_seq_timeout_open`` and
+``assemble_seq_timeout_open16``, which fail (``make test``). At both short
+timeouts the bench reports held fragments sent while its model still holds
+them and no trial that joins by the hold time-out, where the assembler now
+lets every held fragment go at once because an open slot holds its L1ID. Their row below is from the run before that
+change of the assembler. The other unit tests gave
+the figures below again. In the unit tests the counts of hold time-outs are
+those of the bench's model, which judges each fragment sent back by the
+assembler.
 
 .. list-table:: Results of the unit tests of section 16
    :header-rows: 1
@@ -3668,15 +3676,50 @@ one link alone are given after them.
      - 2,068
      - ``make test``
    * - ``top_seq_moved_trials``
-     - LONG_D
-     - LONG_D_H
-     - LONG_D_C
+     - 100 (19, 34, 23, 24)
+     - 57, 0
+     - 38,593
      - ``make test-long``
    * - ``top_seq_moved_trials_reduced_r``
-     - LONG_R
-     - LONG_R_H
-     - LONG_R_C
+     - 100 (24, 24, 30, 22)
+     - 54, 16
+     - 13,806
      - ``make test-long``
+
+The time-out tests gave the results below. Each drop is given as the cycles
+from the earliest allowed ``LOG_TIME`` of its ``WINDOW`` entry to the stamp,
+of the cycles that the bounds of section 16.2 allow. RoIB-R gave the same
+figures as RoIB-D at full size.
+
+.. list-table:: Results of the top-level tests of the hold time-out without another holder
+   :header-rows: 1
+   :widths: 30 20 20 15 15
+
+   * - Test, drop
+     - Full size
+     - Reduced RoIB-R
+     - Checks, full size
+     - Checks, reduced
+   * - ``top_timeout_damaged_silent``, the last link's 9
+     - 32 of 87
+     - 17 of 75
+     - 2,345
+     - 801
+   * - ``top_timeout_alone``, link 0's 6
+     - 14 of 87
+     - 14 of 75
+     - 1,904
+     - 648
+   * - ``top_timeout_agree``, link 1's 7
+     - 14 of 87
+     - 14 of 75
+     - 1,672
+     - 584
+   * - ``top_timeout_short``, 16 trials
+     - no drop, every event e + 1 complete
+     - no drop, every event e + 1 complete
+     - 6,097
+     - 2,027
 
 The bound tests are listed below. Of the two judgments of each test, the
 one with the smaller margin is given, as the cycles from the last link word
@@ -3779,27 +3822,27 @@ whole run.
      - ``make test``
    * - ``top_bound_d_long``
      - 3,097
-     - 2,954
-     - 9,603, 10,418
-     - 801,876
+     - 2,946
+     - 9,521, 10,418
+     - 801,602
      - ``make test-long``
    * - ``top_bound_r_long``
      - 2,708
-     - 2,953
-     - 8,470, 9,251
-     - 712,169
+     - 2,943
+     - 8,385, 9,251
+     - 711,869
      - ``make test-long``
    * - ``top_bound_reduced_long``
      - 3,816
-     - 2,949
-     - 11,544, 12,191
-     - 203,769
+     - 2,942
+     - 3,714, 12,191
+     - 203,605
      - ``make test-long``
    * - ``top_bound_reduced_r_long``
      - 3,254
-     - 2,949
-     - 9,836, 10,505
-     - 202,077
+     - 2,945
+     - 5,948, 10,505
+     - 201,924
      - ``make test-long``
 
 17 Timeout sweep order and closure
