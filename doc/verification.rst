@@ -2705,8 +2705,8 @@ runs of the targets named.
      - 12 killed, M58 and M62 proved equivalent (earlier run)
      - ``make mutants``
 
-The 32 system tests took 290 s of simulation in all, two at a time, by the
-times that the runner reports for each test.
+The 32 system tests took 290 s of simulation in all, run two at a time, as
+the sum of the runner's time for each test.
 
 15 Skid margin
 ==============
