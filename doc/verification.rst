@@ -2496,14 +2496,16 @@ chips, counting them in ``FOREIGN``.
      - At N = 3 on each chip in turn, with ``TIMEOUT`` at 3,000, two cases
        of the hold time-out (interface specification section 5.3). In the
        first, event 5 goes without link 0 and event 6 on link 0 alone, held
-       with G newer than its L. In the second, event 6 goes without link 1,
-       link 1's 5 moves G under the holds and its 7 is held with G at its
-       L. Each chip leaves records of its own L1IDs only, each with TOUT,
-       the present and missing links of its case and EVMM on link 0 alone
-       for event 6. The first beat of event 6 lies between 3 x ``TIMEOUT`` +
-       2 cycles after its end word and that plus 48 + 2 x slots + 5 + 48,
-       and that of event 7 one ``TIMEOUT`` earlier. Six complete events
-       follow each case
+       with G newer than its L. No other link holds 6 and 6 is newer than
+       G, so no chip leaves a record of it. In the second, event 6 goes
+       without link 1, link 1's 5 moves G under the holds and its 7 is held
+       with G at its L. Event 6 leaves from its owner with TOUT, link 1
+       missing and no EVMM, and no chip leaves a record of 7. Each chip
+       leaves records of its own L1IDs only, with no error bit on any link.
+       The first beat of event 6 in the second case lies between 3 x
+       ``TIMEOUT`` + 2 cycles after its end word and that plus 48 + 2 x
+       slots + 5 + 48. Six complete events follow each case, and every link
+       counter, ``WINDOW`` and ``FOREIGN`` included, must equal the model's
 
 14.3 System testbench
 ---------------------
@@ -2519,11 +2521,15 @@ links, and one decision per record, excused only for a record whose decision
 had not left when its chip's flush or reset began. At the end every counter
 of every chip, ``FOREIGN`` included, is compared with that chip's model.
 Every test brings the chips up with the sequence of specification section
-16.4. The hold tests (``sys_hold_*``) run at a ``TIMEOUT`` of 3,000 and judge
-the present links, TOUT and error bits of each record against the outcome
-that the test names, instead of requiring every link present. Their first
-beats are bounded as in ``top_chip_hold_n3`` (section 14.2). The system tests
-are listed below.
+16.4. The hold tests (``sys_hold_*``) run at a ``TIMEOUT`` of 3,000, except
+for the rounds of ``sys_hold_join_*``, and judge the present links, TOUT and
+error bits of each record against the outcome that the test names, instead
+of requiring every link present. A record placed by the hold time-out has its
+first beat bounded as in ``top_chip_hold_n3`` (section 14.2). A drop by the
+hold time-out is checked on the ``WINDOW`` counter of its link on every chip,
+which must be unchanged 100 cycles before the hold time-out is due and one
+higher 48 + h + 2 + 200 cycles after the end word of the fragment, where h is
+the hold time-out. The system tests are listed below.
 
 .. list-table:: System tests
    :header-rows: 1
@@ -2556,49 +2562,86 @@ are listed below.
    * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``
      - Events 0 to 4 on every link, event 5 without link 0 and event 6 on
        link 0 alone, held with G newer than its L on every chip. Event 5
-       leaves with link 0 missing, and event 6 leaves from its owner with
-       link 0 alone present and carrying EVMM, after the hold time-out at
-       ``2 x TIMEOUT``. One ``TIMEOUT`` after the hold, link 0's ``FOREIGN``
-       counter has not moved on the chips that do not own event 6. Then 3N
-       events leave complete, each from its owner
+       leaves with link 0 missing. No other link and no slot holds 6, so
+       every chip drops link 0's 6 into ``WINDOW`` by the hold time-out at
+       ``2 x TIMEOUT`` and no record of 6 leaves. One ``TIMEOUT`` after the
+       hold, link 0's ``WINDOW`` counter still reads 0 on every chip and its
+       ``FOREIGN`` counter has not moved on the chips that do not own event
+       6. Then 3N events leave complete, each from its owner
    * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``
      - Event 6 on links 0, 2 and 3, 30 cycles apart, then link 1's 5, which
-       moves G under their holds, and its 7, held with G at its L. Events 5
-       and 7 leave with link 1 alone present, 7 after the hold time-out at
-       ``TIMEOUT``. Event 6 leaves with link 1 missing and EVMM on link 0
-       alone, so links 2 and 3 were taken along. The ``FOREIGN`` counters of
-       the holding links stay unchanged for one ``TIMEOUT`` on the chips that
-       do not own event 6
+       moves G under their holds, and its 7, held with G at its L. Event 5
+       leaves with link 1 alone present. No other link and no slot holds 7,
+       so every chip drops it into ``WINDOW`` by the hold time-out at
+       ``TIMEOUT`` and no record of 7 leaves. Link 0's hold time-out sends 6
+       at ``2 x TIMEOUT`` while links 2 and 3 still hold it, so event 6
+       leaves with link 1 missing and EVMM on no link. The ``FOREIGN``
+       counters of the holding links stay unchanged for one ``TIMEOUT`` on
+       the chips that do not own event 6
    * - ``sys_hold_mark_n1``, ``sys_hold_mark_n2``, ``sys_hold_mark_n3``
      - Twice, link 0 loses an event and sends the next one with the other
        links, which it holds with G newer than its L, and every link then
        pauses. The owner of the held event places it by the three-quarter
        release, and its record leaves complete no earlier than three
-       quarters of ``TIMEOUT`` after the slot opened. Every other chip places
-       it as foreign by the hold time-out at ``2 x TIMEOUT`` and marks L
-       (interface specification section 16.6), and its ``FOREIGN`` count of
-       link 0 rises only after the first ``TIMEOUT``. After the first pause
-       link 0 sends a late copy of the lost event, and after the second a
-       copy of a later event damaged to name an L1ID before the run. Where L
-       is marked, the copy is late on the owner of the lost event and the
-       damaged fragment opens an event of its own, which leaves with TOUT
-       and link 0 alone. On the owner of the held event, as on a single
-       chip, both are held behind L, so the copy is dropped in ``WINDOW``
-       and the damaged fragment is placed at L + 1 with EVMM. At N = 1 that
-       event leaves complete with EVMM on link 0. Link 0's ``WINDOW``,
-       ``LATE``, ``EVMM`` and ``DUP`` counters are read on every chip
+       quarters of ``TIMEOUT`` after the slot opened. Every other chip
+       places it as foreign by the hold time-out at ``2 x TIMEOUT``, because
+       its L1ID is not newer than G, and its ``FOREIGN`` count of link 0
+       rises only after the first ``TIMEOUT``. No chip marks L. After the
+       first pause link 0 sends a late copy of the lost event, which every
+       chip holds behind L and drops into ``WINDOW``. After the second it
+       sends a copy of a later event damaged to name an L1ID before the run,
+       which every chip holds behind L and places at L + 1 with EVMM, so
+       that event leaves complete with EVMM on link 0 and the damaged L1ID
+       leaves no record. On every chip link 0's ``WINDOW`` reads 1, ``LATE``
+       and ``DUP`` 0, and ``EVMM`` 1 on the owner of the damaged copy's
+       event and 0 elsewhere
    * - ``sys_hold_two_records_n1``, ``sys_hold_two_records_n2``,
        ``sys_hold_two_records_n3``
      - Link 0 sends event 5 damaged to name 6 and pauses while the other
        links send 5 and 6. The owner of 6 places the copy there by the
        three-quarter release. Link 0's real 6 follows after that release
-       but before ``2 x TIMEOUT``, so every other chip still holds the copy
-       and places it at L + 1 with EVMM. Event 6 leaves complete. At N above
-       1 event 5 also leaves complete, with EVMM on link 0, so the copy is
-       in two records, a weakness listed in ``KNOWN_ISSUES.txt``. A single
-       chip leaves event 5 with link 0 missing. Link 0's ``DUP`` counter
-       reads 1 on the owner of 6, where the real 6 equals L, and 0 on every
-       other chip, and ``WINDOW`` reads 0 on every chip
+       but before any hold time-out, so every other chip still holds the
+       copy and places it at L + 1 with EVMM. Event 6 leaves complete. At N
+       above 1 event 5 also leaves complete, with EVMM on link 0, so the
+       copy is in two records, a weakness listed in ``KNOWN_ISSUES.txt``. A
+       single chip leaves event 5 with link 0 missing. Link 0's ``DUP``
+       counter reads 1 on the owner of 6, where the real 6 equals L, and 0
+       on every other chip, and ``WINDOW`` reads 0 on every chip. Link 0
+       then sends another such copy and stays silent past ``2 x TIMEOUT``.
+       Every chip that does not own the named L1ID places the copy there as
+       foreign by the hold time-out, because G has reached that L1ID, so the
+       copy is in one record, which leaves complete, and the event before it
+       leaves with TOUT and link 0 missing. Link 0's real fragment of the
+       named event is then a duplicate of L and its late copy of the event
+       before is dropped into ``WINDOW``, on every chip, and two complete
+       events follow. ``DUP`` rises by one and ``WINDOW`` reads 1 on every
+       chip
+   * - ``sys_hold_silent_n2``, ``sys_hold_silent_n3``
+     - Events 0 to 4, then event 5 on every link with L1ID 9 in the header
+       of the last link, and no link word for 10,000 cycles. No other link
+       and no slot holds 9, so every chip drops the copy into ``WINDOW`` by
+       the hold time-out at ``2 x TIMEOUT``, and the last link's ``WINDOW``
+       counter still reads 0 one ``TIMEOUT`` after the hold. Event 5 leaves
+       with TOUT and the last link missing, and no record of 9 leaves during
+       the silence. Events 6 to 10 then leave complete, 9 once from its
+       owner, and on every chip the last link's ``WINDOW`` reads 1 and its
+       ``EVMM``, ``LATE`` and ``DUP`` read 0
+   * - ``sys_hold_join_n2``, ``sys_hold_join_n3``
+     - 24 rounds at a ``TIMEOUT`` of 20 and 24 at a quarter of the slot
+       count (16), with fragments of 6 data words and one status word and
+       events 50 to 300 cycles apart. In round i, event e goes on every link
+       but link j = i mod 4, then e + 1 on every link and a late copy of e
+       on link j, and every other round starts with a complete event. Link
+       j holds e + 1 with G newer than its L, and the three-quarter release
+       or the hold time-out places it without EVMM in the open slot of
+       e + 1, which leaves complete. Where that slot has closed first, the
+       fragment is late and e + 1 leaves with TOUT and link j missing. Event
+       e leaves with TOUT and link j missing, and the late copy of e is held
+       behind L and dropped into ``WINDOW`` on every chip. At least one held
+       fragment of each ``TIMEOUT`` must join its slot. ``TIMEOUT`` then
+       returns to 3,000 and 3N events leave complete. On every chip each
+       link's ``WINDOW`` counter reads its rounds, ``LATE`` its late
+       placements on the owner of each, and ``EVMM`` and ``DUP`` read 0
 
 The runs are reduced to at most 1,000 events each.
 The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
@@ -2608,8 +2651,12 @@ left out of ``make coverage`` (``KNOWN_ISSUES.txt``).
 14.4 Results
 ------------
 
-Every unit, top-level and system test of the split passes (``make test``).
-The figures of the split are listed below.
+Every unit, top-level and system test of the split passes in runs of
+``scripts/run_tests``, the runner of ``make test``, on the present sources.
+The figures of the split are listed below. The long runs, the formal jobs and
+the fault rows were not run again after the change of the hold time-out in
+interface specification section 5.3, and their figures are from the earlier
+runs of the targets named.
 
 .. list-table:: Figures of the split
    :header-rows: 1
@@ -2620,43 +2667,46 @@ The figures of the split are listed below.
      - Make target
    * - ``sys_throughput_n3_long``, 20,000 events at 1.003 MHz, three chips
      - XOFF on 0.0000 % of link cycles at each chip, BUSY never rose,
-       6,666, 6,667 and 6,667 records
+       6,666, 6,667 and 6,667 records (earlier run)
      - ``make test-long``
    * - ``sys_robust_n3_long``, 10,000 events, 5.00 % of fragments damaged
-     - 100.00 % flagged by the owning chip, no miss
+     - 100.00 % flagged by the owning chip, no miss (earlier run)
      - ``make test-long``
    * - ``top_chip_latency_n3``, full size, N = 3
      - 18, 19 and 19 cycles isolated (empty, average, maximum), 33, 35 and
        35 with all sixteen links ending together
      - ``make test``
    * - ``sys_latency_n3``, reduced build, three chips
-     - at most 24 cycles, 19.6 on average
+     - at most 24 cycles, 19.9 on average
      - ``make test``
-   * - ``sys_hold_g_newer_n2``, ``sys_hold_g_newer_n3``, first beat of
+   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``, first beat of
        event 6 after its end word
-     - 9,070 and 9,073 cycles (bounds 9,002 to 9,231)
-     - ``make test``
-   * - ``sys_hold_g_moved_n2``, ``sys_hold_g_moved_n3``, first beats after
-       the end words
-     - 9,083 and 9,076 cycles for event 6 (bounds as above), 6,082 and
-       6,074 for event 7 (bounds 6,002 to 6,231)
+     - 9,083 and 9,076 cycles (bounds 9,002 to 9,231)
      - ``make test``
    * - ``sys_hold_mark_n2``, ``sys_hold_mark_n3``, link 0 counters
-     - ``WINDOW`` 1 on chip 0, the owner of the held events, and ``LATE`` 1
-       on the owner of the first lost event (chip 1 at N = 2, chip 2 at
-       N = 3), every other count 0
+     - ``WINDOW`` 1 and ``LATE`` and ``DUP`` 0 on every chip, ``EVMM`` 1 on
+       chip 1, the owner of the damaged copy's event, and 0 on the others
+     - ``make test``
+   * - ``sys_hold_two_records_n2``, ``sys_hold_two_records_n3``, link 0
+       counters at the end
+     - ``DUP`` 2 on chip 0, the owner of event 6, and 1 on the others,
+       ``WINDOW`` 1 on every chip
+     - ``make test``
+   * - ``sys_hold_join_n2``, ``sys_hold_join_n3``, held fragments that
+       joined their open slot
+     - 24 of 24 at ``TIMEOUT`` 20 and 24 of 24 at 16, at N = 2 and 3, none
+       late
      - ``make test``
    * - Slot harness with N free of 1 or 2 (``slots_prove``,
        ``close_assembler``, ``slots_cover``)
-     - pass, the first two unbounded
+     - pass, the first two unbounded (earlier run)
      - ``make formal``
    * - Fault rows M54 to M67
-     - 12 killed, M58 and M62 proved equivalent
+     - 12 killed, M58 and M62 proved equivalent (earlier run)
      - ``make mutants``
 
-The 28 system tests took 304 s of simulation in all, three at a time, in a
-run of ``scripts/run_tests`` (the runner of ``make test``) on the present
-sources.
+The 32 system tests took 290 s of simulation in all, run two at a time, as
+the sum of the runner's time for each test.
 
 15 Skid margin
 ==============
@@ -3108,14 +3158,16 @@ EVMM exactly on the damaged link.
      - ``top_seq_hold_timeout`` and then ``top_seq_ecr_damage`` (on link 1)
        on the reduced RoIB-R build
 
-The reference model times a hold from the end word of its fragment and
-places it at ``TIMEOUT`` or at ``2 x TIMEOUT`` by the rule of interface
+The reference model times a hold from the end word of its fragment and lets
+it go at ``TIMEOUT`` or at ``2 x TIMEOUT`` by the rule of interface
 specification section 5.3, with the second ``TIMEOUT`` counted from the end
-of the first at the ``TIMEOUT`` in effect. Links that hold one L1ID and fall
-due at ``2 x TIMEOUT`` within 64 cycles of each other are not told apart at
-the ports. The model then takes the link that carries EVMM in the record as
-the one whose own time-out acted, and moves its counts, its error log entry
-and its mark of L to that link.
+of the first at the ``TIMEOUT`` in effect. A fragment let go by its hold
+time-out never carries EVMM and never marks L. Where another link holds the
+same L1ID ahead of its L + 1, or no other link is enabled, the model places
+it at its own L1ID and every other holder of that L1ID follows it. Otherwise
+the model drops it into ``WINDOW`` where it would open a slot, with L
+unchanged, and on a chip that does not own the L1ID where that L1ID is newer
+than G.
 
 The tests of the hold time-out at ``2 x TIMEOUT`` share one set-up. Four
 nodes with 64 credits answer at once, and event 0 is sent on every link and
@@ -3128,9 +3180,14 @@ fragment held for h cycles, h is added to the earliest start and h + 2 + 16
 to the latest, where 16 cycles cover the placement after the send time of
 section 5.3. No flush or further link word may bring the record out. Each
 record with TOUT must be the only record of its L1ID, with the links named
-present, the others missing and EVMM exactly on the links named. Read from
-the block at the end of every test but the trials, every link's ``EVMM``
-counter must equal the model's. The tests are listed below.
+present and the others missing, and no record of these tests may carry EVMM.
+A fragment dropped by its hold time-out is judged on its link's ``WINDOW``
+counter, read from the block. The counter must be unchanged 64 cycles before
+the hold time-out is due, one higher 48 + h + 2 + 16 cycles after the end
+word of the fragment, and equal to the model's, and no record of the dropped
+L1ID may start up to the latest start that its slot would have had. Read
+from the block at the end of every test but the trials, no link's ``EVMM``
+counter may have moved. The tests are listed below.
 
 .. list-table:: Top-level tests of the hold time-out at 2 x TIMEOUT
    :header-rows: 1
@@ -3140,57 +3197,64 @@ counter must equal the model's. The tests are listed below.
      - Stimulus and expected outcome
    * - ``top_seq_moved_alone``
      - Event 5 on every link but link 0, then event 6 on link 0 alone, held
-       with G newer than its L. Event 5 leaves with link 0 missing. Event 6
-       leaves with link 0 alone present and carrying EVMM, with h = ``2 x
-       TIMEOUT``. Link 0's ``EVMM`` counter rises by one and no other moves
+       with G newer than its L. Event 5 leaves with link 0 missing. No other
+       link and no slot holds 6, so link 0's 6 is dropped with h = ``2 x
+       TIMEOUT`` and no record of 6 leaves
    * - ``top_seq_moved_joint``
      - Event 6 on every link but link 1, then link 1's 5, which moves G
        under the holds of 6, and its 7, held with G at its L. Event 5 leaves
-       with h = 0 and event 7 with h = ``TIMEOUT``, both with link 1 alone
-       present and without EVMM. Event 6 leaves with h = ``2 x TIMEOUT``,
-       link 1 missing and EVMM on exactly one link, and the ``EVMM``
-       counters rise on that link alone
+       with h = 0 and link 1 alone present. Link 1's 7 is dropped with h =
+       ``TIMEOUT`` and leaves no record. Event 6 leaves with h = ``2 x
+       TIMEOUT``, placed together by every link that holds it, with link 1
+       missing
    * - ``top_seq_moved_next``
      - As ``top_seq_moved_alone``, with link 0's 7 ending between
        ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles after its 6. The hold
-       is resolved as a skip, events 6 and 7 leave with link 0 alone and no
-       EVMM, both timed from the end of 7, and no ``EVMM`` counter moves
+       is resolved as a skip, and events 6 and 7 leave with link 0 alone,
+       both timed from the end of 7
    * - ``top_seq_moved_mark``
-     - As ``top_seq_moved_alone``, then link 0 sends 0xFFFF_FFFF, behind its
-       marked L, followed by events 7 and 8 on every link. The fragment goes
-       to the slot rules at its own L1ID and opens that event, which leaves
-       with link 0 alone. Link 0's ``WINDOW`` counter does not move, and 7
-       and 8 leave complete
+     - As ``top_seq_moved_alone``, then events 6, 7 and 8 on every link. The
+       drop left link 0's L at 4, unmarked, and opened no slot of 6, so link
+       0 holds its 6 until its 7 places it as a skip. Events 6, 7 and 8
+       leave complete, 6 within 96 cycles of the end word of 7, and link 0's
+       ``DUP``, ``LATE``, ``WINDOW`` and ``EVMM`` counters do not move after
+       the drop. A marked L, or a slot of 6 opened by the hold time-out,
+       would have made link 0's 6 a duplicate or the other links' 6 late
    * - ``top_seq_moved_write``
      - As ``top_seq_moved_alone``, with ``TIMEOUT`` written to 4,000 1,000
        cycles into the second ``TIMEOUT`` of link 0's hold. The second
-       ``TIMEOUT`` then counts 4,000 cycles from the end of the first, so h
-       is 7,000 and event 6 times out 4,000 cycles after it opens
+       ``TIMEOUT`` then counts 4,000 cycles from the end of the first, so
+       link 0's 6 is dropped with h = 7,000
    * - ``top_seq_moved_order``
      - Two joint holds of event 6 on every link but link 1, with link 1's 5
        sent after every hold decision. In the first the highest link holds
-       100 link cycles before the others, so its time-out falls due first
-       and it alone carries EVMM. In the second link 0 holds 100 cycles after
-       the others, and ``TIMEOUT`` is written to 1,000 half way through the
-       second ``TIMEOUT`` of that hold, below the age of every hold. All
-       fall due in one cycle, link 0, the lowest, carries EVMM, and the
-       record starts no earlier than 1,000 cycles after the write and no
-       later than 2 + 16 + 1,000 + 2 x slots + 5 + 48 cycles after it
+       100 link cycles before the others, so its time-out falls due first.
+       In the second link 0 holds 100 cycles after the others, and
+       ``TIMEOUT`` is written to 1,000 half way through the second
+       ``TIMEOUT`` of that hold, below the age of every hold, so all fall
+       due in one cycle. Each time the other links still hold 6 when the
+       first is sent, and event 6 leaves with every holding link present
+       and link 1 missing. In the second case the record starts no earlier
+       than 1,000 cycles after the write and no later than 2 + 16 + 1,000 +
+       2 x slots + 5 + 48 cycles after it. Which link's time-out acted first
+       is not seen at the ports
    * - ``top_seq_moved_trials_reduced``
      - Twelve trials on the reduced build, each of four kinds drawn at
        random. A clean trial sends one complete event. In the other three a
        random set of links, neither none nor all, loses an event. In a lone
        trial those links send the next event 100 to 400 cycles after the
        others sent the lost one, and in a joint trial before it, so that the
-       others' fragments move G under their holds. Both must leave the next
-       event with h = ``2 x TIMEOUT``, those links present and EVMM on
-       exactly one of them. In a next trial those links send the event after
-       it between ``TIMEOUT`` + 48 and ``2 x TIMEOUT`` - 48 cycles later, and
-       the held event leaves as a skip, timed from that fragment. Every link
-       then meets again at two events that leave complete. With eight trials
-       or more every kind must be drawn, and the model's count of hold
-       time-outs at ``2 x TIMEOUT`` must equal the number of lone and joint
-       trials
+       others' fragments move G under their holds. Where several links hold
+       the next event, both kinds must leave it with h = ``2 x TIMEOUT`` and
+       those links present, and where one link holds it alone, its fragment
+       is dropped and no record of the event may leave. In a next trial
+       those links send the event after it between ``TIMEOUT`` + 48 and
+       ``2 x TIMEOUT`` - 48 cycles later, and the held event leaves as a
+       skip, timed from that fragment. Every link then meets again at two
+       events that leave complete. With eight trials or more every kind
+       must be drawn, the model's count of hold time-outs at ``2 x
+       TIMEOUT`` must equal the number of lone and joint trials, and its
+       count of drops must equal those of them held on one link
 
 Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
 ``top_seq_moved_next``, ``top_seq_moved_mark``, ``top_seq_moved_write`` and
@@ -3198,9 +3262,8 @@ Each of ``top_seq_moved_alone``, ``top_seq_moved_joint``,
 reduced build and the reduced RoIB-R build (names ending in ``_r``,
 ``_reduced`` and ``_reduced_r``). The long runs ``top_seq_moved_trials``
 (RoIB-D at full size) and ``top_seq_moved_trials_reduced_r`` run 100 trials
-each in ``make test-long``. The chip and system tests of the hold time-out,
-and of the mark of L that differs between chips, are listed in sections 14.2
-and 14.3.
+each in ``make test-long``. The chip and system tests of the hold time-out
+are listed in sections 14.2 and 14.3.
 
 The time-out tests (``dv/tb/lrb_tb_timeout_tests.svh``) check the outcome of
 the hold time-out where no other link holds the L1ID. They take every record
@@ -3274,7 +3337,8 @@ fault.
 
 The traffic ends in a tail of five events. One link ends on a forward-damaged
 L1ID of the fourth, and another skips it and sends the fifth alone, so both
-hold a fragment ahead of L + 1 after G moved. Other links may do the same, end
+hold a fragment ahead of L + 1 after G moved, and no slot of their L1IDs
+opens before the hold time-out. Other links may do the same, end
 on a backward-damaged L1ID held behind L, or end on a far L1ID whose candidate
 lapses. At least one link ends clean. In one tail in three the third event is
 lost everywhere, so that G stays at L. Every link then stops, and the block is
@@ -3286,12 +3350,15 @@ stream ready.
 H is the length of the holds, ``2 x TIMEOUT`` unless ``TIMEOUT`` was written
 during them, and T is the ``TIMEOUT`` in effect. The sum is the send time of
 the hold time-out (interface specification section 5.3), the closure bound
-of section 5.4, the latency bound before the opening and after the close,
+of section 5.4 for a slot that held fragments of one L1ID on several links
+open together, the latency bound before the opening and after the close,
 and a margin of 512 cycles for the commit, the held fragments of other links
 sent first, closes and releases in the slot pipeline and one record per link
-queued on the stream. The margin stays well below ``TIMEOUT``, so a hold
-time-out that acted one ``TIMEOUT`` late fails. The judgment requires every
-point below, each read from the ports.
+queued on the stream. A held fragment whose L1ID no other link holds and no
+open slot holds is dropped into ``WINDOW`` by its hold time-out, and the
+count of fragments below takes it in. The margin stays well below
+``TIMEOUT``, so a hold time-out that acted one ``TIMEOUT`` late fails. The
+judgment requires every point below, each read from the ports.
 
 * Each record's fragments are fragments sent, word for word, on the link
   that sent them, none of them sent while the link was disabled, and no
@@ -3346,11 +3413,19 @@ third event of the tail.
 16.4 Results
 ------------
 
-Every test of this section passes (``make test``), and the long runs pass
-(``make test-long``). The figures below were measured on the present sources
-by ``make test JOBS=4`` and ``make test-long JOBS=3`` on the simulator. In
-the unit tests the counts of hold time-outs are those of the bench's model,
-which judges each fragment sent back by the assembler.
+The figures below were measured on the present sources by
+``scripts/run_tests``, the runner of ``make test`` and ``make test-long``,
+two tests at a time on the simulator, with the manifests of each target.
+Every top-level test of this section passes, the long runs included. Every
+unit test passes except ``assemble_seq_timeout_open`` and
+``assemble_seq_timeout_open16``, which fail (``make test``). At both short
+timeouts the bench reports held fragments sent while its model still holds
+them and no trial that joins by the hold time-out, where the assembler now
+lets every held fragment go at once because an open slot holds its L1ID. Their row below is from the run before that
+change of the assembler. The other unit tests gave
+the figures below again. In the unit tests the counts of hold time-outs are
+those of the bench's model, which judges each fragment sent back by the
+assembler.
 
 .. list-table:: Results of the unit tests of section 16
    :header-rows: 1
@@ -3538,7 +3613,9 @@ gave the results below.
 The records of the held events in the top-level tests of the hold time-out
 at ``2 x TIMEOUT`` are listed below. Each figure gives the cycles from the
 earliest allowed start to the first beat, of the cycles that the bounds of
-section 16.2 allow. RoIB-R gave the same figures as RoIB-D at each size.
+section 16.2 allow. A fragment dropped by its hold time-out left no record,
+and its link's ``WINDOW`` counter rose by one. RoIB-R gave the same figures
+as RoIB-D at each size.
 
 .. list-table:: Results of the top-level tests of the hold time-out at 2 x TIMEOUT
    :header-rows: 1
@@ -3550,39 +3627,39 @@ section 16.2 allow. RoIB-R gave the same figures as RoIB-D at each size.
      - Checks, full size
      - Checks, reduced
    * - ``top_seq_moved_alone``, event 6
-     - 103 of 631
-     - 66 of 247
-     - 1,408
-     - 500
-   * - ``top_seq_moved_joint``, events 7 and 6
-     - 244 and 47 of 631
-     - 79 and 74 of 247
-     - 1,454
-     - 534
+     - dropped
+     - dropped
+     - 1,371
+     - 475
+   * - ``top_seq_moved_joint``, events 5 and 6 (7 dropped)
+     - 115 of 613 and 47 of 631
+     - 78 of 229 and 74 of 247
+     - 1,415
+     - 507
    * - ``top_seq_moved_next``, event 6
      - 67 of 613
      - 30 of 229
-     - 1,453
-     - 533
-   * - ``top_seq_moved_mark``, event 0xFFFF_FFFF
-     - 189 of 613
-     - 61 of 229
-     - 1,717
-     - 629
+     - 1,454
+     - 534
+   * - ``top_seq_moved_mark``, event 6 after the drop
+     - 40 cycles after the end word of 7 (bound 96)
+     - 25 cycles after it
+     - 1,775
+     - 627
    * - ``top_seq_moved_write``, event 6
-     - 151 of 631
-     - 50 of 247
-     - 1,409
-     - 501
+     - dropped
+     - dropped
+     - 1,372
+     - 476
    * - ``top_seq_moved_order``, event 6 of each case
      - 47 of 631 and 119 of 586
      - 74 of 247 and 82 of 202
-     - 2,801
-     - 997
+     - 2,800
+     - 996
 
-The trials are listed below. A hold time-out counted as settled from the
-record is one in which another link than the model's first choice carried
-EVMM (section 16.2).
+The trials are listed below. The hold time-outs at ``2 x TIMEOUT`` are
+counted by the reference model, and those that dropped a fragment held on
+one link alone are given after them.
 
 .. list-table:: Results of the hold time-out trials
    :header-rows: 1
@@ -3590,24 +3667,59 @@ EVMM (section 16.2).
 
    * - Test
      - Trials (clean, lone, joint, next)
-     - Hold time-outs at ``2 x TIMEOUT``, settled from the record
+     - Hold time-outs at ``2 x TIMEOUT``, dropped
      - Checks
      - Target
    * - ``top_seq_moved_trials_reduced``
      - 12 (2, 5, 2, 3)
-     - 7, 4
-     - 2,171
+     - 7, 3
+     - 2,068
      - ``make test``
    * - ``top_seq_moved_trials``
      - 100 (19, 34, 23, 24)
-     - 57, 41
-     - 38,706
+     - 57, 0
+     - 38,593
      - ``make test-long``
    * - ``top_seq_moved_trials_reduced_r``
      - 100 (24, 24, 30, 22)
-     - 54, 17
-     - 14,393
+     - 54, 16
+     - 13,806
      - ``make test-long``
+
+The time-out tests gave the results below. Each drop is given as the cycles
+from the earliest allowed ``LOG_TIME`` of its ``WINDOW`` entry to the stamp,
+of the cycles that the bounds of section 16.2 allow. RoIB-R gave the same
+figures as RoIB-D at full size.
+
+.. list-table:: Results of the top-level tests of the hold time-out without another holder
+   :header-rows: 1
+   :widths: 30 20 20 15 15
+
+   * - Test, drop
+     - Full size
+     - Reduced RoIB-R
+     - Checks, full size
+     - Checks, reduced
+   * - ``top_timeout_damaged_silent``, the last link's 9
+     - 32 of 87
+     - 17 of 75
+     - 2,345
+     - 801
+   * - ``top_timeout_alone``, link 0's 6
+     - 14 of 87
+     - 14 of 75
+     - 1,904
+     - 648
+   * - ``top_timeout_agree``, link 1's 7
+     - 14 of 87
+     - 14 of 75
+     - 1,672
+     - 584
+   * - ``top_timeout_short``, 16 trials
+     - no drop, every event e + 1 complete
+     - no drop, every event e + 1 complete
+     - 6,097
+     - 2,027
 
 The bound tests are listed below. Of the two judgments of each test, the
 one with the smaller margin is given, as the cycles from the last link word
@@ -3626,111 +3738,111 @@ whole run.
      - Target
    * - ``top_bound_d``
      - 3,274
-     - 603
-     - 10,137, 10,949
-     - 139,020
+     - 595
+     - 10,017, 10,949
+     - 138,774
      - ``make test``
    * - ``top_bound_d_s2``
      - 2,835
-     - 606
-     - 5,985, 9,632
-     - 133,749
+     - 598
+     - 5,816, 9,632
+     - 133,477
      - ``make test``
    * - ``top_bound_r``
      - 3,290
-     - 611
-     - 10,056, 10,997
-     - 133,052
+     - 604
+     - 10,039, 10,997
+     - 132,871
      - ``make test``
    * - ``top_bound_r_s2``
      - 2,832
-     - 602
-     - 8,811, 9,623
-     - 166,649
+     - 599
+     - 8,779, 9,623
+     - 166,553
      - ``make test``
    * - ``top_bound_reduced``
      - 2,063
      - 597
      - 6,233, 6,932
-     - 47,537
+     - 47,536
      - ``make test``
    * - ``top_bound_reduced_s2``
      - 3,394
-     - 602
-     - 10,286, 10,925
-     - 50,456
+     - 600
+     - 10,279, 10,925
+     - 50,381
      - ``make test``
    * - ``top_bound_reduced_r``
      - 2,130
-     - 601
-     - 6,492, 7,133
-     - 48,377
+     - 599
+     - 6,481, 7,133
+     - 48,318
      - ``make test``
    * - ``top_bound_reduced_r_s2``
      - 2,863
-     - 602
-     - 8,683, 9,332
-     - 51,287
+     - 597
+     - 2,724, 9,332
+     - 51,124
      - ``make test``
    * - ``top_bound_reduced_t72000``
      - 72,000
-     - 406
-     - 216,086, 216,743
-     - 33,095
+     - 402
+     - 216,071, 216,743
+     - 32,988
      - ``make test``
    * - ``top_bound_d_t130048``
      - 130,048
-     - 713
-     - 390,384, 391,271
-     - 195,951
+     - 706
+     - 390,312, 391,271
+     - 195,731
      - ``make test``
    * - ``top_bound_d_tdisable``
      - 3,917
-     - 602
-     - 12,083, 12,878
-     - 159,038
+     - 596
+     - 12,042, 12,878
+     - 158,866
      - ``make test``
    * - ``top_bound_reduced_tdisable``
      - 2,061
-     - 599
-     - 6,263, 6,926
-     - 41,571
+     - 596
+     - 6,255, 6,926
+     - 41,479
      - ``make test``
    * - ``top_bound_r_twrite``
      - 3,835, written to 5,634 and 4,942
-     - 609
-     - 14,039, 14,846
-     - 135,047
+     - 604
+     - 14,011, 14,846
+     - 134,896
      - ``make test``
    * - ``top_bound_reduced_r_twrite``
      - 3,507, written to 3,982 and 5,174
-     - 602
-     - 13,951, 14,598
-     - 44,406
+     - 599
+     - 13,940, 14,598
+     - 44,300
      - ``make test``
    * - ``top_bound_d_long``
      - 3,097
-     - 2,954
-     - 9,603, 10,418
-     - 801,876
+     - 2,946
+     - 9,521, 10,418
+     - 801,602
      - ``make test-long``
    * - ``top_bound_r_long``
      - 2,708
-     - 2,953
-     - 8,470, 9,251
-     - 712,169
+     - 2,943
+     - 8,385, 9,251
+     - 711,869
      - ``make test-long``
    * - ``top_bound_reduced_long``
      - 3,816
-     - 2,949
-     - 11,544, 12,191
-     - 203,769
+     - 2,942
+     - 3,714, 12,191
+     - 203,605
      - ``make test-long``
    * - ``top_bound_reduced_r_long``
      - 3,254
-     - 2,949
-     - 9,836, 10,505
-     - 202,077
+     - 2,945
+     - 5,948, 10,505
+     - 201,924
      - ``make test-long``
 
 17 Timeout sweep order and closure
@@ -4015,10 +4127,10 @@ that name a test once comments and blank lines are removed, as
      - 7
    * - ``dv/sys/tests.txt``
      - System testbench (section 14.3)
-     - 28
+     - 32
    * - All ``tests.txt``, ``make test``
      -
-     - 460
+     - 476
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
