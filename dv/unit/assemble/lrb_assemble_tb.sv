@@ -316,6 +316,8 @@ module lrb_assemble_tb
   mhold_e                 m_hold_kind     [Links];
   mop_t                   m_hold          [Links];
   bit                     m_aged          [Links];
+  bit                     m_hold_open     [Links];
+  bit                     m_short;
   bit                     m_back_drop     [Links];
   logic       [Links-1:0] m_en_hist       [    2];
   logic       [     31:0] m_ref;
@@ -426,6 +428,7 @@ module lrb_assemble_tb
       m_mark[k]      = 1'b0;
       m_hold_kind[k] = H_NONE;
       m_aged[k]      = 1'b0;
+      m_hold_open[k] = 1'b0;
       m_back_drop[k] = 1'b0;
       m_timed[k]     = 1'b0;
       m_late[k]      = 1'b0;
@@ -433,6 +436,7 @@ module lrb_assemble_tb
       m_undo[k]      = 1'b0;
       m_moved_at[k]  = -1;
     end
+    m_short         = 1'b0;
     m_joint_l1id    = '0;
     m_joint_at      = -1000;
     m_ref           = '0;
@@ -788,6 +792,7 @@ module lrb_assemble_tb
       m_hold_at[k]    = m_edge - 1;
       m_hold_cycle[k] = cycle - 1;
       m_moved_at[k]   = (m_ref_valid && newer(m_ref, last)) ? m_edge - 1 : -1;
+      m_hold_open[k]  = m_short && m_state[slot_of(x)] == MS_OPEN && m_tag[slot_of(x)] == x;
       return A_HOLD;
     end
     if (newer(x, step)) begin
@@ -1110,6 +1115,8 @@ module lrb_assemble_tb
       end
       if (op.refcand) m_ref_valid = 1'b1;
     end
+    // Short TIMEOUT: the opening decision lets the holds of its L1ID go
+    if (r == R_OPEN && m_short) m_aged_l1id(op.l1id);
     if (complete) begin
       expect_close(s, op.l1id, 1'b0);
       m_state[s] = MS_QUEUED;
@@ -1154,12 +1161,29 @@ module lrb_assemble_tb
   // A held fragment whose event is open at three quarters of its timeout
   function automatic void m_aged_slot(mop_t op);
     if (m_state[op.slot] != MS_OPEN) return;
+    m_aged_l1id(m_tag[op.slot]);
+  endfunction
+
+  function automatic void m_aged_l1id(logic [31:0] l1id);
     for (int k = 0; k < Links; k++) begin
-      if (m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_hold[k].l1id == m_tag[op.slot]) begin
+      if (m_hold_kind[k] inside {H_AHEAD, H_BACK} && m_hold[k].l1id == l1id) begin
         m_aged[k]      = 1'b1;
         m_matched[k]   = 1'b1;
         m_back_drop[k] = 1'b0;
       end
+    end
+  endfunction
+
+  // With TIMEOUT at most the slot count a hold decided while its slot was
+  // open lets its fragment go a cycle later
+  function automatic void m_hold_open_release();
+    for (int k = 0; k < Links; k++) begin
+      if (m_hold_open[k] && m_hold_kind[k] == H_AHEAD) begin
+        m_count("open hold release");
+        m_aged[k]      = 1'b1;
+        m_matched[k]   = 1'b1;
+      end
+      m_hold_open[k] = 1'b0;
     end
   endfunction
 
@@ -1305,6 +1329,7 @@ module lrb_assemble_tb
       m_edge     = 0;
     end else begin
       m_edge++;
+      m_hold_open_release();
       m_lapse();
       // Results of the operation issued four cycles ago
       if (pending.size() != 0 && pending[0].issue + IssueToResult == cycle) begin
@@ -1407,6 +1432,7 @@ module lrb_assemble_tb
       // Closure bounds
       if (timeout != timeout_prev) timeout_set_at = cycle;
       timeout_prev = timeout;
+      m_short      = timeout <= STAMP_W'(Slots);
       for (int s = 0; s < Slots; s++) begin
         bit covered;
         covered = (m_state[s] == MS_OPEN) && ((m_expected[s] & link_en_view & ~m_present[s]) == '0);

@@ -753,21 +753,18 @@ endtask
 
 // Event e on every link but link j, then e + 1 on every link, with the
 // other links' e + 1 taken 8 to 18 cycles before link j's hold falls due at
-// twice TIMEOUT. Link j's e + 1 goes to the slot that they opened without
-// EVMM, whichever of the hold time-out and the three-quarter release lets
-// it go, and its L is e + 1, unmarked. It joins, or is late where the
-// slot has already closed. At least one trial joins by the hold time-out.
+// twice TIMEOUT. With TIMEOUT at most the slot count the decision that opens
+// e + 1 lets link j's e + 1 go at once, so every trial joins the open slot
+// without EVMM, and L is e + 1, unmarked.
 task automatic timeout_open(logic [31:0] base, int tmo, int link);
   logic      [31:0] e;
   longint           held;
   bit               evmm;
-  int               by_timeout;
   int               result;
   sent_log_t        r;
   string            what;
-  timeout    = STAMP_W'(tmo);
-  use_sweep  = 1'b1;
-  by_timeout = 0;
+  timeout   = STAMP_W'(tmo);
+  use_sweep = 1'b1;
   sent.delete();
   send_event(base, link_en, cycle + 10);
   drain(20000);
@@ -789,15 +786,14 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
     foreach (outcomes[i]) begin
       if (outcomes[i].link == link && outcomes[i].own == e + 1) evmm = outcomes[i].evmm;
     end
-    check((result == int'(R_JOIN) || result == int'(R_LATE)) && !evmm, $sformatf(
+    check(result == int'(R_JOIN) && !evmm, $sformatf(
           "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
+    check(late_sent(link, e + 1, r) >= 0 && !r.timed, $sformatf(
+          "%s: link %0d fragment %08h not let go by the open slot", what, link, e + 1));
     late_expect_last(link, e + 1, what);
     late_expect_mark(link, 1'b0, what);
     check(closes_of(e + 1) == 1, $sformatf("%s: event e + 1 not left once", what));
-    if (late_sent(link, e + 1, r) >= 0 && r.timed && result == int'(R_JOIN)) by_timeout++;
   end
-  check(by_timeout > 0, $sformatf(
-        "TIMEOUT %0d: no trial joined the open slot by the hold time-out", tmo));
   timeout = STAMP_W'(3000);
 endtask
 
@@ -805,6 +801,85 @@ task automatic t_timeout_open();
   timeout_open(32'h3900_0000, 20, 1);
   fresh('1);
   timeout_open(32'h3900_0100, Slots / 4, Links - 1);
+endtask
+
+// TIMEOUT equal to the slot count. Link j lost e, so its e + 1 is held with
+// G newer than L and falls due only at twice TIMEOUT. Once e has timed out
+// no slot is open, and the other links' e + 1 opens its slot as the only
+// one, so the sweep's next visit of it already finds it overdue and no
+// earlier visit finds it aged. The offset of that opening steps by one
+// cycle per trial (four at full size) over a slot count of cycles, which
+// takes it through every cycle after a visit of its slot position; the
+// bench cannot place a commit on an exact cycle of the sweep, so it logs
+// the visits and requires at least one trial that opened in the cycle after
+// one. Every trial must join the slot before it closes.
+task automatic t_timeout_equal();
+  logic      [31:0] e;
+  longint           held;
+  longint           opened;
+  longint           last_visit;
+  bit               evmm;
+  bit               watching;
+  int               result;
+  int               step;
+  int               right_after;
+  int               link;
+  sent_log_t        r;
+  string            what;
+  link        = 1;
+  step        = (Slots > 64) ? Slots / 64 : 1;
+  right_after = 0;
+  timeout     = STAMP_W'(Slots);
+  use_sweep   = 1'b1;
+  sent.delete();
+  e = 32'h3D00_0000;
+  send_event(e, link_en, cycle + 10);
+  drain(20000);
+  e = e - 1;
+  for (int trial = 0; trial * step < Slots; trial++) begin
+    what = $sformatf("TIMEOUT equal to the slot count, trial %0d", trial);
+    e    = e + 2;
+    send_event(e, link_en & ~((Links)'(1) << link), cycle + 10);
+    wait_cycles(4 * Links + 20);
+    send(link, e + 1, cycle + Slots);
+    late_wait_hold(link, held);
+    check(m_moved_at[link] == m_hold_at[link], $sformatf(
+          "%s: G not newer than L at the hold decision", what));
+    wait_closed(e, 4 * Slots + 100);
+    check(m_closed_at.exists(e) && !m_any_open(), $sformatf("%s: event e still open", what));
+    for (int k = 0; k < Links; k++) begin
+      if (k != link && link_en[k]) send(k, e + 1, cycle + 2 + trial * step);
+    end
+
+    // Visits of the slot of e + 1 up to its opening
+    last_visit = -1;
+    watching   = 1'b1;
+    while (watching) begin
+      @(negedge clk);
+      if (int'(u_timeout.visit_q) == slot_of(e + 1)) last_visit = cycle;
+      watching = (m_state[slot_of(e + 1)] != MS_OPEN || m_tag[slot_of(e + 1)] != e + 1) &&
+          !m_closed_at.exists(e + 1) && cycle - held < 6 * Slots + 400;
+    end
+    opened = m_open_at[slot_of(e + 1)];
+    if (last_visit >= 0 && opened - last_visit == 1) right_after++;
+
+    drain(20000);
+    result = result_of(link, e + 1);
+    evmm   = 1'b0;
+    foreach (outcomes[i]) begin
+      if (outcomes[i].link == link && outcomes[i].own == e + 1) evmm = outcomes[i].evmm;
+    end
+    check(result == int'(R_JOIN) && !evmm, $sformatf(
+          "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
+    check(late_sent(link, e + 1, r) >= 0 && !r.timed, $sformatf(
+          "%s: link %0d fragment %08h not let go by the open slot", what, link, e + 1));
+    late_expect_last(link, e + 1, what);
+    late_expect_mark(link, 1'b0, what);
+    check(closes_of(e + 1) == 1, $sformatf("%s: event e + 1 not left once", what));
+  end
+  check(right_after > 0, "no trial opened its slot in the cycle after a visit of it");
+  $display("lrb_assemble_tb: %0d trials opened in the cycle after a visit", right_after);
+  timeout = STAMP_W'(3000);
 endtask
 
 // The slot of the held L1ID has closed on its timeout before the hold falls
@@ -970,6 +1045,7 @@ function automatic bit late_scenario_known(string name);
                       "assemble_seq_late_adjacent", "assemble_seq_late_random_reduced",
                       "assemble_seq_late_random_full", "assemble_seq_timeout_lone",
                       "assemble_seq_timeout_shared", "assemble_seq_timeout_open",
+                      "assemble_seq_timeout_equal",
                       "assemble_seq_timeout_late", "assemble_seq_timeout_single",
                       "assemble_chips_timeout2", "assemble_chips_timeout3"};
 endfunction
@@ -990,6 +1066,7 @@ task automatic run_late_scenario(string name);
     "assemble_seq_timeout_lone":        t_timeout_lone();
     "assemble_seq_timeout_shared":      t_timeout_shared();
     "assemble_seq_timeout_open":        t_timeout_open();
+    "assemble_seq_timeout_equal":       t_timeout_equal();
     "assemble_seq_timeout_late":        t_timeout_late();
     "assemble_seq_timeout_single":      t_timeout_single();
     "assemble_chips_timeout2":          t_chips_timeout(2);
