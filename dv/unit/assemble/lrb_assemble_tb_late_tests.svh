@@ -751,15 +751,18 @@ task automatic t_timeout_shared();
   timeout_shared(32'h3800_0100, (Links)'(7), 1'b1);
 endtask
 
-// Event e on every link but link j, then e + 1 on every link, with the
-// other links' e + 1 taken 8 to 18 cycles before link j's hold falls due at
-// twice TIMEOUT. With TIMEOUT at most the slot count the decision that opens
-// e + 1 lets link j's e + 1 go at once, so every trial joins the open slot
-// without EVMM, and L is e + 1, unmarked.
+// Event e on every link but link j, then e + 1 on every link. In the first
+// six trials the other links' e + 1 is taken 8 to 18 cycles before link j's
+// hold falls due at twice TIMEOUT, and the decision that opens e + 1 must
+// let link j's e + 1 go at once. In the last six link j's e + 1 comes after
+// the slot opened, and it must go a cycle after its hold decision. Every
+// trial joins the open slot without EVMM, and L is e + 1, unmarked.
 task automatic timeout_open(logic [31:0] base, int tmo, int link);
   logic      [31:0] e;
   longint           held;
+  longint           due;
   bit               evmm;
+  bit               after_open;
   int               result;
   sent_log_t        r;
   string            what;
@@ -768,17 +771,26 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
   sent.delete();
   send_event(base, link_en, cycle + 10);
   drain(20000);
-  for (int trial = 0; trial < 6; trial++) begin
-    what = $sformatf("open slot, TIMEOUT %0d, trial %0d", tmo, trial);
-    e    = base + 1 + 32'(2 * trial);
+  for (int trial = 0; trial < 12; trial++) begin
+    after_open = trial >= 6;
+    what       = $sformatf("open slot, TIMEOUT %0d, trial %0d", tmo, trial);
+    e          = base + 1 + 32'(2 * trial);
     send_event(e, link_en & ~((Links)'(1) << link), cycle + 10);
     wait_cycles(4 * Links + 20);
-    send(link, e + 1, cycle + 10);
+    if (after_open) begin
+      send_event(e + 1, link_en & ~((Links)'(1) << link), cycle + 10);
+      while (m_state[slot_of(e + 1)] != MS_OPEN || m_tag[slot_of(e + 1)] != e + 1) begin
+        @(negedge clk);
+      end
+    end
+    send(link, e + 1, cycle + 1);
     late_wait_hold(link, held);
     check(m_moved_at[link] == m_hold_at[link], $sformatf(
           "%s: G not newer than L at the hold decision", what));
-    for (int k = 0; k < Links; k++) begin
-      if (k != link && link_en[k]) send(k, e + 1, held + 2 * longint'(tmo) - 8 - 2 * trial);
+    if (!after_open) begin
+      for (int k = 0; k < Links; k++) begin
+        if (k != link && link_en[k]) send(k, e + 1, held + 2 * longint'(tmo) - 8 - 2 * trial);
+      end
     end
     drain(20000);
     result = result_of(link, e + 1);
@@ -788,8 +800,11 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
     end
     check(result == int'(R_JOIN) && !evmm, $sformatf(
           "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
-    check(late_sent(link, e + 1, r) >= 0 && !r.timed, $sformatf(
-          "%s: link %0d fragment %08h not let go by the open slot", what, link, e + 1));
+
+    // Sent in the cycle of the opening, or a cycle after the hold decision
+    due = after_open ? held + 2 : m_open_at[slot_of(e + 1)];
+    check(late_sent(link, e + 1, r) >= 0 && !r.timed && r.at <= due, $sformatf(
+          "%s: link %0d fragment %08h sent at %0d, due at %0d", what, link, e + 1, r.at, due));
     late_expect_last(link, e + 1, what);
     late_expect_mark(link, 1'b0, what);
     check(closes_of(e + 1) == 1, $sformatf("%s: event e + 1 not left once", what));
@@ -871,8 +886,14 @@ task automatic t_timeout_equal();
     end
     check(result == int'(R_JOIN) && !evmm, $sformatf(
           "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
-    check(late_sent(link, e + 1, r) >= 0 && !r.timed, $sformatf(
-          "%s: link %0d fragment %08h not let go by the open slot", what, link, e + 1));
+    check(late_sent(link, e + 1, r) >= 0 && !r.timed && r.at == opened, $sformatf(
+          "%s: link %0d fragment %08h sent at %0d, slot opened at %0d",
+          what,
+          link,
+          e + 1,
+          r.at,
+          opened
+          ));
     late_expect_last(link, e + 1, what);
     late_expect_mark(link, 1'b0, what);
     check(closes_of(e + 1) == 1, $sformatf("%s: event e + 1 not left once", what));
