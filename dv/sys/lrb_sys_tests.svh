@@ -1183,10 +1183,10 @@ localparam int unsigned JOIN_WORDS = 6;
 
 // Event e goes on every link but link j, then event e + 1 on every link,
 // 50 to 300 cycles apart, with TIMEOUT at 20 and then at a quarter of the
-// slot count. Link j holds e + 1 while G is newer than its L, and the
-// three-quarter release or the hold time-out places it in the open slot of
-// e + 1 without EVMM. Where the slot has closed first it is late there,
-// and LATE counts it on the owner. A late copy of e on link j follows,
+// slot count. Link j holds e + 1 while G is newer than its L. With TIMEOUT
+// at most the slot count the open slot of e + 1 lets it go at once, so it
+// joins that slot without EVMM in every round and LATE stays at zero on
+// every chip. A late copy of e on link j follows,
 // which is held behind an unmarked L and dropped into WINDOW after TIMEOUT
 // on every chip.
 task automatic test_hold_join();
@@ -1194,7 +1194,6 @@ task automatic test_hold_join();
   logic [L1ID_W-1:0] l1id;
   int unsigned timeouts[2];
   int unsigned joined[2];
-  int unsigned late[CHIPS][LINKS];
   int unsigned probes[LINKS];
   logic [L1ID_W-1:0] lost_q[$];
   int unsigned holder_q[$];
@@ -1203,7 +1202,6 @@ task automatic test_hold_join();
   wait_record(HOLD_BASE + 4, at + 20_000);
   timeouts = '{20, CFG.slots / 4};
   foreach (probes[k]) probes[k] = 0;
-  foreach (late[c, k]) late[c][k] = 0;
   l1id = HOLD_BASE + 5;
 
   foreach (timeouts[t]) begin
@@ -1241,7 +1239,7 @@ task automatic test_hold_join();
     wait_record(l1id - 1, cycle + 4 * CFG.slots + 200);
     repeat (4 * CFG.slots) @(posedge clk);
 
-    // Event e without link j, and e + 1 with it or with it late
+    // Event e without link j, and e + 1 with it
     foreach (complete_q[i]) begin
       expect_record(complete_q[i], 1'b0, '1, '0, $sformatf("TIMEOUT %0d complete event", timeouts[t]
                     ));
@@ -1255,20 +1253,18 @@ task automatic test_hold_join();
       j = holder_q[i];
       what = $sformatf("TIMEOUT %0d link %0d", timeouts[t], j);
       expect_record(lost, 1'b1, links_but(j), '0, {what, " lost event"});
-      if (board.records_of(lost + 1) == 1 && !board.records[lost+1][0].header.present[j]) begin
-        expect_record(lost + 1, 1'b1, links_but(j), '0, {what, " held event late"});
-        late[owner_of(lost+1, CHIPS)][j]++;
-      end else begin
-        expect_record(lost + 1, 1'b0, '1, '0, {what, " held event"});
+      expect_record(lost + 1, 1'b0, '1, '0, {what, " held event"});
+      if (board.records_of(lost + 1) == 1 && board.records[lost+1][0].header.present[j]) begin
         joined[t]++;
       end
     end
     figure($sformatf("joined_timeout%0d", timeouts[t]), $sformatf("%0d", joined[t]));
-    figure($sformatf("late_timeout%0d", timeouts[t]), $sformatf("%0d", JOIN_ROUNDS - joined[t]));
-    board.check(
-        joined[t] > 0, $sformatf(
-        "TIMEOUT %0d: no held fragment joined its open slot in %0d rounds", timeouts[t], JOIN_ROUNDS
-        ));
+    board.check(joined[t] == JOIN_ROUNDS, $sformatf(
+                "TIMEOUT %0d: %0d of %0d held fragments joined their open slot",
+                timeouts[t],
+                joined[t],
+                JOIN_ROUNDS
+                ));
   end
 
   // Complete events again at the longer TIMEOUT
@@ -1279,7 +1275,7 @@ task automatic test_hold_join();
   for (int c = 0; c < CHIPS; c++) begin
     for (int k = 0; k < LINKS; k++) begin
       expect_link_counter(c, k, SYS_LC_WINDOW, probes[k], "WINDOW");
-      expect_link_counter(c, k, SYS_LC_LATE, late[c][k], "LATE");
+      expect_link_counter(c, k, SYS_LC_LATE, 0, "LATE");
       expect_link_counter(c, k, SYS_LC_EVMM, 0, "EVMM");
       expect_link_counter(c, k, SYS_LC_DUP, 0, "DUP");
     end
