@@ -3034,12 +3034,22 @@ from the model.
        and every L is 6, unmarked. A copy of 5 on link 0 is then held behind
        L and dropped at its own timeout
    * - ``assemble_seq_timeout_open``, ``assemble_seq_timeout_open16``
-     - Six trials each at a ``TIMEOUT`` of 20 and of a quarter of the slot
-       count. Event e on every link but one, then e + 1 on that link, held
-       after G passed L, and e + 1 on the other links 8 to 18 cycles before
-       the hold falls due. The held e + 1 joins the open slot (or is late
-       where it has closed) without EVMM, and L is e + 1, unmarked. At least
-       one trial must join by the hold time-out
+     - Twelve trials each at a ``TIMEOUT`` of 20 and of a quarter of the
+       slot count. Event e on every link but one, then e + 1 on that link,
+       held after G passed L. In six trials the other links' e + 1 comes 8
+       to 18 cycles before the hold falls due, and the held e + 1 must be
+       sent in the cycle of the decision that opens its slot. In the other
+       six it comes before that link's e + 1, which must be sent one cycle
+       after its hold decision. Every trial joins the open slot without
+       EVMM, and L is e + 1, unmarked
+   * - ``assemble_seq_timeout_equal``, ``assemble_seq_timeout_equal16``
+     - ``TIMEOUT`` equal to the slot count, 64 trials. Event e on every link
+       but one, whose e + 1 is then held after G passed L. Once e has left
+       with TOUT, the other links' e + 1 opens its slot as the only open
+       one, at an offset stepped by one cycle (four at full size) over a
+       slot count of cycles. At least one trial must open the slot in the
+       cycle after the sweep visits its position. In every trial the held
+       e + 1 is sent in the cycle of the opening and joins without EVMM
    * - ``assemble_seq_timeout_late``, ``assemble_seq_timeout_late16``
      - Events 5 and 6 on every link but link 0. Once slot 6 has closed on
        its timeout and been released, link 0 sends 6, which is held after G
@@ -3478,11 +3488,17 @@ test`` on the assembler manifest.
      - 0 and 0
      - 445,792 and 1,196,092
    * - ``assemble_seq_timeout_open``, ``assemble_seq_timeout_open16``
-     - 12 and 11
      - 0 and 0
      - 0 and 0
      - 0 and 0
-     - 32,704 and 188,677
+     - 0 and 0
+     - 57,008 and 375,833
+   * - ``assemble_seq_timeout_equal``, ``assemble_seq_timeout_equal16``
+     - 0 and 0
+     - 0 and 0
+     - 0 and 0
+     - 0 and 0
+     - 277,426 and 2,275,187
    * - ``assemble_seq_timeout_late``, ``assemble_seq_timeout_late16``
      - 1 and 1
      - 0 and 0
@@ -3504,7 +3520,12 @@ test`` on the assembler manifest.
      - 686,694 and 679,324
 
 In the random runs 45 and 91 held fragments were let go by the three-quarter
-release, and 195 and 354 were resolved as skips.
+release, and 195 and 354 were resolved as skips. In ``assemble_seq_timeout_open``
+and its full-size run, 12 held fragments in each were let go by the decision
+that opened their slot and 12 one cycle after their own hold decision. In
+``assemble_seq_timeout_equal`` and its full-size run all 64 went at the
+opening, and one trial in each opened its slot in the cycle after the sweep's
+visit.
 
 The top-level tests of the hold time-out at ``TIMEOUT`` and of placement at E
 gave the results below.
@@ -3970,7 +3991,7 @@ that name a test once comments and blank lines are removed, as
      - Tests
    * - ``dv/unit/assemble/tests.txt``
      - Assembler
-     - 139
+     - 141
    * - ``dv/unit/csr/tests.txt``
      - Register block
      - 16
@@ -4015,10 +4036,10 @@ that name a test once comments and blank lines are removed, as
      - 7
    * - ``dv/sys/tests.txt``
      - System testbench (section 14.3)
-     - 28
+     - 32
    * - All ``tests.txt``, ``make test``
      -
-     - 460
+     - 478
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
