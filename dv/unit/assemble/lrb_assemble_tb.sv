@@ -1180,8 +1180,8 @@ module lrb_assemble_tb
     for (int k = 0; k < Links; k++) begin
       if (m_hold_open[k] && m_hold_kind[k] == H_AHEAD) begin
         m_count("open hold release");
-        m_aged[k]      = 1'b1;
-        m_matched[k]   = 1'b1;
+        m_aged[k]    = 1'b1;
+        m_matched[k] = 1'b1;
       end
       m_hold_open[k] = 1'b0;
     end

@@ -763,6 +763,7 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
   longint           due;
   bit               evmm;
   bit               after_open;
+  int               slot;
   int               result;
   sent_log_t        r;
   string            what;
@@ -775,13 +776,12 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
     after_open = trial >= 6;
     what       = $sformatf("open slot, TIMEOUT %0d, trial %0d", tmo, trial);
     e          = base + 1 + 32'(2 * trial);
+    slot       = slot_of(e + 1);
     send_event(e, link_en & ~((Links)'(1) << link), cycle + 10);
     wait_cycles(4 * Links + 20);
     if (after_open) begin
       send_event(e + 1, link_en & ~((Links)'(1) << link), cycle + 10);
-      while (m_state[slot_of(e + 1)] != MS_OPEN || m_tag[slot_of(e + 1)] != e + 1) begin
-        @(negedge clk);
-      end
+      while (m_state[slot] != MS_OPEN || m_tag[slot] != e + 1) @(negedge clk);
     end
     send(link, e + 1, cycle + 1);
     late_wait_hold(link, held);
@@ -802,7 +802,7 @@ task automatic timeout_open(logic [31:0] base, int tmo, int link);
           "%s: link %0d fragment %08h decided %0d, EVMM %b", what, link, e + 1, result, evmm));
 
     // Sent in the cycle of the opening, or a cycle after the hold decision
-    due = after_open ? held + 2 : m_open_at[slot_of(e + 1)];
+    due = after_open ? held + 2 : m_open_at[slot];
     check(late_sent(link, e + 1, r) >= 0 && !r.timed && r.at <= due, $sformatf(
           "%s: link %0d fragment %08h sent at %0d, due at %0d", what, link, e + 1, r.at, due));
     late_expect_last(link, e + 1, what);
@@ -839,6 +839,7 @@ task automatic t_timeout_equal();
   int               step;
   int               right_after;
   int               link;
+  int               slot;
   sent_log_t        r;
   string            what;
   link        = 1;
@@ -854,6 +855,7 @@ task automatic t_timeout_equal();
   for (int trial = 0; trial * step < Slots; trial++) begin
     what = $sformatf("TIMEOUT equal to the slot count, trial %0d", trial);
     e    = e + 2;
+    slot = slot_of(e + 1);
     send_event(e, link_en & ~((Links)'(1) << link), cycle + 10);
     wait_cycles(4 * Links + 20);
     send(link, e + 1, cycle + Slots);
@@ -871,11 +873,11 @@ task automatic t_timeout_equal();
     watching   = 1'b1;
     while (watching) begin
       @(negedge clk);
-      if (int'(u_timeout.visit_q) == slot_of(e + 1)) last_visit = cycle;
-      watching = (m_state[slot_of(e + 1)] != MS_OPEN || m_tag[slot_of(e + 1)] != e + 1) &&
-          !m_closed_at.exists(e + 1) && cycle - held < 6 * Slots + 400;
+      if (int'(u_timeout.visit_q) == slot) last_visit = cycle;
+      watching = (m_state[slot] != MS_OPEN || m_tag[slot] != e + 1) && !m_closed_at.exists(e + 1) &&
+          cycle - held < 6 * Slots + 400;
     end
-    opened = m_open_at[slot_of(e + 1)];
+    opened = m_open_at[slot];
     if (last_visit >= 0 && opened - last_visit == 1) right_after++;
 
     drain(20000);
