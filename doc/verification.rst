@@ -2388,12 +2388,61 @@ bit) was edited by the split, which changed ``is_place`` to ``is_own`` on
 it. The row follows its line with the same fault, ``==`` made ``!=`` in the
 outcome compare, on the edited text.
 
-13.4 Whole table
+13.4 Rows of the hold time-out
+------------------------------
+
+The rows from M68 on were written by hand, with the status ``chosen``, for
+named faults of the hold time-out (interface specification section 5.3).
+They run like drawn rows.
+
+.. list-table:: Rows of the hold time-out
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Row
+     - Fault
+     - Killed by
+   * - M68
+     - The age of a hold does not restart at the end of its first
+       ``TIMEOUT``
+     - the ``assemble_seq_late_*`` tests
+   * - M69
+     - A hold in its late phase never falls due
+     - the ``assemble_seq_late_*`` tests
+   * - M74
+     - A fragment sent by its hold time-out is never taken as held by
+       another link too
+     - ``assemble_seq_timeout_shared``
+   * - M75
+     - A fragment sent alone by its hold time-out opens its slot
+     - ``assemble_seq_timeout_lone``
+   * - M76
+     - Every link is taken as having another link enabled
+     - ``assemble_seq_timeout_single``
+   * - M77
+     - L follows a fragment that its hold time-out dropped
+     - ``assemble_seq_timeout_lone``
+   * - M78
+     - A chip that does not own the L1ID drops the fragment when G has
+       reached it, and keeps it when G has not
+     - ``assemble_chips_timeout2``
+   * - M79
+     - The release at once with ``TIMEOUT`` at most the slot count is off
+     - ``assemble_seq_timeout_open``, ``assemble_seq_timeout_equal``
+   * - M80
+     - A fragment held while its slot is open is not let go
+     - ``assemble_seq_timeout_open``
+
+The rows M70 to M73 faulted the EVMM and the mark of L that the hold
+time-out gave in its late phase. They left the table when those lines were
+removed from the RTL.
+
+13.5 Whole table
 ----------------
 
-The table holds 63 rows. Their results in one run of ``make mutants`` on
-the present sources, three rows at a time, are given in the following
-table. The run took 15 minutes on a loaded machine.
+The table holds 66 rows. Their results in one run of ``make mutants`` on
+the present sources, eight rows at a time, are given in the following
+table. The run took 7 minutes on a loaded machine.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -2403,7 +2452,7 @@ table. The run took 15 minutes on a loaded machine.
      - Rows
      - Row ids
    * - Killed
-     - 60
+     - 63
      - every row not named below
    * - Survived, waived as equivalent
      - 1
