@@ -13,7 +13,9 @@
 #   Writes the routed top with each unit output bit that the layout left
 #   open joined again to the net that it drove in synthesis, where that net
 #   has no driver left and every reader is a unit input bit on which the
-#   unit's module (in NETLIST) has no load. Prints the joins.
+#   unit's module (in NETLIST) has no load, and each unit input bit left on
+#   such a net joined to the net that its driver of synthesis now drives.
+#   Prints the joins.
 #
 # The layout leaves a unit's output bit open where nothing outside reads it,
 # and then may leave it undriven or drive it with other logic, and leaves an
@@ -247,6 +249,35 @@ def restore(netlist, routed_top, synth_top, units_file, out):
         routed = re.sub(rf"^\s*wire\s+{re.escape(net)}\s*;[ \t]*\n", "", routed, flags=re.M)
         routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", synth_net, routed)
         print(f"{instance} {port}[{bit}] joined to {synth_net}")
+
+    # Unit input bits left on a net that nothing drives any more, where no
+    # reader has a load, joined to the net that their driver of synthesis
+    # drives now
+    routed_links = connections(routed, set(units))
+    header = re.search(r"^module\s+\S+\s*\((.*?)\);", routed, re.M | re.S)
+    top_ports = set(re.findall(r"[\w$]+", header.group(1))) if header else set()
+    synth_drivers = {}
+    for key, (module, net) in synth_links.items():
+        if ports.get(unit_name(module, units), {}).get(key[1]) == "output":
+            synth_drivers[net] = key
+    moved = {}
+    for key, (module, net) in routed_links.items():
+        if ports.get(unit_name(module, units), {}).get(key[1]) != "input":
+            continue
+        if net in top_ports or net in moved or key not in synth_links:
+            continue
+        driver = synth_drivers.get(synth_links[key][1])
+        if driver is None or driver not in routed_links:
+            continue
+        new_net = routed_links[driver][1]
+        if new_net == net or new_net.startswith("_NC"):
+            continue
+        if safe(net):
+            moved[net] = (key, driver, new_net)
+    for net, ((instance, port, bit), driver, new_net) in sorted(moved.items()):
+        routed = re.sub(rf"^\s*wire\s+{re.escape(net)}\s*;[ \t]*\n", "", routed, flags=re.M)
+        routed = re.sub(rf"(?<![\w$]){re.escape(net)}(?![\w$])", new_net, routed)
+        print(f"{instance} {port}[{bit}] joined to {new_net} of {driver[0]} {driver[1]}[{driver[2]}]")
 
     spare = 0
     for (instance, port), nets in sorted(missing.items()):
