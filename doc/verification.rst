@@ -687,13 +687,12 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
 over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
-ci``. On the sources before the present hold time-out of the assembler the
-same target covered 837 of 843 line points (99.3 %) and 1,265 of 1,279
-branch points (98.9 %) over 411 tests, with the 28 system tests of then
-left out (``KNOWN_ISSUES.txt``), and every cover point was hit. The files
-below 100 % are listed for release 1.0. On those sources they are the same
-files, with
-``lrb_assemble_seq.sv`` at 73 of 74 line and 95 of 96 branch points and
+ci``. On the present sources the same target covered 839 of 845 line
+points (99.3 %) and 1,273 of 1,287 branch points (98.9 %) over 443 tests,
+with the 32 system tests left out (``KNOWN_ISSUES.txt``), and every cover
+point was hit. The files below 100 % are listed for release 1.0. On the
+present sources they are the same files, with
+``lrb_assemble_seq.sv`` at 74 of 75 line and 103 of 104 branch points and
 ``lrb_link_rx.sv`` at 58 of 59 line and 90 of 90 branch points.
 
 .. list-table:: Line and branch coverage of the RTL
