@@ -35,8 +35,8 @@ module lrb_ram_1p #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-    // Read data is defined only after a read. A write leaves it unknown, as
-    // the macro does, so that a user relying on it shows up in simulation.
+    // Read data is defined only after a read. A write leaves it unknown, so
+    // that a user relying on it shows up in simulation.
     always_ff @(posedge clk_i) begin
       if (en_i) begin
         if (we_i) begin
@@ -53,91 +53,26 @@ module lrb_ram_1p #(
   end else begin : g_macro
 
     // ---------------------------------------------------------------------------
-    // Tiling onto one-port macros
+    // Tiling onto register-file macros
     // ---------------------------------------------------------------------------
 
-    localparam int unsigned TileDepth = (DEPTH > 256) ? 2048 : (DEPTH > 64) ? 256 : 64;
-    localparam int unsigned TileWidth = (TileDepth == 2048) ? 39 :
-        ((TileDepth == 256) && (WIDTH <= 32)) ? 32 : 256;
-    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned DepthTiles = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned WidthTiles = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned PadWidth = WidthTiles * TileWidth;
-    localparam int unsigned SelectWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
-
-    logic [TileAddrWidth-1:0] tile_addr;
-    logic [  SelectWidth-1:0] select;
-    logic [  SelectWidth-1:0] select_q;
-    logic [     PadWidth-1:0] wdata_padded;
-    logic [     PadWidth-1:0] tile_rdata   [2**SelectWidth];
-
-    assign tile_addr = TileAddrWidth'(addr_i);
-    assign wdata_padded = PadWidth'(wdata_i);
-
-    if (DepthTiles > 1) begin : g_select
-      assign select = SelectWidth'(addr_i >> TileAddrWidth);
-    end else begin : g_no_select
-      assign select = '0;
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        select_q <= select;
-      end
-    end
-
-    for (genvar d = 0; d < DepthTiles; d++) begin : g_depth
-      logic tile_ce;
-
-      assign tile_ce = en_i && (select == SelectWidth'(d));
-
-      for (genvar w = 0; w < WidthTiles; w++) begin : g_width
-        if (TileDepth == 2048) begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-              .clk    (clk_i),
-              .ce_in  (tile_ce),
-              .we_in  (we_i),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[w*TileWidth+:TileWidth]),
-              .rd_out (tile_rdata[d][w*TileWidth+:TileWidth])
-          );
-        end else if (TileWidth == 32) begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk    (clk_i),
-              .ce_in  (tile_ce),
-              .we_in  (we_i),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[w*TileWidth+:TileWidth]),
-              .rd_out (tile_rdata[d][w*TileWidth+:TileWidth])
-          );
-        end else if (TileDepth == 256) begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .clk    (clk_i),
-              .ce_in  (tile_ce),
-              .we_in  (we_i),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[w*TileWidth+:TileWidth]),
-              .rd_out (tile_rdata[d][w*TileWidth+:TileWidth])
-          );
-        end else begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (clk_i),
-              .ce_in  (tile_ce),
-              .we_in  (we_i),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[w*TileWidth+:TileWidth]),
-              .rd_out (tile_rdata[d][w*TileWidth+:TileWidth])
-          );
-        end
-      end
-    end
-
-    // Select codes past the last tile read zero
-    for (genvar d = DepthTiles; d < 2 ** SelectWidth; d++) begin : g_unused
-      assign tile_rdata[d] = '0;
-    end
-
-    assign rdata_o = tile_rdata[select_q][WIDTH-1:0];
+    // The platform's one-port RAMs run their M4 power rails to 24 nm from the
+    // signal pins, so a wire that reaches a pin in line with a rail breaks
+    // the M4 spacing rules. The port is therefore laid onto the register
+    // files of the one-write one-read wrapper, with one address for both: a
+    // read and a write never share a cycle.
+    lrb_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk_i  (clk_i),
+        .we_i   (en_i && we_i),
+        .waddr_i(addr_i),
+        .wdata_i(wdata_i),
+        .re_i   (en_i && !we_i),
+        .raddr_i(addr_i),
+        .rdata_o(rdata_o)
+    );
 
   end
 

@@ -92,8 +92,12 @@ module lrb_ram_1r1w #(
     // Tiling onto register-file macros
     // ---------------------------------------------------------------------------
 
-    // Tile size follows the macro that wastes least depth.
-    localparam int unsigned TileDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    // Tile size follows the macro that wastes least depth. Only the two
+    // register files whose abstracts hold their M4 power rails 72 nm off the
+    // signal pins are used: the platform's 128 x 64 register file, like its
+    // one-port RAMs, runs its rails to 24 nm from the pins, so a wire that
+    // reaches a pin in line with a rail breaks the M4 spacing rules.
+    localparam int unsigned TileDepth = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
 
@@ -185,19 +189,7 @@ module lrb_ram_1r1w #(
       assign tile_re = re_i && read_hit[d];
 
       for (genvar w = 0; w < WidthTiles; w++) begin : g_width
-        if (TileDepth == 128) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata[d][w*TileWidth+:TileWidth]),
-              .wclk     (clk_i),
-              .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_padded[w*TileWidth+:TileWidth]),
-              .wmask_in (wmask_padded[w*TileWidth+:TileWidth])
-          );
-        end else if (TileDepth == 64) begin : g_64x64
+        if (TileDepth == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (tile_re),

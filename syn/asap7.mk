@@ -16,13 +16,8 @@ SYN_CELL_LIBS := $(addprefix $(SYN_LIB_DIR)/, \
 
 # The RAM macros have one corner only, in ns, so they are read last
 SYN_MACRO_LIBS := $(addprefix $(SYN_LIB_DIR)/, \
-                    fakeregfile_128x64.lib \
                     fakeregfile_64x64.lib \
-                    fakeregfile_32x46.lib \
-                    fakeram7_2048x39.lib \
-                    fakeram7_256x256.lib \
-                    fakeram7_256x32.lib \
-                    fakeram7_64x256.lib)
+                    fakeregfile_32x46.lib)
 
 SYN_TECH_LEF  := $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef
 

@@ -35,30 +35,15 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # RAM macros
 # -----------------------------------------------------------------------------
 
-# The macros that the RAM wrappers can select, as in syn/asap7.mk
-LRB_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-                             fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
-                             fakeram7_64x256
+# The macros that the RAM wrappers can select, as in syn/asap7.mk. Both keep
+# their M4 power rails 72 nm off the signal pins, the spacing that such wide
+# metal needs to any other M4 shape, so the flow reads the platform's own
+# abstracts.
+LRB_MACROS                 = fakeregfile_64x64 fakeregfile_32x46
 LRB_MACRO_DIR              = $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LIBS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS     = $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lef/$(macro).lef)
 export GDS_ALLOW_EMPTY     = fake.*
-
-# The platform's abstracts run the macros' M4 power rails to 24 nm from the
-# signal pins, which all sit on M4 at one edge, and every pin in line with a
-# rail then breaks the M4 spacing rules as soon as a wire reaches it (the
-# rails are 96 nm wide, and such metal needs 72 nm to any other M4 shape).
-# The layout reads copies whose rails stop 72 nm from the pin edge, the
-# clearance that must be asked of the real register files.
-LRB_RAIL_CLEARANCE         = 0.072
-LRB_ABSTRACTS              = $(WORK_HOME)/abstracts
-LRB_ABSTRACT_STATUS       := $(shell python3 $(LRB_ROOT)/syn/pnr/macro_abstract.py \
-                               $(LRB_RAIL_CLEARANCE) $(LRB_ABSTRACTS) \
-                               $(foreach macro,$(LRB_MACROS),$(LRB_MACRO_DIR)/lef/$(macro).lef) \
-                               && echo written)
-ifneq ($(LRB_ABSTRACT_STATUS),written)
-  $(error the macro abstracts could not be written to $(LRB_ABSTRACTS))
-endif
-export ADDITIONAL_LEFS     = $(foreach macro,$(LRB_MACROS),$(LRB_ABSTRACTS)/$(macro).lef)
 
 # Every signal pin of a register file lies on its left edge, on M4, so a
 # narrow channel there leaves the router no room to reach them. The halo is
@@ -103,7 +88,8 @@ export DETAILED_ROUTE_END_ITERATION = 10
 # Antenna repair after routing is skipped because the platform gives no
 # antenna ratio on any layer, no gate area on any pin and no diode cell, so
 # the repair has nothing to find and nothing to insert. The antenna check of
-# the final layout counts the rules and fails while there are none.
+# the final layout counts the rules, and make pnr-antenna fails while there
+# are none.
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
 # -----------------------------------------------------------------------------

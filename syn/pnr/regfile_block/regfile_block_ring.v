@@ -11,7 +11,7 @@ module regfile_block_ring (
 );
 
   localparam int Width = 64;
-  localparam int AddrWidth = 7;
+  localparam int AddrWidth = 6;
 
   logic [Width-1:0] wdata_q;
   logic [Width-1:0] wmask_q;
@@ -42,7 +42,7 @@ module regfile_block_ring (
     end
   end
 
-  fakeregfile_128x64 u_macro (
+  fakeregfile_64x64 u_macro (
       .rclk     (clk_i),
       .ren_in   (ren_q),
       .raddr_in (raddr_q),
