@@ -35,7 +35,7 @@ JOBS ?= $(shell nproc)
 
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2> /dev/null | sort)
 
-.PHONY: all ci lint test test-long elab model mutants coverage formal synth synth-unit pnr pnr-block \
+.PHONY: all ci lint test test-long elab model mutants coverage formal synth synth-unit pnr pnr-antenna pnr-block \
         format format-check tool-versions clean print-tools
 
 all: ci
@@ -168,6 +168,16 @@ pnr:
 	echo "pnr: wall time $$(($$(date +%s) - start)) s"; \
 	if [[ -n "$$failed" ]]; then echo "pnr FAILED:$$failed"; exit 1; fi; \
 	echo "pnr passed"
+
+# Antenna sign-off of the layouts that make pnr left: the judgement of make
+# pnr and a rule to check against on some layer and a gate area on some pin
+pnr-antenna:
+	@failed=""; \
+	for build in $(PNR_BUILDS); do \
+	  syn/pnr/check_reports --antenna-signoff build/pnr/$$build/flow/reports/asap7/$$build/base \
+	    build/pnr/$$build/flow/logs/asap7/$$build/base $$build || failed="$$failed $$build"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "pnr-antenna FAILED:$$failed"; exit 1; fi
 
 # Register files ringed by flops, laid out with the settings of the reduced
 # builds, to check their pin access in a minute or two
