@@ -1710,10 +1710,16 @@ left one open against a retry. Seed 46 also passes in Verilator
 ---------------------------
 
 The one-write one-read RAM wrapper keeps arrays of up to 4,096 bits in flops
-and tiles larger ones onto the register-file macros when synthesis reads it.
-An array whose entries are at most 32 bits wide is folded: the largest power
-of two of entries that fits in the 64-bit macro word shares one word, each
-entry in its own lane, and a write sets the bit mask of its lane only. The
+and tiles larger ones onto the 64 x 64 and 32 x 46 register files when
+synthesis reads it. The platform's 128 x 64 register file and its one-port
+RAMs are not used, because their abstracts run the M4 power rails to 24 nm
+from the signal pins, so a wire that reaches a pin in line with a rail breaks
+the M4 spacing rules. The one-port wrapper keeps its small arrays in flops
+and lays larger ones onto the same register files, with one address for the
+read and the write. An array whose entries are at most 32 bits wide is
+folded: the largest power of two of entries that fits in the 64-bit macro
+word shares one word, each entry in its own lane, and a write sets the bit
+mask of its lane only. The
 lane of a read is registered with its tile, so the read data is one AND-OR
 behind the macro outputs. Both forms keep the port behaviour of the flops,
 including a read of the address written in the same cycle, which returns the
@@ -1738,22 +1744,24 @@ a write to its group. The harnesses are listed below.
      - Form with the macros
    * - 16 x 8
      - Flops
-   * - 200 x 70, 48 x 100, 32 x 150
-     - Two tiles in width of each macro shape
+   * - 200 x 70, 48 x 100
+     - 64 x 64 tiles, four and one in depth, two in width
+   * - 32 x 150
+     - 32 x 46 tiles, four in width
    * - 1,100 x 40
-     - Nine tiles in depth, the last one part used
+     - 18 tiles in depth, the last one part used
    * - 1,100 x 13
-     - Four entries a word, three tiles, the last one part used
+     - Four entries a word, five tiles, the last one part used
    * - 1,024 x 10
-     - Four entries a word, two tiles (page next pointers and free list,
+     - Four entries a word, four tiles (page next pointers and free list,
        handle free list of the reduced build)
    * - 8,192 x 13
-     - Four entries a word, 16 tiles (page next pointers and free list at
+     - Four entries a word, 32 tiles (page next pointers and free list at
        full size)
    * - 16,384 x 14
-     - Four entries a word, 32 tiles (handle free list at full size)
+     - Four entries a word, 64 tiles (handle free list at full size)
    * - 256 x 17
-     - Two entries a word, one tile
+     - Two entries a word, two tiles
 
 Three one-line faults of the folded path, applied to a copy, were each
 caught by ``wrappers_macro``: a full write mask, a lane select not held
@@ -1804,9 +1812,10 @@ are listed below.
    * - 4 x 2,048
      - RAM, the smallest depth of that form
    * - 100 x 71
-     - RAM, depth not a power of two, two tiles in width with the macros
+     - RAM, depth not a power of two, two tiles in depth and two in width
+       with the macros
    * - 128 x 64
-     - RAM, one whole tile with the macros
+     - RAM, two whole tiles with the macros
    * - 200 x 24
      - RAM, two entries a word with the macros
 

@@ -48,7 +48,7 @@ module lrb_wrappers_tb;
   tb_ram_1r1w #(
       .DEPTH(200),
       .WIDTH(70)
-  ) u_ram_1r1w_128 (
+  ) u_ram_1r1w_wide (
       .clk_i   (clk),
       .checks_o(checks[1]),
       .errors_o(errors[1])
@@ -57,7 +57,7 @@ module lrb_wrappers_tb;
   tb_ram_1r1w #(
       .DEPTH(48),
       .WIDTH(100)
-  ) u_ram_1r1w_64 (
+  ) u_ram_1r1w_wider (
       .clk_i   (clk),
       .checks_o(checks[2]),
       .errors_o(errors[2])
@@ -66,7 +66,7 @@ module lrb_wrappers_tb;
   tb_ram_1r1w #(
       .DEPTH(32),
       .WIDTH(150)
-  ) u_ram_1r1w_32 (
+  ) u_ram_1r1w_widest (
       .clk_i   (clk),
       .checks_o(checks[3]),
       .errors_o(errors[3])
@@ -143,7 +143,7 @@ module lrb_wrappers_tb;
   tb_ram_1p #(
       .DEPTH(300),
       .WIDTH(20)
-  ) u_ram_1p_2048 (
+  ) u_ram_1p_deep (
       .clk_i   (clk),
       .checks_o(checks[5]),
       .errors_o(errors[5])
@@ -152,7 +152,7 @@ module lrb_wrappers_tb;
   tb_ram_1p #(
       .DEPTH(100),
       .WIDTH(50)
-  ) u_ram_1p_256 (
+  ) u_ram_1p_wide (
       .clk_i   (clk),
       .checks_o(checks[6]),
       .errors_o(errors[6])
@@ -161,7 +161,7 @@ module lrb_wrappers_tb;
   tb_ram_1p #(
       .DEPTH(200),
       .WIDTH(30)
-  ) u_ram_1p_256x32 (
+  ) u_ram_1p_narrow (
       .clk_i   (clk),
       .checks_o(checks[7]),
       .errors_o(errors[7])
@@ -170,7 +170,7 @@ module lrb_wrappers_tb;
   tb_ram_1p #(
       .DEPTH(64),
       .WIDTH(80)
-  ) u_ram_1p_64 (
+  ) u_ram_1p_wider (
       .clk_i   (clk),
       .checks_o(checks[8]),
       .errors_o(errors[8])
@@ -180,7 +180,7 @@ module lrb_wrappers_tb;
       .DEPTH (4096),
       .WIDTH (18),
       .SPREAD(61)
-  ) u_ram_1p_4096 (
+  ) u_ram_1p_map (
       .clk_i   (clk),
       .checks_o(checks[20]),
       .errors_o(errors[20])
@@ -341,9 +341,9 @@ module lrb_wrappers_tb;
     @(posedge clk);
 
     u_ram_1r1w_small.finish();
-    u_ram_1r1w_128.finish();
-    u_ram_1r1w_64.finish();
-    u_ram_1r1w_32.finish();
+    u_ram_1r1w_wide.finish();
+    u_ram_1r1w_wider.finish();
+    u_ram_1r1w_widest.finish();
     u_ram_1r1w_tiles.finish();
     u_ram_1r1w_fold_part.finish();
     u_ram_1r1w_fold_reduced.finish();
