@@ -133,6 +133,7 @@ module lrb_link_rx
 
   // FIFO bookkeeping
   logic        [          PtrW-1:0]             wr_ptr_q;
+  logic        [          PtrW-1:0]             wr_ptr_next_q;
   logic        [          PtrW-1:0]             rd_ptr_q;
   logic        [        CountW-1:0]             count_q;
   logic        [        CountW-1:0]             count_up_q;
@@ -687,6 +688,7 @@ module lrb_link_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q         <= '0;
+      wr_ptr_next_q    <= PtrW'(1);
       rd_ptr_q         <= '0;
       count_q          <= '0;
       count_up_q       <= CountW'(1);
@@ -699,8 +701,11 @@ module lrb_link_rx
       out_count_q      <= '0;
       written_q        <= 1'b0;
     end else begin
+      // The next write address is kept ready, so the late write enable
+      // only selects and the increment stays off its path.
       if (ram_we) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q      <= wr_ptr_next_q;
+        wr_ptr_next_q <= wr_ptr_next_q + 1'b1;
       end
       if (pop_read || bypass) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
@@ -867,6 +872,10 @@ module lrb_link_rx
       int'(count_q)
   ))
   else $error("lrb_link_rx: count neighbours or room flags out of step");
+
+  a_write_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_ptr_next_q == wr_ptr_q + 1'b1)
+  else $error("lrb_link_rx: next write address out of step");
 
   a_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_q <= 2'd2)
