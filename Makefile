@@ -143,7 +143,7 @@ synth-unit:
 	SYN_UNIT=1 $(SYNTH_CMD) unit_$(UNIT) $(UNIT) syn/unit/$(UNIT).f
 
 # Layout of the reduced builds with its sign-off checks, equivalence of each
-# routed netlist and the netlist test, outside continuous integration
+# routed netlist and the netlist tests, outside continuous integration
 PNR_BUILDS := reduced reduced_r
 
 pnr:
@@ -165,6 +165,8 @@ pnr:
 	done; \
 	$(GATE_SIM_CMD) reduced build/pnr/reduced/synth/netlist.v dv/gate/gate_tb.f lrb_gate_tb || \
 	  failed="$$failed netlist-test"; \
+	$(GATE_SIM_CMD) reduced_r build/pnr/reduced_r/synth/netlist.v dv/gate/gate_r_tb.f lrb_gate_r_tb || \
+	  failed="$$failed netlist-test-r"; \
 	echo "pnr: wall time $$(($$(date +%s) - start)) s"; \
 	if [[ -n "$$failed" ]]; then echo "pnr FAILED:$$failed"; exit 1; fi; \
 	echo "pnr passed"
