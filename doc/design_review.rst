@@ -20,7 +20,8 @@ from the review of several chips splitting the events by L1ID modulo N, made
 on the architecture before its RTL. Rows 60 and 61 are faults found in the
 assembler's sequence rules after that work, rows 62 to 64 faults found at
 the ports of the link receiver, the timeout sweep and the reset release,
-and rows 65 and 66 further faults of the hold time-out. Each fault that was shown is listed in the table below with its failing case, its severity,
+rows 65 and 66 further faults of the hold time-out, and row 67 a fault of
+the macros chosen for the RAMs, found in layout. Each fault that was shown is listed in the table below with its failing case, its severity,
 the fix as built or the reason for none, and the test or run that covers
 it. The status column gives the result of the make target named in it.
 
@@ -964,3 +965,17 @@ it. The status column gives the result of the make target named in it.
        ``sys_hold_silent_n2``, ``sys_hold_silent_n3``,
        ``sys_hold_join_n2``, ``sys_hold_join_n3``, and the tests of row 65
      - passes (``make test``)
+   * - 67
+     - The architecture places the deep arrays on the 128 x 64 register
+       file and the software tables on the one-port RAMs. The abstracts of
+       both run their 96 nm M4 power rails to 24 nm from the signal pins,
+       where the technology asks 72 nm between such metal and any other M4
+       shape. Six 128 x 64 register files with a flop on every pin routed
+       with 237 violations, 148 of them against the rails.
+     - high
+     - The RAM wrappers tile onto the 64 x 64 and 32 x 46 register files
+       only, whose rails keep 72 nm off the pins, and the one-port wrapper
+       lays its arrays onto them with one address for the read and the
+       write. The layout reads the platform's abstracts unchanged.
+     - ``wrappers_macro``, ``make pnr-block``, ``make pnr``
+     - passes (``make pnr-block``, ``make test``)
