@@ -89,11 +89,19 @@ module lrb_link_own
 
   // A local copy takes the register's wire delay off the digit steps. The
   // value is stable out of reset, and the first L1ID comes five words after
-  // reset at the earliest.
+  // reset at the earliest. Each stage has its own copy, one cycle behind the
+  // one before, so that no copy drives the subtracts of more than one stage
+  // and each L1ID is divided by one value throughout.
   chip_t chip_q;
+  chip_t chip_mid_q;
+  chip_t chip_low_q;
+  chip_t chip_last_q;
 
   always_ff @(posedge clk_i) begin
-    chip_q <= chip_i;
+    chip_q      <= chip_i;
+    chip_mid_q  <= chip_q;
+    chip_low_q  <= chip_mid_q;
+    chip_last_q <= chip_low_q;
   end
 
   // ==========================================================================
@@ -137,12 +145,14 @@ module lrb_link_own
   always_ff @(posedge clk_i) begin
     if (first_valid_q) begin
       mid_rem_q <= divide_rem(
-          first_rem_q, L1ID_W'(first_low_q), FirstLow - 1, StageDigits, chip_q.count
+          first_rem_q, L1ID_W'(first_low_q), FirstLow - 1, StageDigits, chip_mid_q.count
       );
       mid_low_q <= first_low_q[MidLow-1:0];
     end
     if (mid_valid_q) begin
-      low_rem_q <= divide_rem(mid_rem_q, L1ID_W'(mid_low_q), MidLow - 1, StageDigits, chip_q.count);
+      low_rem_q <= divide_rem(
+          mid_rem_q, L1ID_W'(mid_low_q), MidLow - 1, StageDigits, chip_low_q.count
+      );
       low_word_q <= mid_low_q[LastLow-1:0];
     end
   end
@@ -162,7 +172,7 @@ module lrb_link_own
     step.rem  = low_rem_q;
     step.quot = '0;
     for (int d = 0; d < int'(LastDigits); d++) begin
-      step = divide_digit(step.rem, low_word_q[LastLow-1-d*DigitW-:DigitW], chip_q.count);
+      step = divide_digit(step.rem, low_word_q[LastLow-1-d*DigitW-:DigitW], chip_last_q.count);
       last_step[d] = step;
     end
     for (int d = 0; d < int'(LastDigits); d++) begin
@@ -187,7 +197,7 @@ module lrb_link_own
   always_comb begin
     own_next                    = '0;
     own_next.rem                = last_step[LastDigits-1].rem;
-    own_next.owner              = (last_step[LastDigits-1].rem == chip_q.index);
+    own_next.owner              = (last_step[LastDigits-1].rem == chip_last_q.index);
     own_next.slot[SlotIdxW-1:0] = last_quot[SlotIdxW-1:0];
   end
 
