@@ -96,6 +96,23 @@ def observe(module_file, golden_top, out, netlist=None):
                              inside) is not None
         return re.search(rf"{re.escape(name)}\[{bit}\]", inside) is not None
 
+    # An output bit that the unit does not drive may be left out only where
+    # every instance leaves it open; one that reaches a net outside would
+    # otherwise go uncompared.
+    if netlist is not None:
+        for name, direction, msb, lsb in ports:
+            if direction != "output":
+                continue
+            for bit in bits(msb, lsb):
+                if (name, bit) in unjoined or driven(name, bit):
+                    continue
+                index = 0 if bit is None else bit - min(msb, lsb)
+                joined = [net for net in links.get((name, index), []) if not net.startswith("_NC")]
+                if joined:
+                    label = name if bit is None else f"{name}[{bit}]"
+                    raise SystemExit(f"equiv_ports: {candidate_top} leaves output {label} "
+                                     f"undriven, but it is joined to {joined[0]}")
+
     left_out = 0
     for role, top in (("golden", golden_top), ("candidate", candidate_top)):
         lines = []
