@@ -223,6 +223,23 @@ foreach corner $::env(CORNERS) {
 set handle [open $report_file a]
 
 # -----------------------------------------------------------------------------
+# Clocks and unconstrained endpoints
+# -----------------------------------------------------------------------------
+
+section $handle "clocks"
+foreach clock [all_clocks] {
+  puts $handle [format "clock %s %.1f %s" [get_name $clock] [get_property $clock period] \
+    [get_full_name [get_property $clock sources]]]
+}
+
+# The listing goes to the report, and the verdict is taken from a second run
+section $handle "unconstrained endpoints"
+close $handle
+check_setup -unconstrained_endpoints -verbose >> $report_file
+set handle [open $report_file a]
+puts $handle "unconstrained_clean [check_setup -unconstrained_endpoints]"
+
+# -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
 
