@@ -978,4 +978,4 @@ it. The status column gives the result of the make target named in it.
        lays its arrays onto them with one address for the read and the
        write. The layout reads the platform's abstracts unchanged.
      - ``wrappers_macro``, ``make pnr-block``, ``make pnr``
-     - passes (``make pnr-block``, ``make test``)
+     - passes (``make pnr-block``, ``make pnr``, ``make test``)
