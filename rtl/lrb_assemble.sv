@@ -214,6 +214,9 @@ module lrb_assemble
   logic                             lone;
   logic                             lone_drop;
   logic                             open_match;
+  logic                             probe_valid;
+  slot_t                            probe_slot;
+  logic                             take_probe;
 
   logic        [ FreeCountBits-1:0] free_count;
   logic        [CloseCountBits-1:0] close_count;
@@ -279,6 +282,9 @@ module lrb_assemble
       .release_valid_i(release_valid_i),
       .release_ready_o(release_ready_o),
       .release_slot_i (release_slot_i),
+      .probe_valid_i  (probe_valid),
+      .probe_slot_i   (probe_slot),
+      .take_probe_o   (take_probe),
       .commit_valid_i (commit_valid_i),
       .commit_ready_o (commit_ready_o),
       .commit_i       (commit_i),
@@ -639,6 +645,9 @@ module lrb_assemble
       .rel_link_o(held_link),
       .rel_entry_o(held_entry),
       .rel_take_i(take_held),
+      .probe_valid_o(probe_valid),
+      .probe_slot_o(probe_slot),
+      .probe_take_i(take_probe),
       .wake_o(wake_vote),
       .hold_ahead_o(hold_ahead)
   );

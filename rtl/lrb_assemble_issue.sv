@@ -30,6 +30,11 @@ module lrb_assemble_issue
     output logic              release_ready_o,
     input  logic [SLOT_W-1:0] release_slot_i,
 
+    // Look-up of an open slot for a held fragment
+    input  logic                probe_valid_i,
+    input  logic [SlotBits-1:0] probe_slot_i,
+    output logic                take_probe_o,
+
     input  logic    commit_valid_i,
     output logic    commit_ready_o,
     input  commit_t commit_i,
@@ -52,9 +57,11 @@ module lrb_assemble_issue
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [LinkBits-1:0] link_t;
 
-  // Close requests go first, then releases, then waiting commits, then new
-  // ones. A commit is issued only while the free queue has room for the
-  // chain of every commit in flight, so a drop never waits for it.
+  // Close requests go first, then releases, then look-ups, then waiting
+  // commits, then new ones. A commit is issued only while the free queue has
+  // room for the chain of every commit in flight, so a drop never waits for
+  // it.
+  logic   probe_turn;
   logic   commit_turn;
   logic   take_release;
   entry_t back;
@@ -62,7 +69,9 @@ module lrb_assemble_issue
 
   assign tclose_ready_o  = active_i;
   assign release_ready_o = active_i && !tclose_valid_i;
-  assign commit_turn     = active_i && !tclose_valid_i && !release_valid_i && free_room_i;
+  assign probe_turn      = active_i && !tclose_valid_i && !release_valid_i;
+  assign take_probe_o    = probe_turn && probe_valid_i;
+  assign commit_turn     = probe_turn && !probe_valid_i && free_room_i;
   assign commit_ready_o  = commit_turn && !retry_valid_i && !held_valid_i;
   assign take_release    = release_valid_i && release_ready_o;
   assign take_retry_o    = commit_turn && retry_valid_i;
@@ -85,6 +94,10 @@ module lrb_assemble_issue
       s0_valid_o = 1'b1;
       s0_o.kind  = OP_RELEASE;
       s0_o.slot  = slot_t'(release_slot_i);
+    end else if (take_probe_o) begin
+      s0_valid_o = 1'b1;
+      s0_o.kind  = OP_AGED;
+      s0_o.slot  = probe_slot_i;
     end else if (take_retry_o || take_held_o) begin
       s0_valid_o   = 1'b1;
       s0_o.kind    = OP_COMMIT;
@@ -148,7 +161,7 @@ module lrb_assemble_issue
 `ifdef LRB_CHECKS
   logic take_close;
   logic take_fragment;
-  logic [4:0] taken;
+  logic [5:0] taken;
   link_t fragment_link;
   logic [L1ID_W-1:0] fragment_l1id;
   slot_t fragment_slot;
@@ -164,22 +177,26 @@ module lrb_assemble_issue
   logic ok_fragment_op;
   logic ok_commit_source;
   logic ok_close_op;
+  logic ok_probe_next;
 
   assign take_close = tclose_valid_i && tclose_ready_o;
-  assign taken = {take_close, take_release, take_retry_o, take_held_o, take_commit_o};
+  assign taken = {take_close, take_release, take_probe_o, take_retry_o, take_held_o, take_commit_o};
   assign take_fragment = take_retry_o || take_held_o || take_commit_o;
   assign fragment_link = take_commit_o ? link_t'(commit_i.link) : back_link;
   assign fragment_l1id = take_commit_o ? commit_i.l1id : back.l1id;
   assign fragment_slot = take_commit_o ? slot_t'(commit_i.own.slot) : slot_t'(back.place.slot);
 
-  assign ok_reset_quiet = !(s0_valid_o || take_close || take_release || take_fragment);
+  assign ok_reset_quiet = !(s0_valid_o || take_close || take_release || take_probe_o ||
+      take_fragment);
   assign ok_inactive = active_i || !(tclose_ready_o || release_ready_o || commit_ready_o ||
-      take_fragment || s0_valid_o);
+      take_fragment || take_probe_o || s0_valid_o);
   assign ok_one_source = ((taken & (taken - 1'b1)) == '0);
   assign ok_close_first = !(tclose_valid_i && active_i) || (take_close && !take_release &&
       !take_fragment);
   assign ok_release_next = !(release_valid_i && active_i && !tclose_valid_i) || (take_release &&
       !take_fragment);
+  assign ok_probe_next = !(probe_valid_i && active_i && !tclose_valid_i && !release_valid_i) ||
+      (take_probe_o && !take_fragment);
   assign ok_waiting_first = !take_commit_o || (!retry_valid_i && !held_valid_i);
   assign ok_retry_first = !take_held_o || !retry_valid_i;
   assign ok_free_room = !take_fragment || free_room_i;
@@ -190,7 +207,8 @@ module lrb_assemble_issue
       (s0_o.slot == fragment_slot));
   assign ok_commit_source = !(s0_valid_o && (s0_o.kind == OP_COMMIT)) || take_fragment;
   assign ok_close_op = !(s0_valid_o && (s0_o.kind inside {OP_CLOSE, OP_AGED})) || (take_close &&
-      (s0_o.slot == slot_t'(tclose_i.slot)));
+      (s0_o.slot == slot_t'(tclose_i.slot))) || (take_probe_o && (s0_o.kind == OP_AGED) &&
+      (s0_o.slot == probe_slot_i));
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -213,6 +231,9 @@ module lrb_assemble_issue
 
   f_issue_release_next :
   assert property (@(posedge clk_i) init_q || !rst_ni || ok_release_next);
+
+  f_issue_probe_next :
+  assert property (@(posedge clk_i) init_q || !rst_ni || ok_probe_next);
 
   f_issue_waiting_first :
   assert property (@(posedge clk_i) init_q || !rst_ni || ok_waiting_first);
@@ -254,6 +275,10 @@ module lrb_assemble_issue
   a_issue_release_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_release_next)
   else $error("lrb_assemble_issue: release passed over");
+
+  a_issue_probe_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_probe_next)
+  else $error("lrb_assemble_issue: look-up passed over");
 
   a_issue_waiting_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_waiting_first)

@@ -9,7 +9,8 @@ module lrb_assemble_seq
 #(
     parameter cfg_t CFG = CFG_FULL,
     parameter type entry_t = logic,
-    localparam int unsigned LinkBits = (CFG.links > 1) ? $clog2(CFG.links) : 1
+    localparam int unsigned LinkBits = (CFG.links > 1) ? $clog2(CFG.links) : 1,
+    localparam int unsigned SlotBits = $clog2(CFG.slots)
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -64,16 +65,21 @@ module lrb_assemble_seq
     output entry_t                 rel_entry_o,
     input  logic                   rel_take_i,
 
+    // Look-up of the slot of L + 1 for a fragment held behind L
+    output logic                probe_valid_o,
+    output logic [SlotBits-1:0] probe_slot_o,
+    input  logic                probe_take_i,
+
     output logic [CFG.links-1:0] wake_o,
     output logic                 hold_ahead_o
 );
 
   localparam int unsigned Links = CFG.links;
   localparam int unsigned Slots = CFG.slots;
-  localparam int unsigned SlotBits = $clog2(Slots);
 
   typedef logic [L1ID_W-1:0] l1id_t;
   typedef logic [LinkBits-1:0] link_t;
+  typedef logic [SlotBits-1:0] slot_t;
   typedef logic [Links-1:0] mask_t;
   typedef logic [L1ID_W-SlotBits-1:0] block_t;
 
@@ -649,11 +655,19 @@ module lrb_assemble_seq
   logic  aged_now;
   l1id_t aged_l1id;
   mask_t aged_hold_q;
+  mask_t probe_q;
+  mask_t probe_ready;
+  mask_t probe_taken;
+  mask_t held_back;
+  logic  probe_found;
+  link_t probe_link;
 
   // With TIMEOUT at most the slot count an open slot lets its held fragments
   // go at once, not at the sweep's visit, which can come after the slot is
   // overdue. It does so when it opens, and when a fragment of its L1ID is
-  // held while it is open.
+  // held while it is open. A fragment held behind L waits for L + 1, whose
+  // slot the decision has not read, so that slot is looked up by an aged
+  // visit of its own.
   assign aged_now  = aged_valid_i || (short_q && dec_opened_i);
   assign aged_l1id = aged_valid_i ? aged_tag_i : op.l1id;
 
@@ -685,6 +699,28 @@ module lrb_assemble_seq
 
   assign rel_valid_o = rel_found;
   assign rel_link_o  = rel_link;
+
+  // Look-ups of L + 1, lowest link first
+  always_comb begin
+    foreach (hold_kind_q[k]) held_back[k] = (hold_kind_q[k] == HOLD_BACK);
+    probe_ready = short_q ? (probe_q & held_back) : '0;
+    probe_found = 1'b0;
+    probe_link  = '0;
+    for (int k = int'(Links) - 1; k >= 0; k--) begin
+      if (probe_ready[k]) begin
+        probe_found = 1'b1;
+        probe_link  = link_t'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    probe_taken = '0;
+    if (probe_take_i) probe_taken[probe_link] = 1'b1;
+  end
+
+  assign probe_valid_o = probe_found;
+  assign probe_slot_o  = slot_t'(hold_q[probe_link].place.slot);
 
   // A fragment sent by its hold time-out goes alone unless an open slot or a
   // joint release has let it go, or no other link is enabled. A joint
@@ -776,6 +812,7 @@ module lrb_assemble_seq
       shared_q        <= '0;
       short_q         <= 1'b0;
       aged_hold_q     <= '0;
+      probe_q         <= '0;
       wake            <= '0;
     end else begin
       link_en_q   <= link_en_i;
@@ -806,6 +843,9 @@ module lrb_assemble_seq
       short_q <= (timeout_i <= STAMP_W'(Slots));
       aged_hold_q <= (short_q && dec_open_match_i && write_hold && (new_kind == HOLD_AHEAD)) ?
           link_hot_q : '0;
+      probe_q <= (probe_q & held_back & ~probe_taken) |
+          ((short_q && write_hold && (new_kind == HOLD_BACK) && hold_entry.place.owner) ?
+          link_hot_q : '0);
       ref_set_q <= set_ref || acquire;
       acquired_q <= acquire;
       ref_cross_q <= set_ref && !acquire && ref_valid_q &&
@@ -1108,6 +1148,13 @@ module lrb_assemble_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_valid_i && !dec_seq_i && op.timed |-> !(joint_q && (joint_link_q == link)))
   else $error("lrb_assemble_seq: link %0d decided before its joint release was seen", link);
+
+  a_probe_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_valid_o |-> short_q && (hold_kind_q[probe_link] == HOLD_BACK) &&
+      hold_q[probe_link].place.owner)
+  else
+    $error("lrb_assemble_seq: look-up for link %0d without a fragment held behind L", probe_link);
 
   a_back_drop_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
