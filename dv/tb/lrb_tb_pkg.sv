@@ -1809,6 +1809,16 @@ package lrb_tb_pkg;
       end
     endfunction
 
+    // Three quarters of a slot's timeout, at which a held fragment is let go
+    // into it. A short TIMEOUT brings it forward to TIMEOUT minus the slot
+    // count, and to the opening of the slot when TIMEOUT is at most the slot
+    // count.
+    function longint unsigned release_age();
+      if (timeout() <= slots) return 0;
+      if (timeout() < 4 * slots) return timeout() - slots;
+      return timeout() * 3 / 4;
+    endfunction
+
     // Held fragments released at three quarters of the slot's timeout or on
     // their hold time-out, and slots closed on their timeout
     function void tick(longint unsigned now);
@@ -1829,7 +1839,7 @@ package lrb_tb_pkg;
           if (events.exists(
                   x
               ) && !events[x].closed &&
-                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
+                  now >= events[x].t_open + release_age() + RELEASE_MARGIN) begin
             tb_frag h;
             h = held[k];
             hold_kind[k] = HOLD_NONE;
@@ -1854,7 +1864,7 @@ package lrb_tb_pkg;
           if (events.exists(
                   x
               ) && !events[x].closed &&
-                  now >= events[x].t_open + timeout() * 3 / 4 + RELEASE_MARGIN) begin
+                  now >= events[x].t_open + release_age() + RELEASE_MARGIN) begin
             tb_frag h;
             h = held[k];
             hold_kind[k] = HOLD_NONE;

@@ -1140,6 +1140,7 @@ module lrb_tb_top;
   `include "lrb_tb_seqfix_tests.svh"
   `include "lrb_tb_bound_tests.svh"
   `include "lrb_tb_timeout_tests.svh"
+  `include "lrb_tb_behind_tests.svh"
 
   string test_name;
   longint unsigned max_cycles = 1_000_000;
@@ -1169,6 +1170,7 @@ module lrb_tb_top;
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
     else if (is_timeout_test(test_name)) run_timeout_test(test_name);
+    else if (is_behind_test(test_name)) run_behind_test(test_name);
     else run_test(test_name);
 `else
     if (is_xoff_test(test_name)) run_xoff_test(test_name);
@@ -1188,6 +1190,7 @@ module lrb_tb_top;
     else if (is_seqfix_test(test_name)) run_seqfix_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
     else if (is_timeout_test(test_name)) run_timeout_test(test_name);
+    else if (is_behind_test(test_name)) run_behind_test(test_name);
     else run_test(test_name);
 `endif
     finish_test(test_name);
