@@ -707,7 +707,8 @@ fragment on any link, a fragment held ahead of L + 1 is therefore sent no
 later than ``2 x TIMEOUT`` + 2 cycles after its hold decision, plus one cycle
 for each held fragment of another link sent before it (at most links - 1)
 and one for each cycle that the slot pipeline gives to a close or a release
-of a slot. Held fragments that fall due together are sent one per cycle,
+of a slot or to a look-up of the slot of L + 1 for a fragment held behind L
+(below). Held fragments that fall due together are sent one per cycle,
 lowest link first. The age of a hold is compared in every cycle with the
 ``TIMEOUT`` in effect, so a write of ``TIMEOUT`` also moves the time-outs of
 holds already running, and the second ``TIMEOUT`` of a hold that waits
@@ -730,7 +731,11 @@ next L1ID shows that the link
 replayed or restarted behind L, and the held fragment is then dropped and
 counted in ``WINDOW`` with L left unchanged. The held fragment is also placed
 at L + 1 with EVMM when an open slot holding L + 1 reaches three quarters of
-its timeout. If neither has happened once ``TIMEOUT`` cycles have passed
+its timeout. With ``TIMEOUT`` at most the slot count that is at once, also
+for a slot that was already open when the fragment was held. The assembler
+then looks the slot of L + 1 up in the slot pipeline after the hold
+decision, in the first cycle that no close or release of a slot takes and
+ahead of every fragment, lowest link first. If neither has happened once ``TIMEOUT`` cycles have passed
 since it was held, it is dropped and counted in ``WINDOW``. It never opens
 the slot of L + 1, because the real event would then be late on every other
 link.
