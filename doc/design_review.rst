@@ -957,7 +957,8 @@ it. The status column gives the result of the make target named in it.
        A chip that does not own the L1ID drops it when the L1ID is newer
        than G. With ``TIMEOUT`` at most the slot count an open slot lets its
        held fragments go when it opens and when a fragment of its L1ID is
-       held (sections 5.3 and 16.6).
+       held, and row 68 adds a fragment held behind L whose L + 1 it holds
+       (sections 5.3 and 16.6).
      - ``top_timeout_damaged_silent``, ``top_timeout_alone``,
        ``top_timeout_agree``, ``top_timeout_short`` (each on RoIB-D, RoIB-R
        and the reduced RoIB-R build), ``assemble_seq_timeout_*``,
@@ -979,3 +980,20 @@ it. The status column gives the result of the make target named in it.
        write. The layout reads the platform's abstracts unchanged.
      - ``wrappers_macro``, ``make pnr-block``, ``make pnr``
      - passes (``make pnr-block``, ``make pnr``, ``make test``)
+   * - 68
+     - Reduced RoIB-R, ``TIMEOUT`` 16. Events 1 to 5 on every link, then
+       event 6 on links 0 to 2 and, two cycles later, link 3's copy with
+       L1ID 3. The copy is held behind L while slot 6 is open and waits for
+       the sweep's visit, which comes after slot 6 has closed with TOUT.
+       Record 6 leaves without link 3 and the copy is dropped into
+       ``WINDOW``. The full-size builds lose the copy the same way at
+       ``TIMEOUT`` 64 and 128.
+     - high
+     - With ``TIMEOUT`` at most the slot count a hold behind L on L + 1 of
+       this chip asks for a look-up of the slot of L + 1. The issue stage
+       sends it as an aged visit after close requests and releases and
+       ahead of every fragment, lowest link first, and an open slot holding
+       L + 1 lets the copy go to L + 1 with EVMM (section 5.3).
+     - ``top_seq_behind_open``, ``top_seq_behind_open_r``,
+       ``top_seq_behind_open_reduced_r``, rows M81 to M83
+     - passes (``make test``)

@@ -2441,6 +2441,16 @@ They run like drawn rows.
    * - M80
      - A fragment held while its slot is open is not let go
      - ``assemble_seq_timeout_open``
+   * - M81
+     - A fragment held behind L never asks for the look-up of the slot of
+       L + 1
+     - ``top_seq_behind_open_reduced_r``
+   * - M82
+     - A look-up request stays after it was taken
+     - ``top_seq_behind_open_reduced_r``
+   * - M83
+     - The look-up visits slot 0 instead of the slot of L + 1
+     - ``top_seq_behind_open_reduced_r``
 
 The rows M70 to M73 faulted the EVMM and the mark of L that the hold
 time-out gave in its late phase. They left the table when those lines were
@@ -3377,6 +3387,17 @@ below.
        sent on every link but one and event e + 1 on every link. Event e
        leaves with TOUT and that link missing, event e + 1 complete, and no
        counter moves
+   * - ``top_seq_behind_open``
+     - Sixteen trials at a ``TIMEOUT`` of 64 and sixteen at 128. In each,
+       link 15's copy of event e carries e - 3 and ends 2 to 31 cycles after
+       the other links, so it is held behind L while the slot of e is open.
+       One more trial sends the damaged copy first. Every record of e
+       leaves complete with EVMM on link 15 only, and no WINDOW, LATE or DUP
+       count moves
+   * - ``top_seq_behind_open_reduced_r``
+     - The same at a ``TIMEOUT`` of 16 on the reduced RoIB-R build, link 3's
+       copy of event 6 carrying 3 and ending two cycles after the other
+       links, and then the damaged copy first for events 7 and 8
 
 16.3 Fragments once the links stop
 ----------------------------------
@@ -4200,7 +4221,7 @@ that name a test once comments and blank lines are removed, as
      - 6
    * - ``dv/tb/tests.txt``
      - Top level (``lrb_tb_top``)
-     - 146
+     - 149
    * - ``dv/perf/tests.txt``
      - Latency, throughput and capacity benches
      - 7
@@ -4209,7 +4230,7 @@ that name a test once comments and blank lines are removed, as
      - 32
    * - All ``tests.txt``, ``make test``
      -
-     - 478
+     - 481
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
