@@ -2459,9 +2459,9 @@ removed from the RTL.
 13.5 Whole table
 ----------------
 
-The table holds 66 rows. Their results in one run of ``make mutants`` on
-the present sources, eight rows at a time, are given in the following
-table. The run took 7 minutes on a loaded machine.
+The table holds 69 rows. Their results in one run of ``make mutants`` on
+the present sources, eight rows at a time within ``.ci/run``, are given in
+the following table. The run took 9 minutes on a loaded machine.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -2471,7 +2471,7 @@ table. The run took 7 minutes on a loaded machine.
      - Rows
      - Row ids
    * - Killed
-     - 63
+     - 66
      - every row not named below
    * - Survived, waived as equivalent
      - 1
