@@ -687,12 +687,12 @@ statements over two-bit states (``lrb_assemble_table``, ``lrb_flush``,
 The figures below were measured by ``make coverage`` (``scripts/coverage``)
 over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
-ci``. On the present sources the same target covered 839 of 845 line
-points (99.3 %) and 1,273 of 1,287 branch points (98.9 %) over 443 tests,
+ci``. On the present sources the same target covered 842 of 848 line
+points (99.3 %) and 1,277 of 1,291 branch points (98.9 %) over 446 tests,
 with the 32 system tests left out (``KNOWN_ISSUES.txt``), and every cover
 point was hit. The files below 100 % are listed for release 1.0. On the
 present sources they are the same files, with
-``lrb_assemble_seq.sv`` at 74 of 75 line and 103 of 104 branch points and
+``lrb_assemble_seq.sv`` at 78 of 79 line and 109 of 110 branch points and
 ``lrb_link_rx.sv`` at 58 of 59 line and 90 of 90 branch points.
 
 .. list-table:: Line and branch coverage of the RTL
