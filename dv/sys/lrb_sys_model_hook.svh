@@ -127,7 +127,8 @@ function automatic bit model_wanted(string name);
                       "sys_hold_g_moved_n3", "sys_hold_mark_n1", "sys_hold_mark_n2",
                       "sys_hold_mark_n3", "sys_hold_two_records_n1", "sys_hold_two_records_n2",
                       "sys_hold_two_records_n3", "sys_hold_silent_n2", "sys_hold_silent_n3",
-                      "sys_hold_join_n2", "sys_hold_join_n3"};
+                      "sys_hold_join_n2", "sys_hold_join_n3", "sys_hold_behind_open_n2",
+                      "sys_hold_behind_open_n3"};
 endfunction
 
 function automatic void attach_models(string name);

@@ -162,12 +162,15 @@ package lrb_sys_pkg;
     longint unsigned   cycle;
   } sys_record_t;
 
-  // Outcome of one fragment that the sequence rules judge alike on every
-  // chip: dropped, or placed at another L1ID than the one it carries
+  // Outcome of one fragment under the sequence rules: dropped, or placed at
+  // another L1ID than the one it carries. Every chip judges it alike, except
+  // that with owner_only set only the owner of that L1ID places it and every
+  // other chip drops it.
   typedef struct {
     logic [L1ID_W-1:0] wire_l1id;
     bit                dropped;
     logic [L1ID_W-1:0] placed_l1id;
+    bit                owner_only;
   } sys_fate_t;
 
   // Cycles in which a change of N or a reset made the split uncertain.
@@ -332,7 +335,9 @@ package lrb_sys_pkg;
     function void close_frag(int unsigned k);
       wire_frag_t  frag;
       int unsigned count;
+      bit          foreign_elsewhere;
       frag = open_frag[k];
+      foreign_elsewhere = 1'b1;
       frag.finish = now;
       if (frag.words.size() <= HDR_POS_L1ID) return;
       frag.l1id = frag.words[HDR_POS_L1ID];
@@ -346,6 +351,7 @@ package lrb_sys_pkg;
         moved[frag.l1id] = 1'b1;
         frag.l1id = fate.placed_l1id;
         mark_damaged(frag.l1id, k);
+        foreign_elsewhere = !fate.owner_only;
       end
       if (ignored.exists(frag.l1id)) return;
       frags[frag.l1id][k] = frag;
@@ -362,7 +368,9 @@ package lrb_sys_pkg;
       end
       count = count_at(frag.start);
       for (int c = 0; c < chips; c++) begin
-        if (frag.start >= foreign_reset_cycle[c] && owner_of(frag.l1id, count) != c) begin
+        if (foreign_elsewhere && frag.start >= foreign_reset_cycle[c] && owner_of(
+                frag.l1id, count
+            ) != c) begin
           foreign[c][k]++;
         end
       end
@@ -390,6 +398,7 @@ package lrb_sys_pkg;
       fate.wire_l1id   = l1id;
       fate.dropped     = 1'b1;
       fate.placed_l1id = l1id;
+      fate.owner_only  = 1'b0;
       fate_q[k].push_back(fate);
     endfunction
 
@@ -401,6 +410,20 @@ package lrb_sys_pkg;
       fate.wire_l1id   = l1id;
       fate.dropped     = 1'b0;
       fate.placed_l1id = placed;
+      fate.owner_only  = 1'b0;
+      fate_q[k].push_back(fate);
+    endfunction
+
+    // The next fragment of l1id on link k is placed at another L1ID by the
+    // owner of that L1ID alone and dropped by every other chip, so no chip
+    // counts it as foreign
+    function void expect_placed_by_owner(logic [L1ID_W-1:0] l1id, int unsigned k,
+                                         logic [L1ID_W-1:0] placed);
+      sys_fate_t fate;
+      fate.wire_l1id   = l1id;
+      fate.dropped     = 1'b0;
+      fate.placed_l1id = placed;
+      fate.owner_only  = 1'b1;
       fate_q[k].push_back(fate);
     endfunction
 

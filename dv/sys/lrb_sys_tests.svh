@@ -1283,6 +1283,8 @@ task automatic test_hold_join();
   system_checks(1'b1);
 endtask
 
+`include "lrb_sys_behind_tests.svh"
+
 // ============================================================================
 // Dispatch
 // ============================================================================
@@ -1323,6 +1325,8 @@ task automatic run_test(string name);
     "sys_hold_silent_n3":      test_hold_silent();
     "sys_hold_join_n2":        test_hold_join();
     "sys_hold_join_n3":        test_hold_join();
+    "sys_hold_behind_open_n2": test_hold_behind_open();
+    "sys_hold_behind_open_n3": test_hold_behind_open();
     default:                   board.fail($sformatf("no test %s", name));
   endcase
 endtask
