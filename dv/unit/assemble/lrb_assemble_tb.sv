@@ -262,6 +262,13 @@ module lrb_assemble_tb
     bit          timed;
   } sent_log_t;
 
+  // Look-up of the slot of L + 1 for a fragment held behind L
+  typedef struct {
+    int     link;
+    int     slot;
+    longint at;
+  } probe_log_t;
+
   mstate_e                m_state         [Slots];
   logic       [     31:0] m_tag           [Slots];
   logic       [Links-1:0] m_present       [Slots];
@@ -319,6 +326,10 @@ module lrb_assemble_tb
   bit                     m_hold_open     [Links];
   bit                     m_short;
   bit                     m_back_drop     [Links];
+  bit                     m_probe         [Links];
+  probe_log_t             probes          [    $];
+  sent_log_t              back_sent       [    $];
+  int                     m_probe_most;
   logic       [Links-1:0] m_en_hist       [    2];
   logic       [     31:0] m_ref;
   bit                     m_ref_valid;
@@ -430,6 +441,7 @@ module lrb_assemble_tb
       m_aged[k]      = 1'b0;
       m_hold_open[k] = 1'b0;
       m_back_drop[k] = 1'b0;
+      m_probe[k]     = 1'b0;
       m_timed[k]     = 1'b0;
       m_late[k]      = 1'b0;
       m_matched[k]   = 1'b0;
@@ -661,6 +673,7 @@ module lrb_assemble_tb
         m_hold_kind[k] = H_NEXT;
         m_aged[k]      = 1'b0;
         m_back_drop[k] = 1'b0;
+        m_probe[k]     = 1'b0;
         return A_PARK;
       end
       H_AHEAD, H_TAKEN, H_LAPSED: begin
@@ -826,6 +839,9 @@ module lrb_assemble_tb
       m_aged[k]               = 1'b0;
       m_back_drop[k]          = 1'b0;
       m_hold_at[k]            = m_edge - 1;
+      m_hold_cycle[k]         = cycle - 1;
+      // With TIMEOUT at most the slot count the slot of L + 1 is looked up
+      m_probe[k]              = m_short && owned(step);
       return A_HOLD;
     end
     m_count(next == step ? "behind" : "behind ecr");
@@ -1301,6 +1317,9 @@ module lrb_assemble_tb
   int                   m_used;
   int                   issues;
   mop_t                 op;
+  int                   probe_want;
+  int                   probe_count;
+  bit                   probe_seen;
   bit                   desc_check;
   int                   desc_check_slot;
   close_t               desc_check_close;
@@ -1457,6 +1476,17 @@ module lrb_assemble_tb
       end
       link_en_prev = link_en_view;
 
+      // Look-up that this cycle owes, taken ahead of any fragment
+      probe_want   = -1;
+      probe_count  = 0;
+      for (int k = Links - 1; k >= 0; k--) begin
+        if (m_short && m_probe[k] && m_hold_kind[k] == H_BACK) begin
+          probe_want = k;
+          probe_count++;
+        end
+      end
+      if (probe_count > m_probe_most) m_probe_most = probe_count;
+
       // Retry offered by the design
       if (u_assemble.take_retry) begin
         int k;
@@ -1530,6 +1560,11 @@ module lrb_assemble_tb
           m_undo_mark[k]  = m_mark[k];
           m_undo_first[k] = m_first[k];
         end
+        if (m_hold_kind[k] == H_BACK) begin
+          back_sent.push_back('{link: k, l1id: op.l1id, at: cycle,
+                              after: cycle - m_hold_cycle[k], evmm: op.desc.err.evmm,
+                              timed: op.drop});
+        end
         if (m_hold_kind[k] == H_AHEAD) begin
           sent.push_back('{link: k, l1id: op.l1id, at: cycle, after: cycle - m_hold_cycle[k],
                          evmm: op.desc.err.evmm, timed: m_timed[k] && !m_matched[k]});
@@ -1572,6 +1607,7 @@ module lrb_assemble_tb
         m_hold_kind[k] = H_NONE;
         m_aged[k]      = 1'b0;
         m_back_drop[k] = 1'b0;
+        m_probe[k]     = 1'b0;
         m_timed[k]     = 1'b0;
         m_late[k]      = 1'b0;
         m_matched[k]   = 1'b0;
@@ -1588,11 +1624,36 @@ module lrb_assemble_tb
           if (m_parked[k] && m_hold_kind[k] == H_VOTE) m_wake_seen[k] = 1'b1;
         end
       end
-      m_rise_prev    = link_en_view & ~m_link_en_seen;
+      m_rise_prev = link_en_view & ~m_link_en_seen;
       m_link_en_seen = link_en_view;
 
       // Handshakes of this cycle
       issues = int'(u_assemble.take_retry) + int'(u_assemble.take_held);
+
+      // A look-up goes in the first cycle that no close or release takes
+      probe_seen = u_assemble.s0_valid && u_assemble.s0.kind == lrb_assemble_pkg::OP_AGED &&
+          !(tclose_valid && tclose_ready);
+      check(probe_seen == (probe_want >= 0 && !tclose_valid && !release_valid), $sformatf(
+            "look-up of a slot %b, model wants one for link %0d", probe_seen, probe_want));
+      if (probe_seen) begin
+        op      = new_op(K_AGED);
+        op.slot = int'(u_assemble.s0.slot);
+        if (probe_want >= 0) begin
+          check(op.slot == slot_of(m_hold[probe_want].l1id), $sformatf(
+                "look-up of slot %0d for link %0d, model slot %0d of L1ID %08h",
+                op.slot,
+                probe_want,
+                slot_of(
+                    m_hold[probe_want].l1id
+                ),
+                m_hold[probe_want].l1id
+                ));
+          m_probe[probe_want] = 1'b0;
+        end
+        probes.push_back('{link: probe_want, slot: op.slot, at: cycle});
+        pending.push_back(op);
+        issues++;
+      end
       if (tclose_valid && tclose_ready && tclose.kind == close_kind_e'(lrb_assemble_pkg::CLOSE_AGED))
           begin
         // Looked at only while a fragment is held
@@ -1838,6 +1899,7 @@ module lrb_assemble_tb
   `include "lrb_assemble_tb_sweep_tests.svh"
   `include "lrb_assemble_tb_late_tests.svh"
   `include "lrb_assemble_tb_seq_tests.svh"
+  `include "lrb_assemble_tb_behind_tests.svh"
 
   initial begin
     if (!$value$plusargs("LRB_TEST=%s", test_name)) test_name = "assemble";
@@ -1859,6 +1921,7 @@ module lrb_assemble_tb
     n_foreign      = 0;
     n_complete     = 0;
     n_window_lag   = 0;
+    m_probe_most   = 0;
     tb_tclose      = '0;
     desc_slot      = '0;
     release_slot   = '0;
@@ -1867,6 +1930,7 @@ module lrb_assemble_tb
     link_en_prev = link_en;
     reset_dut();
     if (seq_scenario_known(scenario)) run_seq_scenario(scenario);
+    else if (behind_scenario_known(scenario)) run_behind_scenario(scenario);
     else if (late_scenario_known(scenario)) run_late_scenario(scenario);
     else run_scenario(scenario);
     if (errors == 0 && checks > 0) begin
