@@ -689,7 +689,7 @@ over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
 ci``. On the present sources the same target covered 842 of 848 line
 points (99.3 %) and 1,277 of 1,291 branch points (98.9 %) over 446 tests,
-with the 32 system tests left out (``KNOWN_ISSUES.txt``), and every cover
+with the 34 system tests left out (``KNOWN_ISSUES.txt``), and every cover
 point was hit. The files below 100 % are listed for release 1.0. On the
 present sources they are the same files, with
 ``lrb_assemble_seq.sv`` at 78 of 79 line and 109 of 110 branch points and
@@ -2710,6 +2710,17 @@ the hold time-out. The system tests are listed below.
        returns to 3,000 and 3N events leave complete. On every chip each
        link's ``WINDOW`` counter reads its rounds, ``LATE`` its late
        placements on the owner of each, and ``EVMM`` and ``DUP`` read 0
+   * - ``sys_hold_behind_open_n2``, ``sys_hold_behind_open_n3``
+     - Four rounds of six trials at a ``TIMEOUT`` of 32 and four at 64. In
+       each trial one link's copy of event E carries an L1ID two to four
+       behind E and ends 2 to 8 cycles after the other links, or as much
+       before them, and E + 1 to E + 4 follow on every link after a gap
+       longer than ``2 x TIMEOUT`` or of half to three quarters of
+       ``TIMEOUT``. One record of E leaves from its owner, complete, with
+       EVMM on the damaged link only and its first beat within 48 cycles of
+       the last end word, and E + 1 to E + 4 leave complete without EVMM.
+       ``EVMM`` rises on the owner of E only, ``WINDOW`` on the other chips
+       after a long gap only, and ``LATE`` and ``DUP`` read 0
 
 The runs are reduced to at most 1,000 events each.
 The long runs of ``make test-long`` are ``sys_throughput_n3_long`` (20,000
@@ -2764,6 +2775,12 @@ runs of the targets named.
        joined their open slot
      - 24 of 24 at ``TIMEOUT`` 20 and 24 of 24 at 16, at N = 2 and 3, none
        late
+     - ``make test``
+   * - ``sys_hold_behind_open_n2``, ``sys_hold_behind_open_n3``, first
+       beat of E after its last end word
+     - 23 to 35 cycles (bound 48); before the look-up of L + 1 the copy was
+       lost at ``TIMEOUT`` 32 and the records of ``TIMEOUT`` 64 left 54 to
+       87 cycles after the end word
      - ``make test``
    * - Slot harness with N free of 1 or 2 (``slots_prove``,
        ``close_assembler``, ``slots_cover``)
@@ -4182,7 +4199,7 @@ that name a test once comments and blank lines are removed, as
      - Tests
    * - ``dv/unit/assemble/tests.txt``
      - Assembler
-     - 141
+     - 153
    * - ``dv/unit/csr/tests.txt``
      - Register block
      - 16
@@ -4227,10 +4244,10 @@ that name a test once comments and blank lines are removed, as
      - 7
    * - ``dv/sys/tests.txt``
      - System testbench (section 14.3)
-     - 32
+     - 34
    * - All ``tests.txt``, ``make test``
      -
-     - 481
+     - 495
    * - ``dv/tb/long_tests.txt``
      - Top level (``lrb_tb_top``)
      - 8
