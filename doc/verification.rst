@@ -688,7 +688,7 @@ The figures below were measured by ``make coverage`` (``scripts/coverage``)
 over all 298 tests of ``dv/**/tests.txt`` of release 1.0, the top-level tests
 of RoIB-D and RoIB-R at full size included, in a clean clone under ``make
 ci``. On the present sources the same target covered 842 of 848 line
-points (99.3 %) and 1,277 of 1,291 branch points (98.9 %) over 446 tests,
+points (99.3 %) and 1,277 of 1,291 branch points (98.9 %) over 458 tests,
 with the 34 system tests left out (``KNOWN_ISSUES.txt``), and every cover
 point was hit. The files below 100 % are listed for release 1.0. On the
 present sources they are the same files, with
